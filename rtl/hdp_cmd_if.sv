@@ -1,0 +1,27 @@
+// Command queue pushes and completion pops between hdp_regs and hdp_seq.
+interface hdp_cmd_if #(
+    parameter int unsigned NUM_CHANNELS = 4
+);
+  import hdp_pkg::*;
+
+  logic push;
+  hdp_cmd_t cmd;
+  logic full;
+  logic [4:0] queue_count;
+
+  logic compl_valid;  // head of the completion FIFO
+  hdp_compl_t compl;
+  logic compl_pop;
+  logic [4:0] compl_count;
+  logic compl_pushed;  // pulse, a record entered the FIFO
+
+  logic [NUM_CHANNELS-1:0] snapshot;  // pulse, STATUS executed
+  hdp_chan_status_t [NUM_CHANNELS-1:0] status;
+
+  modport regs(output push, output cmd, output compl_pop, input full, input queue_count,
+               input compl_valid, input compl, input compl_count, input compl_pushed,
+               input snapshot, input status);
+  modport seq(input push, input cmd, input compl_pop, output full, output queue_count,
+              output compl_valid, output compl, output compl_count, output compl_pushed,
+              output snapshot, output status);
+endinterface
