@@ -1,0 +1,473 @@
+Interface specification
+=======================
+
+Hadleigh-DPD is seen from outside through four groups of ports: per-channel transmit samples in and
+out, one observation receiver input with its switch control, an APB4 register port and one interrupt.
+Everything runs on the single clock ``clk`` (368.64 MHz) with the single synchronous active-low reset
+``rst_n``. This note gives what a verifier needs to check the block from its ports. The bit-exact
+arithmetic of each unit is given in the unit notes (``units/cfr.rst``, ``units/actuator.rst``,
+``units/observation.rst``, ``units/solver.rst``), which are part of this specification.
+
+Build parameters
+----------------
+
+=================  =============  =======  ==========================================
+Parameter          Values         Default  Meaning
+=================  =============  =======  ==========================================
+``NUM_CHANNELS``   1, 2, 4, 8     4        transmitters
+``POLY_ORDER``     3 to 7         5        polynomial order K
+``MEMORY_DEPTH``   1 to 4         3        memory taps M
+``LUT_NODES``      16, 32, 64     32       gain-table nodes
+=================  =============  =======  ==========================================
+
+The polynomial stage always uses 64-node tables. A channel has K·M complex coefficients (15 by
+default, 28 at most).
+
+Ports
+-----
+
+``C`` is ``NUM_CHANNELS``. Vectors of channels place channel ``c`` at bits ``[32c+31:32c]`` (samples)
+or bit ``c`` (single-bit signals).
+
+=====================  =========  ========  =========================================================
+Port                   Direction  Width     Description
+=====================  =========  ========  =========================================================
+``clk``                in         1         clock, 368.64 MHz
+``rst_n``              in         1         synchronous reset, active low
+``paddr``              in         17        APB byte address
+``psel``               in         1         APB select
+``penable``            in         1         APB enable
+``pwrite``             in         1         APB write
+``pwdata``             in         32        APB write data
+``pstrb``              in         4         APB write strobes (ignored, every write is a full word)
+``pprot``              in         3         APB protection (ignored)
+``prdata``             out        32        APB read data
+``pready``             out        1         APB ready
+``pslverr``            out        1         APB error
+``s_axis_tx_tdata``    in         32·C      transmit sample ``{q[15:0], i[15:0]}`` per channel
+``s_axis_tx_tvalid``   in         C         sample present
+``s_axis_tx_tready``   out        C         high whenever out of reset
+``tdd_tx_on``          in         C         TDD transmit window, sampled with the input sample
+``tx_out_data``        out        32·C      output sample ``{q, i}`` to the JESD204 transport
+``tx_out_valid``       out        C         output sample valid
+``s_axis_obs_tdata``   in         28        observation sample ``{q[13:0], i[13:0]}``
+``s_axis_obs_tdest``   in         3         channel tag of the observation sample
+``s_axis_obs_tvalid``  in         1         observation sample present
+``s_axis_obs_tready``  out        1         high whenever out of reset
+``orx_sel``            out        3         observation switch position (channel)
+``orx_en``             out        1         observation receiver enabled
+``irq``                out        1         interrupt, level, active high
+=====================  =========  ========  =========================================================
+
+Sample path
+-----------
+
+Transmit samples are 16-bit signed I and Q with full scale 1.0 at 2^15. Every channel takes one sample
+per clock and never back-pressures: ``s_axis_tx_tready`` is high in every cycle out of reset. A cycle
+with ``tvalid`` low is an upstream gap. It enters the pipeline as a zero sample marked invalid and
+leaves at the same latency with ``tx_out_valid`` low and ``tx_out_data`` zero.
+
+The latency is 125 cycles for every sample, every gap pattern and every coefficient swap. A sample
+presented in cycle t (transferred at the clock edge that ends cycle t) is on ``tx_out_data`` in cycle
+t + 125. CFR takes 88 of these cycles, the gain table 14, the polynomial stage 17, protection 4 and the
+input and output registers one each.
+
+``tdd_tx_on[c]`` is sampled together with the sample of channel ``c`` and travels with it. A sample that
+entered with ``tdd_tx_on`` low leaves as zero with its valid bit unchanged. The ``next_tdd`` commit
+and the ``tdd_on`` capture trigger act on this travelling flag.
+
+The output of a channel is
+
+* y = CFR stage 2 (CFR stage 1 (x)), two peak-cancellation stages (``units/cfr.rst``),
+* v = y · G_lut(|y|), the interpolated gain table (``units/actuator.rst``),
+* u(n) = Σ_m v(n−m) · G_m(|v(n−m)|) for m = 0 .. M−1, the polynomial stage,
+* then TDD gating, the power-limit gain and saturation to 16 bits.
+
+Table envelope
+~~~~~~~~~~~~~~
+
+A table of N nodes places node k at envelope k/(N−1) of full scale, so node N−1 sits exactly at full
+scale. The envelope is converted to a left node index in 0 .. N−2 and a 12-bit fraction, where a
+fraction of 4096 means one. An envelope at or above full scale uses node N−1 exactly (index N−2,
+fraction 4096). The conversion is a pipelined CORDIC with the gain folded into the index constant.
+
+Coefficient banks and swaps
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The gain table and the polynomial stage of each channel have two banks each and their own bank
+select. The active bank is read by the sample path. The other (shadow) bank is written only by the
+solver. A COMMIT swaps every stage that holds a staged candidate at one sample. The swap is a tag on
+one input sample, and each stage flips its bank select when that sample reaches it, so every output
+sample is computed from exactly one bank per stage and the latency does not change. At the boundary,
+output u(s) of the polynomial stage uses the new polynomial tables on v(s−1) and v(s−2), which the gain
+table produced with its old bank. The model does the same.
+
+Each bank has an identity flag. Reset and CLEAR set the flags of both banks of both stages, and the
+first write into a bank clears its flag. A bank with its flag set reads as unity gain (gain table and
+polynomial tap 0) or zero (polynomial taps 1 .. M−1), so an identity channel passes every sample
+through exactly.
+
+Observation input
+-----------------
+
+The observation receiver delivers 14-bit signed I and Q (full scale 2^13) with the channel tag on
+``s_axis_obs_tdest``. ``s_axis_obs_tready`` is high in every cycle out of reset, and samples that no
+capture needs are dropped. The block drives ``orx_sel`` and ``orx_en`` to route one transmitter to the
+observation receiver. They change only between captures, and every switch is followed by the channel's
+programmed settling time before the capture starts. The testbench switch model delivers samples tagged
+with ``orx_sel`` while ``orx_en`` is high.
+
+A capture records W = len + 136 consecutive cycles of the channel's reference tap (the input of the gain
+table) and of the observation input delayed by the channel's LOOP_DELAY. Gaps in the reference are
+recorded as zero samples. The capture is aborted with CAPTURE_ABORT, and leaves no valid capture, when
+within the window an observation cycle has ``tvalid`` low, an observation sample carries another tag, a
+reference sample carries a low TDD flag, or the channel's power limit trips. The exact memory layout
+and the alignment arithmetic are in ``units/observation.rst``.
+
+Reset
+-----
+
+There is one reset domain. While ``rst_n`` is low no port accepts a transfer: ``s_axis_tx_tready``,
+``s_axis_obs_tready`` and ``pready`` are low. The ready outputs are registered, so they rise in the
+cycle after the first clock edge that samples ``rst_n`` high, and a transfer presented in that cycle is
+accepted.
+
+A reset in the middle of any operation (a swap in flight, a capture, an alignment, a solve, an armed
+commit) returns the block to the state below. No completion record is written for the commands that
+were running or queued.
+
+* Every channel is IDLE with round 0, no fault, nothing staged and no EP history.
+* Both banks of both stages carry the identity flag and bank select 0, and the solver's float copies
+  read as identity. Table contents are data and are not reset.
+* CFR is disabled (thresholds at full scale), the power limit is disabled and the output gain is one.
+* The command queue and the completion FIFO are empty, the capture buffer holds no valid capture and
+  no lease is held.
+* The sample index of every channel is zero and every pipeline register holds an invalid zero sample.
+* Every register takes its reset value from the register map.
+
+Commands
+--------
+
+Firmware drives adaptation through a 16-entry command queue. A command is two 32-bit words. Writing
+CMD_WORD0 holds the first word, and writing CMD_WORD1 pushes both into the queue.
+
+Encoding
+~~~~~~~~
+
+=========  ==========  ==========================================================================
+Word       Bits        Field
+=========  ==========  ==========================================================================
+0          [3:0]       opcode
+0          [7:4]       channel
+0          [15:8]      tag, returned in the completion record
+0          [31:16]     argument A (per opcode)
+1          [31:0]      argument B (per opcode)
+=========  ==========  ==========================================================================
+
+===========  ======  ===================================================  ====================================
+Command      Opcode  Argument A                                           Argument B
+===========  ======  ===================================================  ====================================
+CAPTURE      1       [12:0] len, 64 to 3960                               [0] trig: 0 now, 1 tdd_on
+ALIGN        2       [6:0] win, 1 to 64                                   unused
+SOLVE        3       [1:0] stage, 0 = poly; [4] mode: 0 ila, 1 two_pass;  unused
+                     [13:8] lambda exponent e, 1 to 63, lambda = 2^-e
+LMS          4       [1:0] stage, 1 = lut; [13:8] mu exponent e, 1 to 31  [7:0] sweeps, 1 to 255
+COMMIT       5       [1:0] at: 0 now, 1 sample, 2 next_tdd                T, valid-sample index (at = sample)
+VERIFY       6       unused                                               unused
+STATUS       7       unused                                               unused
+CLEAR        8       unused                                               unused
+===========  ======  ===================================================  ====================================
+
+Unused bits are ignored. Opcode 0 and 9 to 15, and any field outside its range, give BAD_COMMAND. The
+longest capture is 3960 samples, because the 4096-word capture memories also hold 65 lags on each side
+of the search, three Farrow taps and three memory taps (136 words) whatever ALIGN later asks for.
+
+Dispatch
+~~~~~~~~
+
+Each channel has one command slot that runs one command at a time. Commands of one channel complete in
+the order they were pushed. The dispatcher takes, at most once per cycle, the oldest queued command
+whose channel slot is free, so a busy channel never blocks commands of other channels behind it. A
+command whose channel field is ``NUM_CHANNELS`` or more needs no slot and completes with BAD_CHANNEL
+when it is the oldest command the dispatcher can take. The channel field of its completion record is
+the low three bits of the field.
+
+Checks are made when a command is dispatched, in this order: BAD_CHANNEL, BAD_COMMAND, FAULT (the
+channel is in FAULT and the command is not STATUS or CLEAR), then the command's own checks below. A
+failed command changes no coefficients, clears the staged flag of the stage it was producing, and the
+queue continues.
+
+The shared engines (capture, alignment, solver) are granted round-robin among the channel slots that
+request them. Every command ends with exactly one completion record.
+
+Status codes
+~~~~~~~~~~~~
+
+====  ===============  =================================================================================
+Code  Name             Returned when
+====  ===============  =================================================================================
+0     OK               the command did what it asks
+1     ROLLED_BACK      VERIFY, SOLVE or LMS found that the unverified commit raised EP and swapped it back
+2     BAD_COMMAND      unknown opcode, a field out of range, or LMS while table adaptation is not built
+3     BAD_CHANNEL      channel field at or above ``NUM_CHANNELS``
+4     STATE            the command is not allowed in the channel's state, or SOLVE while a table
+                       candidate is staged, or LMS while a polynomial candidate is staged
+5     NOT_CONVERGED    LMS before the polynomial stage of the channel has converged
+6     NO_CAPTURE       ALIGN, SOLVE or LMS without a valid capture of this channel in the buffer, or
+                       VERIFY before any CAPTURE of this channel
+7     STALE_CAPTURE    SOLVE or LMS on a capture whose recorded bank versions differ from the active ones
+8     NOT_ALIGNED      SOLVE or LMS on a capture that has not been aligned, or VERIFY before any ALIGN
+9     ALIGN_RANGE      ALIGN or VERIFY found no acceptable correlation peak inside the window
+10    CAPTURE_ABORT    the capture of CAPTURE or VERIFY was aborted
+11    SINGULAR         the equilibrated matrix has a zero diagonal or a pivot below SINGULAR_THRESHOLD
+12    NOTHING_STAGED   COMMIT with no staged candidate
+13    LATE             COMMIT at a sample index that is not 1 to 2^24 samples ahead
+14    TIMEOUT          a trigger or a commit tag was not seen within WAIT_TIMEOUT cycles
+15    FAULT            the channel is in FAULT, or entered it while the command ran
+====  ===============  =================================================================================
+
+Channel states
+~~~~~~~~~~~~~~
+
+==========  ====  ===================================================================
+State       Code  Meaning
+==========  ====  ===================================================================
+IDLE        0     identity coefficients, no polynomial committed since reset or CLEAR
+POLY        1     a polynomial has been committed and kept
+TABLE       2     a gain-table candidate has been committed
+TRACKING    3     successive table rounds meet the convergence test
+FAULT       4     the power limit tripped
+==========  ====  ===================================================================
+
+IDLE goes to POLY on the first polynomial commit, POLY to TABLE on the first table commit, TABLE to
+TRACKING when successive LMS rounds meet the convergence test, and any state goes to FAULT when the
+channel's power limit trips. Only CLEAR leaves FAULT. A rollback of the only polynomial commit returns
+POLY to IDLE.
+
+Command behaviour
+~~~~~~~~~~~~~~~~~
+
+CAPTURE ch len trig
+   Allowed in every state but FAULT. The command waits until the channel holds the capture buffer
+   lease (see below), then switches the observation receiver if needed, waits the settling time and
+   waits for the trigger: ``now`` starts at once, ``tdd_on`` starts at the first reference sample whose
+   TDD flag is high. A trigger not seen within WAIT_TIMEOUT cycles completes with TIMEOUT. A
+   successful capture records the channel, a capture number and the active version of both stages, and
+   invalidates any earlier alignment. An aborted or timed-out capture leaves no valid capture and ends
+   the lease. The command remembers len and trig for VERIFY.
+
+ALIGN ch win
+   Needs this channel's valid capture (else NO_CAPTURE). Searches lags −(win+1) to +(win+1) around the
+   loop delay. A peak exactly at ±win aligns. ALIGN_RANGE is returned when the best lag is one of the
+   two extra lags, when the normalised correlation peak is below ALIGN_MIN_PEAK, or when either signal
+   has zero energy. The command remembers win for VERIFY.
+
+SOLVE ch stage=poly mode lambda
+   Allowed in IDLE and POLY, else STATE. STATE also when a table candidate is staged. Then NO_CAPTURE,
+   NOT_ALIGNED and STALE_CAPTURE are checked. When the channel has an unverified commit, the EP of the
+   capture is tested first exactly as VERIFY does, and a rise rolls the commit back, completes with
+   ROLLED_BACK and stages nothing. Otherwise the solver fits the postdistorter (ILA) or the
+   postdistorter and then the predistorter (two_pass), and completes with SINGULAR (nothing staged) or
+   OK (the result is staged in the shadow bank of the polynomial stage). The lease ends when the
+   command completes with OK, SINGULAR or ROLLED_BACK.
+
+LMS ch stage=lut mu sweeps
+   Allowed in POLY once converged, in TABLE and in TRACKING. In IDLE, and in POLY before convergence,
+   it completes with NOT_CONVERGED. STATE when a polynomial candidate is staged. Table adaptation is not
+   built in this release, so an LMS that passes every check completes with BAD_COMMAND.
+
+COMMIT ch at
+   Allowed in every state but FAULT. NOTHING_STAGED when neither stage holds a staged candidate. For
+   ``at = sample`` the command completes with LATE unless (T − next sample index) mod 2^32 lies in
+   1 to 2^24, where the next sample index is the index the channel's next valid input sample will
+   get (the first valid sample after reset has index 0). The tag is placed on the next sample
+   (``now``), on the valid sample with index T (``sample``), or on the first sample with a high TDD
+   flag that follows a sample with a low flag, counted from the arming (``next_tdd``). If the tag has
+   not entered within WAIT_TIMEOUT cycles the arm is dropped and the command completes with TIMEOUT,
+   and the candidate stays staged. Once the tag has entered, the timeout no longer applies: the
+   command completes with OK when every swapping stage has flipped, also if the channel trips its
+   power limit in the meantime. The committed candidate becomes the active bank, the old active bank
+   becomes the shadow marked previous, the stage's version number increments, a polynomial commit
+   increments the round counter, and the commit is unverified until VERIFY or the next SOLVE or LMS
+   measures it.
+
+VERIFY ch
+   Allowed in POLY, TABLE and TRACKING, else STATE. NO_CAPTURE before any CAPTURE and NOT_ALIGNED
+   before any ALIGN of this channel. It recaptures with the last CAPTURE settings, aligns with the last
+   ALIGN window and measures EP. Capture and alignment errors are returned as such. When the channel
+   has an unverified commit and EP exceeds that commit's baseline by more than the relative
+   VERIFY_MARGIN, the commit is swapped back at the next sample and VERIFY completes with ROLLED_BACK.
+   Otherwise it completes with OK and only reports EP. A VERIFY therefore never reinstates a rejected
+   bank. A VERIFY that rolls back ends its lease. A VERIFY that completes with OK leaves an aligned
+   capture taken with the active versions, so a SOLVE may follow without a new CAPTURE.
+
+STATUS ch
+   Allowed in every state. Copies the channel's live status and EP into its snapshot registers and
+   completes with OK.
+
+CLEAR ch
+   Allowed in every state. Sets identity in both banks of both stages at once, drops staged candidates,
+   EP history and convergence, sets round 0 and state IDLE, clears the fault, ends the channel's lease
+   and ramps the output gain back up. Completes with OK.
+
+Error power, verification and convergence
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+EP = Σ|x_al − y~|² / Σ|x_al|² over the aligned window, in binary32, where x_al is the aligned reference
+and y~ the gain-normalised observation. Every SOLVE, LMS and VERIFY measures the EP of the bank
+versions that were active during its capture, and the channel's live EP register shows the last one
+measured.
+
+* Baseline. A candidate staged by SOLVE or LMS carries as baseline the EP of the capture it was fitted
+  from. After its COMMIT it is the unverified commit of the channel.
+* Verification. The first EP measured with an unverified commit active (by VERIFY, or by the next SOLVE
+  or LMS before it writes anything) is compared with the baseline. If EP > baseline · (1 +
+  VERIFY_MARGIN) the commit is rolled back: the previous bank is swapped in at the next sample, the
+  shadow becomes empty, the version number and (for a polynomial) the round counter are restored, and
+  the command completes with ROLLED_BACK. Otherwise the commit is kept and counts as verified.
+* Convergence. Every kept polynomial version gets one EP, the first EP measured with it active. When
+  version v gets its EP and the kept version before it has one, the channel is converged if
+  |EP(v) − EP(v−1)| < CONV_THRESHOLD. Rolled-back versions and failed rounds never enter the test.
+  Three rounds of CAPTURE, ALIGN, SOLVE, COMMIT and VERIFY therefore give the test two chances.
+
+Capture buffer lease
+~~~~~~~~~~~~~~~~~~~~
+
+There is one capture buffer. A CAPTURE or VERIFY leases it to its channel before it captures. The lease
+ends when that channel completes a SOLVE or LMS on it, on CLEAR of the channel, when the channel
+captures again, after a failed capture, after a VERIFY that rolls back, or when another channel is
+waiting and the owner has had no buffer command (CAPTURE, ALIGN, SOLVE, LMS, VERIFY) queued or running
+for LEASE_TIMEOUT cycles. On FAULT the running job of the channel is aborted and the lease ends only
+when the capture, alignment and solver engines have all reported that they stopped. Waiting channels
+are granted the buffer round-robin. A capture by another channel invalidates the buffer for the old
+owner, whose later ALIGN, SOLVE or LMS completes with NO_CAPTURE.
+
+Requests that meet
+~~~~~~~~~~~~~~~~~~
+
+============================================  ===================================================================
+Case                                          Outcome
+============================================  ===================================================================
+push and pop of the command queue in one      both happen, the count is unchanged
+cycle
+push to a full queue                          PSLVERR, the command is dropped, the sticky overflow flag and
+                                              IRQ_OVERFLOW are set
+completion FIFO full                          channel slots hold their finished results until firmware pops a
+                                              record; records are written in the order the slots finish
+two slots finish in the same cycle            the lower channel's record is written first
+two channels want an engine                   round-robin grant
+two channels wait for the buffer              round-robin once the lease ends
+capture window access during a capture,       PSLVERR, reads zero
+ALIGN, SOLVE, LMS or VERIFY
+coefficient window access while the solver    PSLVERR, reads zero
+runs any job
+lease held but no job running                 window accesses complete normally
+CLEAR while a COMMIT of the channel is armed  CLEAR waits in the queue behind the COMMIT, which completes first
+                                              (OK or TIMEOUT)
+reset while a commit is armed or a tag is in  the arm and the tag are lost, both stages return to identity with
+flight                                        bank select 0
+power-limit trip during a job of the channel  the job is aborted and completes with FAULT, the lease ends once
+                                              the engines have stopped
+power-limit trip while a COMMIT tag is in     the swap completes and COMMIT completes with OK; the channel is
+flight                                        then in FAULT
+shadow write while a commit is armed          never happens: SOLVE and LMS of the same channel wait behind the
+                                              COMMIT in the queue
+============================================  ===================================================================
+
+Registers
+---------
+
+All registers are 32 bits wide at word-aligned byte addresses. Reads of unmapped addresses return zero,
+writes to them and to read-only registers are ignored, and neither raises PSLVERR. Register accesses
+complete with ``pready`` high in the access phase. Window reads insert wait states until the data
+returns.
+
+Global registers
+~~~~~~~~~~~~~~~~
+
+=======  ==================  ======  ===========  ===============================================================
+Offset   Name                Access  Reset        Description
+=======  ==================  ======  ===========  ===============================================================
+0x000    ID                  RO      0x48445031   block identifier
+0x004    BUILD               RO      build        [3:0] NUM_CHANNELS, [7:4] POLY_ORDER, [11:8] MEMORY_DEPTH,
+                                                  [18:12] LUT_NODES
+0x010    CMD_WORD0           RW      0            first command word
+0x014    CMD_WORD1           WO      0            second command word, a write pushes the command
+0x018    QUEUE_STATUS        RO/W1C  0            [4:0] queued commands, [12:8] completion records,
+                                                  [16] sticky overflow (W1C)
+0x01C    COMPLETION          RO      0            a read returns the oldest record and removes it:
+                                                  [3:0] status, [7:4] opcode, [10:8] channel, [23:16] tag,
+                                                  [31] valid. Empty FIFO reads zero
+0x020    IRQ_STATUS          W1C     0            [0] completion written, [1] queue overflow,
+                                                  [2] channel entered FAULT, [3] completion FIFO became full
+0x024    IRQ_ENABLE          RW      0            enables for IRQ_STATUS bits
+0x030    CONV_THRESHOLD      RW      0x3A800000   binary32, 2^-10
+0x034    SINGULAR_THRESHOLD  RW      0x37800000   binary32, 2^-16
+0x038    VERIFY_MARGIN       RW      0x3E800000   binary32, relative, 0.25
+0x03C    WAIT_TIMEOUT        RW      0x00100000   cycles
+0x040    LEASE_TIMEOUT       RW      0x00010000   cycles
+0x044    ALIGN_CORR_LEN      RW      256          [12:0] correlation length of the delay search, 64 to 3960
+0x048    ALIGN_MIN_PEAK      RW      0x3F000000   binary32, minimum normalised correlation peak, 0.5
+=======  ==================  ======  ===========  ===============================================================
+
+``irq`` is high while any bit of IRQ_STATUS AND IRQ_ENABLE is set. An event in the same cycle as a W1C
+write of its bit leaves the bit set.
+
+Channel registers
+~~~~~~~~~~~~~~~~~
+
+Channel ``c`` has a block at 0x100 + 0x40·c. Channels at or above ``NUM_CHANNELS`` read zero.
+
+=======  =================  ======  ==========  ===================================================================
+Offset   Name               Access  Reset       Description
+=======  =================  ======  ==========  ===================================================================
+0x00     STATUS             RO      0           [2:0] state, [15:8] round, [16] converged, [17] fault,
+                                                [18] polynomial staged, [19] table staged, [20] commit armed,
+                                                [21] lease held, [22] valid capture, [23] aligned
+0x04     EP                 RO      0           binary32, last EP measured
+0x08     SNAP_STATUS        RO      0           STATUS at the last STATUS command
+0x0C     SNAP_EP            RO      0           EP at the last STATUS command
+0x10     LOOP_DELAY         RW      0           [15:0] cycles from the reference tap to the observation input
+0x14     SETTLE             RW      256         [15:0] cycles to wait after an observation switch
+0x18     CFR_THRESHOLD      RW      0x80008000  [15:0] stage 1, [31:16] stage 2 amplitude threshold, 2^15 is full
+                                                scale; at or above full scale the stage is disabled
+0x1C     CFR_WINDOW         RW      0x00000404  [3:0] stage 1, [11:8] stage 2 peak half-window, 1 to 8
+0x20     PULSE_ADDR         RW      0           [5:0] tap 0 to 62, [8] stage (0 is stage 1)
+0x24     PULSE_DATA         WO      0           writes {q[31:16], i[15:0]} to the tap at PULSE_ADDR, then the tap
+                                                advances by one (62 wraps to 0)
+0x28     PLIM_THRESHOLD     RW      0xFFFFFFFF  power-limit threshold on the windowed power sum
+0x2C     PLIM_CONFIG        RW      0           [3:0] block size 2^b samples, [8] limit enable,
+                                                [15:12] meter window 2^(p+8) samples
+0x30     METER_IN           RO      0           latched input power
+0x34     METER_OUT          RO      0           latched output power
+0x38     SAT_COUNT          RO      0           saturated samples
+0x3C     CFR_SKIPPED        RO      0           peaks skipped because every pulse generator was busy
+=======  =================  ======  ==========  ===================================================================
+
+The formats of the meters, the power limit and the counters are given in ``units/actuator.rst``, and
+the pulse format in ``units/cfr.rst``.
+
+Memory windows
+~~~~~~~~~~~~~~
+
+=================  =========  ===============================================================================
+Byte address       Access     Contents
+=================  =========  ===============================================================================
+0x10000 – 0x13FFC  RO         reference capture memory, word a at 0x10000 + 4a, {q, i}
+0x14000 – 0x17FFC  RO         observation capture memory, word a at 0x14000 + 4a, {q, i} sign-extended to 16 bits
+0x18000 + 0x1000c  RO         coefficient readback of channel c, binary32 words:
+                              0x000 + 8j polynomial active copy, re then im of coefficient j = (k−1)·M + m,
+                              0x100 + 8j polynomial shadow copy,
+                              0x200 + 8i gain table active copy, node i,
+                              0x400 + 8i gain table shadow copy, node i
+=================  =========  ===============================================================================
+
+A copy with its identity flag set reads as identity (coefficient j = 0 is 1.0 and the others zero, every
+table node 1.0). Writes to a window complete with PSLVERR. A window access while a job is writing or
+reading that memory completes with PSLVERR and reads zero (see the table of requests that meet).
+
+Interrupt
+---------
+
+``irq`` is a level output. Firmware normally enables IRQ_COMPLETION, pops every record from COMPLETION,
+then clears the bit by writing one to it.
