@@ -1,0 +1,136 @@
+Architecture
+============
+
+Hadleigh-DPD sits between the baseband and the JESD204 transport of a 4T4R radio unit. Every
+transmitter has its own sample-rate path: two peak-cancellation stages, the gain table, the
+memory-polynomial actuator and the protection logic. Everything that does not have to run at sample
+rate exists once and is time-shared by the channels: observation capture, alignment, correlation, the
+binary32 solver, the sequencer and the registers.
+
+.. code-block:: text
+
+   s_axis_tx[c] -> ingress -> hdp_cfr (2 stages) -x-> hdp_lut -v-> hdp_mpoly -u-> hdp_prot -> tx_out[c]
+                                                  |
+                                          reference tap x[c]
+                                                  |
+   s_axis_obs --(tdest)--> hdp_cap --> ref and obs RAM 4096x32 --> hdp_align --> hdp_corr --> hdp_solve
+                             |                                    (replica)              |
+                        orx_sel, orx_en                                       shadow-table writes
+   APB --> hdp_regs <--> hdp_seq (command queue, channel states, lease, commits, rollback)
+
+Units
+-----
+
+=============  ==================================================================  ================
+Unit           Function                                                            Note
+=============  ==================================================================  ================
+hdp_ingress    input register, TDD sampling, valid-sample index, commit tagger     units/actuator
+hdp_cfr        two peak-cancellation stages with four pulse generators each         units/cfr
+hdp_mag        pipelined CORDIC envelope to table index and fraction                units/actuator
+hdp_lut        interpolated complex gain table, two banks                          units/actuator
+hdp_mpoly      memory polynomial as M interpolated 64-node tables, two banks       units/actuator
+hdp_prot       TDD gating, power limit and ramp, meters, saturation count          units/actuator
+hdp_cap        observation grant, switch control, capture into two RAMs            units/observation
+hdp_align      delay search, fractional delay, Farrow filters, gain, replica       units/observation
+hdp_corr       orthogonal basis, four complex MAC lanes, binary32 results          units/observation
+hdp_solve      complex binary32 FMA, microcoded Cholesky, solves, conversion       units/solver
+hdp_seq        command queue, dispatch, channel states, lease, commit, rollback    units/control
+hdp_regs       APB4 registers, windows, interrupt                                  units/control
+=============  ==================================================================  ================
+
+Units are connected by SystemVerilog interfaces with modports (``rtl/hdp_*_if.sv``). The top level
+``hdp_top`` has flat ports only and instantiates one ingress, CFR, gain table, polynomial stage and
+protection unit per channel.
+
+Sample-path latency
+-------------------
+
+The latency is a fixed number of register stages, the same for every sample, gap pattern and swap.
+
+=====================  ======
+Stage                  Cycles
+=====================  ======
+ingress register       1
+hdp_cfr stage 1        44
+hdp_cfr stage 2        44
+hdp_lut                14
+hdp_mpoly              17
+hdp_prot               4
+egress register        1
+total, port to port    125
+=====================  ======
+
+The requirement is at most 128 cycles, so three cycles remain.
+
+Memories
+--------
+
+* Gain tables and polynomial tables are flop arrays (2,304 bits per bank and table), because the
+  interpolation reads two nodes per cycle.
+* The two capture memories are 4096 x 32 each, built from two ``fakeram7_2048x39`` macros behind
+  ``hdp_ram_sp``.
+* The solver's working matrix sits in 1R1W register files and the per-channel coefficient store in a
+  single-port memory, both through the RAM wrappers. The store is not reset, so every copy carries an
+  identity flag.
+
+Number formats
+--------------
+
+==========================  ====================================================================
+Signal                      Format
+==========================  ====================================================================
+transmit samples            16-bit signed I and Q, full scale 1.0 = 2^15
+observation samples         14-bit signed I and Q, full scale 2^13, stored sign-extended to 16 bits
+envelope                    node index and 12-bit fraction (4096 = one)
+table gains                 18-bit signed I and Q, one = 2^15
+correlation accumulators    48-bit, block-shifted per basis order
+solver                      IEEE-754 binary32, complex as two words
+error power, thresholds     binary32
+==========================  ====================================================================
+
+The exact rounding of every stage is given in the unit notes.
+
+Orthogonal basis
+----------------
+
+The polynomial is fitted in an orthogonal form of the memory polynomial,
+psi_km(n) = s(n−m) q_k(|s(n−m)|) for k = 1 .. K and m = 0 .. M−1, with coefficient index
+j = (k−1)·M + m and
+
+.. math::
+
+   q_k(r) = \sum_{l=1}^{k} (-1)^{l+k} \frac{(k+l)!}{(l-1)!\,(l+1)!\,(k-l)!} r^{l-1}
+
+so q_1 = 1, q_2 = 4r − 3 and q_3 = 15r² − 20r + 6. These are the polynomials orthogonal for an envelope
+uniformly distributed on [0, 1]. They span the same space as the plain powers s|s|^(k−1), but the
+equilibrated normal equations are orders of magnitude better conditioned, which binary32 needs. The
+conversion to tables evaluates the same q_k at the 64 nodes r_j = j/63 of every tap.
+
+Adaptation
+----------
+
+One polynomial round is CAPTURE, ALIGN, SOLVE and COMMIT, normally followed by VERIFY. The ILA fit uses
+the basis on the normalised observation y~ and the target u regenerated bit-exactly from the captured
+reference by the replica actuator. two_pass first fits the postdistorter P in the same way, loads the
+replica with P, and fits the predistorter with the basis on the aligned reference and the target
+P(x_al), following the proposed structure in "Analysis of different predistortion structures and
+efficient least-square adaptive algorithms" (section 4). The gain table adapts only after the polynomial
+stage has converged, with the polynomial stage treated as part of the PA, following "Joint Polynomial and
+Look-Up-Table Predistortion Power Amplifier Linearization". Table adaptation by LMS is not built in this
+release.
+
+Cycle budget of one ILA round (N = 1024, K·M = 15):
+
+===========================================  ==========
+Phase                                        Cycles
+===========================================  ==========
+CAPTURE (settle 256, margin, 1024 samples)   1,600
+ALIGN (131 lags, 8 per pass, fine and gain)  5,000
+replica load, 34 correlation passes          37,000
+equilibration, Cholesky, solves, EP          8,000
+conversion of 3 x 64 nodes, shadow writes    3,000
+total, CAPTURE to commit-ready               54,600
+===========================================  ==========
+
+The requirement is under 60,000 cycles. The measured figure is reported in the README with the make
+target that measured it.

@@ -1,0 +1,15 @@
+Hadleigh-DPD
+============
+
+.. toctree::
+   :maxdepth: 2
+
+   architecture
+   interface
+   units/cfr
+   units/actuator
+   units/observation
+   units/solver
+   units/control
+   design_review
+   testplan
