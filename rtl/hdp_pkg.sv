@@ -51,6 +51,7 @@ package hdp_pkg;
   localparam int unsigned LAT_INGRESS = 1;
   localparam int unsigned LAT_CFR_STAGE = 44;
   localparam int unsigned LAT_CFR = 2 * LAT_CFR_STAGE;
+  localparam int unsigned LAT_MAG = 9;  // envelope, inside LAT_LUT and LAT_MPOLY
   localparam int unsigned LAT_LUT = 14;
   localparam int unsigned LAT_MPOLY = 17;
   localparam int unsigned LAT_PROT = 4;
@@ -288,7 +289,11 @@ package hdp_pkg;
   localparam int unsigned IRQ_W = 4;
 
   // FLOAT CONSTANTS
-  localparam logic [FP_W-1:0] FP_ZERO = 32'h0000_0000;
-  localparam logic [FP_W-1:0] FP_ONE = 32'h3F80_0000;
+  localparam logic [FP_W-1:0] FLOAT_ZERO = 32'h0000_0000;
+  localparam logic [FP_W-1:0] FLOAT_ONE = 32'h3F80_0000;
+
+  // SOLVER PIPELINE
+  localparam int unsigned LAT_FMA = 6;  // binary32 fused multiply-add
+  localparam int unsigned LAT_CFMA = 2 * LAT_FMA;  // complex, two cascaded pairs
 
 endpackage

@@ -1,0 +1,110 @@
+// Job, pass and working-store hazard checks of hdp_solve.
+module hdp_solve_chk
+  import hdp_pkg::*;
+  import hdp_solve_pkg::*;
+(
+    input logic                 clk,
+    input logic                 rst_n,
+    input logic                 job_req,
+    input logic                 job_ready,
+    input logic                 job_done,
+    input logic                 job_busy,
+    input logic                 pass_req,
+    input logic                 pass_ready,
+    input logic                 pass_basis_on_x,
+    input logic                 issue,
+    input logic                 read_a,
+    input logic                 read_b,
+    input logic                 read_c,
+    input logic [WS_ADDR_W-1:0] addr_a,
+    input logic [WS_ADDR_W-1:0] addr_b,
+    input logic [WS_ADDR_W-1:0] addr_c,
+    input logic                 write_d,
+    input logic [WS_ADDR_W-1:0] addr_d,
+    input logic                 ws_we
+);
+
+  localparam int unsigned WRITE_DELAY = LAT_CFMA + 2;
+
+  // Writes issued and not yet in the working store
+  logic [WRITE_DELAY-1:0] pending_valid;
+  logic [WRITE_DELAY-1:0][WS_ADDR_W-1:0] pending_addr;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      pending_valid <= '0;
+    end else begin
+      pending_valid <= {pending_valid[WRITE_DELAY-2:0], issue && write_d};
+      pending_addr <= {pending_addr[WRITE_DELAY-2:0], addr_d};
+    end
+  end
+
+  function automatic logic hits_pending(input logic [WS_ADDR_W-1:0] addr,
+                                        input logic [WRITE_DELAY-1:0] valid,
+                                        input logic [WRITE_DELAY-1:0][WS_ADDR_W-1:0] addrs);
+    hits_pending = 1'b0;
+    for (int stage = 0; stage < WRITE_DELAY; stage++) begin
+      if (valid[stage] && (addrs[stage] == addr)) hits_pending = 1'b1;
+    end
+  endfunction
+
+  // SCHEDULE HAZARDS
+  read_a_after_write :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      issue && read_a |-> !hits_pending(addr_a, pending_valid, pending_addr));
+
+  read_b_after_write :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      issue && read_b |-> !hits_pending(addr_b, pending_valid, pending_addr));
+
+  read_c_after_write :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      issue && read_c |-> !hits_pending(addr_c, pending_valid, pending_addr));
+
+  // JOB HANDSHAKE
+  ready_only_when_idle :
+  assert property (@(posedge clk) disable iff (!rst_n) job_ready |-> !job_busy);
+
+  done_ends_job :
+  assert property (@(posedge clk) disable iff (!rst_n) job_done |=> !job_busy);
+
+  accepted_job_runs :
+  assert property (@(posedge clk) disable iff (!rst_n) job_req && job_ready |=> job_busy);
+
+  // PASS REQUEST
+  pass_request_held :
+  assert property (@(posedge clk) disable iff (!rst_n) pass_req && !pass_ready |=> pass_req);
+
+  pass_request_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      pass_req && !pass_ready |=> $stable(pass_basis_on_x));
+
+  passes_only_in_jobs :
+  assert property (@(posedge clk) disable iff (!rst_n) pass_req |-> job_busy);
+
+  store_writes_only_in_jobs :
+  assert property (@(posedge clk) disable iff (!rst_n) ws_we |-> job_busy);
+
+endmodule
+
+bind hdp_solve hdp_solve_chk u_solve_chk (
+    .clk(clk),
+    .rst_n(rst_n),
+    .job_req(job.req),
+    .job_ready(job.ready),
+    .job_done(job.done),
+    .job_busy(job.busy),
+    .pass_req(pass.req),
+    .pass_ready(pass.ready),
+    .pass_basis_on_x(pass.basis_on_x),
+    .issue(issue),
+    .read_a(!ui.a.from_const),
+    .read_b(!ui.b.from_const),
+    .read_c(!ui.c.from_const && !(ui.c_first_zero && (loop_k == k_first))),
+    .addr_a(addr_a),
+    .addr_b(addr_b),
+    .addr_c(addr_c),
+    .write_d(ui.write),
+    .addr_d(addr_d),
+    .ws_we(ws_we)
+);

@@ -1,0 +1,775 @@
+// Microsequenced binary32 least-squares engine on one complex FMA pipeline.
+module hdp_solve
+  import hdp_pkg::*;
+  import hdp_solve_pkg::*;
+#(
+    parameter int unsigned NUM_CHANNELS = 4,
+    parameter int unsigned POLY_ORDER = 5,
+    parameter int unsigned MEMORY_DEPTH = 3,
+    parameter int unsigned LUT_NODES = 32
+) (
+    input logic clk,
+    input logic rst_n,
+
+    hdp_cfg_if.unit    cfg,
+    hdp_job_if.engine  job,
+    hdp_pass_if.master pass,
+    hdp_tbl_wr_if.src  tbl_wr,
+    hdp_bank_if.mon    bank,
+    hdp_win_if.slave   win
+);
+
+  localparam int unsigned NUM_COEFS = POLY_ORDER * MEMORY_DEPTH;
+  localparam int unsigned PAD_CYCLES = LAT_CFMA + 3;  // issue to write, so a read sees the write
+  localparam int unsigned ITER_W = 9;
+  localparam int unsigned OUTSTANDING_W = 5;
+  localparam logic [FP_W-1:0] FP_HALF = 32'h3F00_0000;
+  localparam logic [FP_W-1:0] FP_NEG_ONE = 32'hBF80_0000;
+  localparam logic [FP_W-1:0] FP_MIN_NORMAL = 32'h0080_0000;
+  localparam logic [FP_W-1:0] SIGN_BIT = 32'h8000_0000;
+
+  typedef logic signed [BOUND_W-1:0] bound_t;
+
+  typedef enum logic [3:0] {
+    SS_IDLE,
+    SS_DECODE,
+    SS_LOOP_START,
+    SS_ISSUE,
+    SS_DRAIN,
+    SS_PASS,
+    SS_LOAD,
+    SS_TABLE,
+    SS_STORE,
+    SS_FINISH
+  } state_e;
+
+  // JOB REGISTERS
+  state_e state;
+  logic [UPC_W-1:0] upc;
+  uinstr_t rom_instr;
+  uinstr_t ui;
+  hdp_job_t run;
+  logic run_verify;
+  logic [FP_W-1:0] run_ep_base;
+  logic [FP_W-1:0] run_ep_prev;
+  logic run_ep_prev_valid;
+  logic [FP_W-1:0] lambda;
+
+  logic [UPC_W-1:0] upc_solve;
+
+  hdp_solve_ucode u_ucode (
+      .upc(upc),
+      .instr(rom_instr),
+      .upc_solve(upc_solve)
+  );
+
+  // LOOP COUNTERS
+  bound_t loop_j;
+  bound_t loop_k;
+  bound_t loop_i;
+  logic [5:0] node;  // i_hi, the slow companion of i
+  logic [1:0] tap;  // i_lo, i modulo M
+  logic [ITER_W-1:0] slot;
+
+  function automatic bound_t bound_value(input bound_e sel, input bound_t j, input bound_t k);
+    unique case (sel)
+      BD_ZERO: bound_value = '0;
+      BD_J: bound_value = j;
+      BD_J_INC: bound_value = j + 1'b1;
+      BD_J_DEC: bound_value = j - 1'b1;
+      BD_K_INC: bound_value = k + 1'b1;
+      BD_N_DEC: bound_value = bound_t'(NUM_COEFS - 1);
+      BD_KO_DEC: bound_value = bound_t'(POLY_ORDER - 1);
+      BD_KO_SUB2: bound_value = bound_t'(POLY_ORDER - 2);
+      BD_NODES: bound_value = bound_t'(POLY_NODES * MEMORY_DEPTH - 1);
+      default: bound_value = '0;
+    endcase
+  endfunction
+
+  bound_t k_first;
+  bound_t k_last;
+  bound_t k_next;
+  bound_t i_first_now;
+  bound_t i_first_next;
+  bound_t i_last;
+  logic k_empty;
+  logic k_final;
+  logic i_active;
+  logic pass_over;
+
+  always_comb begin
+    k_first = bound_value(ui.k_down ? ui.k_hi : ui.k_lo, loop_j, loop_k);
+    k_last = bound_value(ui.k_down ? ui.k_lo : ui.k_hi, loop_j, loop_k);
+    k_empty = ui.k_down ? (k_first < k_last) : (k_first > k_last);
+    k_final = loop_k == k_last;
+    k_next = ui.k_down ? loop_k - 1'b1 : loop_k + 1'b1;
+    i_first_now = bound_value(ui.i_lo, loop_j, k_first);
+    i_first_next = bound_value(ui.i_lo, loop_j, k_next);
+    i_last = bound_value(ui.i_hi, loop_j, loop_k);
+    i_active = loop_i <= i_last;
+    pass_over = !i_active && !(ui.pad && (slot < ITER_W'(PAD_CYCLES)));
+  end
+
+  // ADDRESS GENERATORS
+  function automatic logic [WS_ROW_W-1:0] index_value(input index_sel_e sel,
+                                                      input logic [WS_ROW_W-1:0] fixed,
+                                                      input bound_t i, input bound_t j,
+                                                      input bound_t k);
+    unique case (sel)
+      SEL_I: index_value = i[WS_ROW_W-1:0];
+      SEL_J: index_value = j[WS_ROW_W-1:0];
+      SEL_K: index_value = k[WS_ROW_W-1:0];
+      default: index_value = fixed;
+    endcase
+  endfunction
+
+  function automatic logic [WS_ADDR_W-1:0] operand_addr(input operand_t op, input bound_t i,
+                                                        input bound_t j, input bound_t k,
+                                                        input logic [5:0] node_index,
+                                                        input logic [1:0] tap_index);
+    logic [WS_COL_W-1:0] coef_col;
+    coef_col = WS_COL_W'(k[2:0] * 3'(MEMORY_DEPTH)) + WS_COL_W'(tap_index);
+    unique case (op.mode)
+      AM_NODE_TAP: operand_addr = WS_ADDR_W'({node_index, tap_index});
+      AM_KM: operand_addr = {op.row, coef_col};
+      default:
+      operand_addr = {
+        index_value(op.row_sel, op.row, i, j, k), index_value(op.col_sel, op.col, i, j, k)
+      };
+    endcase
+  endfunction
+
+  // CONSTANTS
+  logic [FP_W-1:0] q_value;
+  logic [FP_W-1:0] node_value;
+  logic [6:0] rsqrt_index;
+  logic [5:0] recip_index;
+  logic [22:0] rsqrt_frac;
+  logic [22:0] recip_frac;
+
+  hdp_solve_rom u_rom (
+      .rsqrt_index(rsqrt_index),
+      .recip_index(recip_index),
+      .q_order(loop_k[2:0]),
+      .q_power(node[2:0]),
+      .node(node),
+      .rsqrt_frac(rsqrt_frac),
+      .recip_frac(recip_frac),
+      .q_value(q_value),
+      .node_value(node_value)
+  );
+
+  function automatic logic [FP_W-1:0] const_value(
+      input const_e sel, input logic [FP_W-1:0] lambda_value, input logic [FP_W-1:0] threshold,
+      input logic [FP_W-1:0] ep_base, input logic [FP_W-1:0] margin,
+      input logic [FP_W-1:0] ep_prev, input logic [FP_W-1:0] conv,
+      input logic [FP_W-1:0] q_coef, input logic [FP_W-1:0] node_env);
+    unique case (sel)
+      CK_ONE: const_value = FLOAT_ONE;
+      CK_HALF: const_value = FP_HALF;
+      CK_NEG_ONE: const_value = FP_NEG_ONE;
+      CK_LAMBDA: const_value = lambda_value;
+      CK_SINGULAR: const_value = threshold;
+      CK_MIN_NORM: const_value = FP_MIN_NORMAL;
+      CK_EP_BASE: const_value = ep_base;
+      CK_MARGIN: const_value = margin;
+      CK_EP_PREV: const_value = ep_prev;
+      CK_CONV: const_value = conv;
+      CK_QCOEF: const_value = q_coef;
+      CK_NODE: const_value = node_env;
+      default: const_value = FLOAT_ZERO;
+    endcase
+  endfunction
+
+  // ISSUE
+  logic issue;
+  logic [WS_ADDR_W-1:0] addr_a;
+  logic [WS_ADDR_W-1:0] addr_b;
+  logic [WS_ADDR_W-1:0] addr_c;
+  logic [WS_ADDR_W-1:0] addr_d;
+  logic [FP_W-1:0] const_a;
+  logic [FP_W-1:0] const_b;
+  logic [FP_W-1:0] const_c;
+
+  always_comb begin
+    issue = (state == SS_ISSUE) && i_active;
+    addr_a = operand_addr(ui.a, loop_i, loop_j, loop_k, node, tap);
+    addr_b = operand_addr(ui.b, loop_i, loop_j, loop_k, node, tap);
+    addr_c = operand_addr(ui.c, loop_i, loop_j, loop_k, node, tap);
+    addr_d = operand_addr(ui.d, loop_i, loop_j, loop_k, node, tap);
+    const_a = const_value(ui.a.konst, lambda, cfg.glob.singular_threshold, run_ep_base,
+                          cfg.glob.verify_margin, run_ep_prev, cfg.glob.conv_threshold, q_value,
+                          node_value);
+    const_b = const_value(ui.b.konst, lambda, cfg.glob.singular_threshold, run_ep_base,
+                          cfg.glob.verify_margin, run_ep_prev, cfg.glob.conv_threshold, q_value,
+                          node_value);
+    const_c = const_value(ui.c.konst, lambda, cfg.glob.singular_threshold, run_ep_base,
+                          cfg.glob.verify_margin, run_ep_prev, cfg.glob.conv_threshold, q_value,
+                          node_value);
+  end
+
+  // WORKING STORE
+  logic ws_read_a;
+  logic [WS_ADDR_W-1:0] ws_addr_a;
+  hdp_cfloat_t ws_data_a;
+  hdp_cfloat_t ws_data_b;
+  hdp_cfloat_t ws_data_c;
+  logic ws_we;
+  logic [WS_ADDR_W-1:0] ws_wr_addr;
+  hdp_cfloat_t ws_wr_data;
+  logic [ITER_W-1:0] move_index;  // LOAD, TABLE and STORE element counter
+  logic [5:0] move_node;
+  logic [1:0] move_tap;
+
+  always_comb begin
+    ws_read_a = issue;
+    ws_addr_a = addr_a;
+    if (state == SS_TABLE) begin
+      ws_read_a = 1'b1;
+      ws_addr_a = WS_ADDR_W'({move_node, move_tap});
+    end else if (state == SS_STORE) begin
+      ws_read_a = 1'b1;
+      ws_addr_a = {ROW_P, move_index[WS_COL_W-1:0]};
+    end
+  end
+
+  hdp_ram_1r1w #(
+      .WIDTH(2 * FP_W),
+      .DEPTH(WS_DEPTH)
+  ) u_ws_a (
+      .clk(clk),
+      .wr_en(ws_we),
+      .wr_addr(ws_wr_addr),
+      .wr_data(ws_wr_data),
+      .rd_en(ws_read_a),
+      .rd_addr(ws_addr_a),
+      .rd_data(ws_data_a)
+  );
+
+  hdp_ram_1r1w #(
+      .WIDTH(2 * FP_W),
+      .DEPTH(WS_DEPTH)
+  ) u_ws_b (
+      .clk(clk),
+      .wr_en(ws_we),
+      .wr_addr(ws_wr_addr),
+      .wr_data(ws_wr_data),
+      .rd_en(issue),
+      .rd_addr(addr_b),
+      .rd_data(ws_data_b)
+  );
+
+  hdp_ram_1r1w #(
+      .WIDTH(2 * FP_W),
+      .DEPTH(WS_DEPTH)
+  ) u_ws_c (
+      .clk(clk),
+      .wr_en(ws_we),
+      .wr_addr(ws_wr_addr),
+      .wr_data(ws_wr_data),
+      .rd_en(issue),
+      .rd_addr(addr_c),
+      .rd_data(ws_data_c)
+  );
+
+  // OPERAND STAGE
+  logic op_valid;
+  uinstr_t op_ui;
+  logic op_c_zero;
+  logic [FP_W-1:0] op_const_a;
+  logic [FP_W-1:0] op_const_b;
+  logic [FP_W-1:0] op_const_c;
+  logic [WS_ADDR_W-1:0] op_addr_d;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) op_valid <= 1'b0;
+    else op_valid <= issue;
+  end
+
+  always_ff @(posedge clk) begin
+    op_ui <= ui;
+    op_c_zero <= ui.c_first_zero && (loop_k == k_first);
+    op_const_a <= const_a;
+    op_const_b <= const_b;
+    op_const_c <= const_c;
+    op_addr_d <= addr_d;
+  end
+
+  hdp_cfloat_t operand_a;
+  hdp_cfloat_t operand_b;
+  hdp_cfloat_t operand_c;
+
+  always_comb begin
+    operand_a = op_ui.a.from_const ? '{im: FLOAT_ZERO, re: op_const_a} : ws_data_a;
+    if (op_ui.a_real) operand_a.im = FLOAT_ZERO;
+    operand_b = op_ui.b.from_const ? '{im: FLOAT_ZERO, re: op_const_b} : ws_data_b;
+    if (op_ui.b_real) operand_b.im = FLOAT_ZERO;
+    if (op_ui.b_neg) operand_b = '{im: operand_b.im ^ SIGN_BIT, re: operand_b.re ^ SIGN_BIT};
+    operand_c = op_ui.c.from_const ? '{im: FLOAT_ZERO, re: op_const_c} : ws_data_c;
+    if (op_c_zero) operand_c = '0;
+  end
+
+  // COMPARE
+  function automatic logic fp_less(input logic [FP_W-1:0] x, input logic [FP_W-1:0] y);
+    logic x_nan;
+    logic y_nan;
+    x_nan = (x[30:23] == 8'hFF) && (x[22:0] != '0);
+    y_nan = (y[30:23] == 8'hFF) && (y[22:0] != '0);
+    if (x_nan || y_nan) fp_less = 1'b0;
+    else if ((x[30:0] == '0) && (y[30:0] == '0)) fp_less = 1'b0;
+    else if (x[31] != y[31]) fp_less = x[31];
+    else if (x[31]) fp_less = x[30:0] > y[30:0];
+    else fp_less = x[30:0] < y[30:0];
+  endfunction
+
+  function automatic logic fp_nan(input logic [FP_W-2:0] magnitude);
+    fp_nan = (magnitude[30:23] == 8'hFF) && (magnitude[22:0] != '0);
+  endfunction
+
+  logic flag_singular;
+  logic flag_den_ok;
+  logic flag_rose;
+  logic flag_close;
+  logic job_start;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      flag_singular <= 1'b0;
+      flag_den_ok <= 1'b0;
+      flag_rose <= 1'b0;
+      flag_close <= 1'b0;
+    end else if (job_start) begin
+      flag_singular <= 1'b0;
+      flag_den_ok <= 1'b0;
+      flag_rose <= 1'b0;
+      flag_close <= 1'b0;
+    end else if (op_valid) begin
+      unique case (op_ui.cmp)
+        CMP_SING_GE: begin
+          if (fp_nan(operand_a.re[FP_W-2:0]) || fp_less(operand_a.re, operand_b.re)) flag_singular <= 1'b1;
+        end
+        CMP_DEN: flag_den_ok <= fp_less(operand_b.re, operand_a.re);
+        CMP_ROSE: flag_rose <= fp_less(operand_b.re, operand_a.re);
+        CMP_CLOSE: flag_close <= fp_less({1'b0, operand_a.re[30:0]}, operand_b.re);
+        default: ;
+      endcase
+    end
+  end
+
+  // COMPLEX FMA
+  logic fma_in_valid;
+  logic fma_conj;
+  hdp_cfloat_t fma_a;
+  hdp_cfloat_t fma_b;
+  hdp_cfloat_t fma_c;
+  logic fma_out_valid;
+  hdp_cfloat_t fma_y;
+  logic [WS_ADDR_W-1:0] fma_addr_d;
+  logic fma_write;
+  writeback_e fma_wb;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) fma_in_valid <= 1'b0;
+    else fma_in_valid <= op_valid;
+  end
+
+  always_ff @(posedge clk) begin
+    fma_conj <= op_ui.a_conj;
+    fma_a <= operand_a;
+    fma_b <= operand_b;
+    fma_c <= operand_c;
+    fma_addr_d <= op_addr_d;
+    fma_write <= op_ui.write;
+    fma_wb <= op_ui.wb;
+  end
+
+  hdp_cfma u_cfma (
+      .clk(clk),
+      .rst_n(rst_n),
+      .in_valid(fma_in_valid),
+      .conj_a(fma_conj),
+      .a(fma_a),
+      .b(fma_b),
+      .c(fma_c),
+      .out_valid(fma_out_valid),
+      .y(fma_y)
+  );
+
+  // WRITE-BACK
+  logic [LAT_CFMA-1:0][WS_ADDR_W-1:0] wb_addr_pipe;
+  logic [LAT_CFMA-1:0] wb_write_pipe;
+  logic [LAT_CFMA-1:0][1:0] wb_mode_pipe;
+
+  always_ff @(posedge clk) begin
+    wb_addr_pipe <= {wb_addr_pipe[LAT_CFMA-2:0], fma_addr_d};
+    wb_write_pipe <= {wb_write_pipe[LAT_CFMA-2:0], fma_write};
+    wb_mode_pipe <= {wb_mode_pipe[LAT_CFMA-2:0], fma_wb};
+  end
+
+  logic [WS_ADDR_W-1:0] wb_addr;
+  logic wb_write;
+  writeback_e wb_mode;
+  hdp_cfloat_t wb_data;
+  logic signed [9:0] seed_exp;
+
+  always_comb begin
+    wb_addr = wb_addr_pipe[LAT_CFMA-1];
+    wb_write = fma_out_valid && wb_write_pipe[LAT_CFMA-1];
+    wb_mode = writeback_e'(wb_mode_pipe[LAT_CFMA-1]);
+    rsqrt_index = {~fma_y.re[23], fma_y.re[22:17]};
+    recip_index = fma_y.re[22:17];
+    seed_exp = '0;
+    wb_data = fma_y;
+    unique case (wb_mode)
+      WB_RSQRT: begin
+        seed_exp = 10'sd126 - ((10'(fma_y.re[30:23]) - 10'sd127) >>> 1);
+        wb_data = '{im: FLOAT_ZERO, re: {1'b0, seed_exp[7:0], rsqrt_frac}};
+      end
+      WB_RECIP: begin
+        seed_exp = 10'sd253 - 10'(fma_y.re[30:23]);
+        if (seed_exp < 10'sd1) wb_data = '{im: FLOAT_ZERO, re: FLOAT_ZERO};
+        else wb_data = '{im: FLOAT_ZERO, re: {fma_y.re[31], seed_exp[7:0], recip_frac}};
+      end
+      default: ;
+    endcase
+  end
+
+  // Ops issued and not yet written; an instruction starts only when this is zero.
+  logic [OUTSTANDING_W-1:0] outstanding;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) outstanding <= '0;
+    else outstanding <= outstanding + OUTSTANDING_W'(issue) - OUTSTANDING_W'(fma_out_valid);
+  end
+
+  // EP REGISTER
+  logic [FP_W-1:0] ep_value;
+
+  always_ff @(posedge clk) begin
+    if (wb_write && (wb_addr == ADDR_EP)) ep_value <= flag_den_ok ? wb_data.re : FLOAT_ZERO;
+  end
+
+  // COEFFICIENT STORE
+  logic store_rd_en;
+  hdp_cfloat_t store_rd_data;
+  logic store_rd_identity;
+  logic store_wr_en;
+  logic load_pending;
+  logic [COEF_INDEX_W-1:0] load_index;
+  logic [COEF_INDEX_W-1:0] store_index;
+
+  hdp_solve_store #(
+      .NUM_CHANNELS(NUM_CHANNELS),
+      .NUM_COEFS(NUM_COEFS),
+      .LUT_NODES(LUT_NODES)
+  ) u_store (
+      .clk(clk),
+      .rst_n(rst_n),
+      .clear(bank.clear),
+      .poly_active(bank.poly_active),
+      .job_busy(job.busy),
+      .rd_en(store_rd_en),
+      .rd_channel(run.channel),
+      .rd_index(move_index[COEF_INDEX_W-1:0]),
+      .rd_data(store_rd_data),
+      .rd_identity(store_rd_identity),
+      .wr_en(store_wr_en),
+      .wr_channel(run.channel),
+      .wr_index(store_index),
+      .wr_data(ws_data_a),
+      .win(win)
+  );
+
+  // PASSES
+  logic pass_start;
+  logic pass_finished;
+  logic pass_we;
+  logic [WS_ADDR_W-1:0] pass_addr;
+  hdp_cfloat_t pass_data;
+  logic cancel;
+
+  hdp_solve_pass #(
+      .NUM_COEFS(NUM_COEFS)
+  ) u_pass (
+      .clk(clk),
+      .rst_n(rst_n),
+      .start(pass_start),
+      .cancel(cancel),
+      .with_ep(ui.flag),
+      .ep_only(ui.pad),
+      .basis_on_x(ui.basis_on_x),
+      .len(run.len),
+      .finished(pass_finished),
+      .pass(pass),
+      .ws_we(pass_we),
+      .ws_addr(pass_addr),
+      .ws_data(pass_data)
+  );
+
+  // WORKING STORE WRITE PORT
+  always_comb begin
+    ws_we = wb_write;
+    ws_wr_addr = wb_addr;
+    ws_wr_data = wb_data;
+    if (pass_we) begin
+      ws_we = 1'b1;
+      ws_wr_addr = pass_addr;
+      ws_wr_data = pass_data;
+    end else if (load_pending) begin
+      ws_we = 1'b1;
+      ws_wr_addr = {ROW_P, load_index};
+      if (!store_rd_identity) ws_wr_data = store_rd_data;
+      else if (load_index == '0) ws_wr_data = '{im: FLOAT_ZERO, re: FLOAT_ONE};
+      else ws_wr_data = '0;
+    end
+  end
+
+  // TABLE WRITES
+  logic table_read_q;
+  logic table_out_valid;
+  logic [5:0] table_node_q;
+  logic [5:0] table_node_out;
+  logic [1:0] table_tap_q;
+  logic [1:0] table_tap_out;
+  logic table_replica;
+  logic signed [COEF_W-1:0] fixed_re;
+  logic signed [COEF_W-1:0] fixed_im;
+
+  hdp_solve_tofix u_tofix_re (
+      .clk(clk),
+      .value(ws_data_a.re),
+      .fixed(fixed_re)
+  );
+
+  hdp_solve_tofix u_tofix_im (
+      .clk(clk),
+      .value(ws_data_a.im),
+      .fixed(fixed_im)
+  );
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      table_read_q <= 1'b0;
+      table_out_valid <= 1'b0;
+    end else begin
+      table_read_q <= (state == SS_TABLE) && !cancel;
+      table_out_valid <= table_read_q && !cancel;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    table_node_q <= move_node;
+    table_tap_q <= move_tap;
+    table_node_out <= table_node_q;
+    table_tap_out <= table_tap_q;
+  end
+
+  assign tbl_wr.valid = table_out_valid;
+  assign tbl_wr.replica = table_replica;
+  assign tbl_wr.channel = run.channel;
+  assign tbl_wr.stage = STAGE_POLY;
+  assign tbl_wr.tap = table_tap_out;
+  assign tbl_wr.node = table_node_out;
+  assign tbl_wr.data = '{q: fixed_im, i: fixed_re};
+
+  // SEQUENCER
+  logic move_last;
+  logic branch_taken;
+
+  assign cancel = job.abort && (state != SS_IDLE);
+  assign store_rd_en = (state == SS_LOAD) && !cancel;
+  assign job_start = job.req && (state == SS_IDLE);
+
+  always_comb begin
+    unique case (state)
+      SS_LOAD, SS_STORE: move_last = move_index == ITER_W'(NUM_COEFS - 1);
+      default: move_last = move_index == ITER_W'(POLY_NODES * MEMORY_DEPTH - 1);
+    endcase
+    unique case (ui.branch)
+      BR_SINGULAR: branch_taken = flag_singular;
+      BR_ROSE: branch_taken = flag_rose;
+      BR_NOT_VERIFY: branch_taken = !run_verify;
+      BR_ILA: branch_taken = run.mode == MODE_ILA;
+      default: branch_taken = 1'b1;
+    endcase
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      state <= SS_IDLE;
+      upc <= '0;
+      job.done <= 1'b0;
+      job.status <= ST_OK;
+      pass_start <= 1'b0;
+      load_pending <= 1'b0;
+      store_wr_en <= 1'b0;
+    end else begin
+      job.done <= 1'b0;
+      pass_start <= 1'b0;
+      load_pending <= store_rd_en;
+      store_wr_en <= state == SS_STORE;
+
+      if (cancel) begin
+        state <= SS_IDLE;
+        job.done <= 1'b1;
+        job.status <= ST_FAULT;
+        load_pending <= 1'b0;
+        store_wr_en <= 1'b0;
+      end else begin
+        unique case (state)
+          SS_IDLE: begin
+            if (job.req) begin
+              unique case (job.job.kind)
+                JOB_SOLVE: begin
+                  upc <= upc_solve;
+                  state <= SS_DECODE;
+                end
+                JOB_EP: begin
+                  upc <= '0;
+                  state <= SS_DECODE;
+                end
+                default: begin
+                  job.status <= ST_BAD_COMMAND;
+                  state <= SS_FINISH;
+                end
+              endcase
+            end
+          end
+
+          SS_DECODE: begin
+            unique case (rom_instr.kind)
+              UK_VEC: state <= SS_LOOP_START;
+              UK_JSET: upc <= upc + 1'b1;
+              UK_JNEXT, UK_BRANCH: ;
+              UK_PASS: begin
+                pass_start <= 1'b1;
+                state <= SS_PASS;
+              end
+              UK_LOAD: state <= SS_LOAD;
+              UK_TABLE: state <= SS_TABLE;
+              UK_STORE: state <= SS_STORE;
+              default: begin
+                unique case (rom_instr.done)
+                  DS_SINGULAR: job.status <= ST_SINGULAR;
+                  DS_ROLLED_BACK: job.status <= ST_ROLLED_BACK;
+                  default: job.status <= ST_OK;
+                endcase
+                state <= SS_FINISH;
+              end
+            endcase
+            if (rom_instr.kind == UK_BRANCH || rom_instr.kind == UK_JNEXT) state <= SS_DRAIN;
+          end
+
+          SS_LOOP_START: state <= k_empty ? SS_DRAIN : SS_ISSUE;
+
+          SS_ISSUE: if (pass_over && k_final) state <= SS_DRAIN;
+
+          SS_DRAIN: begin
+            if (outstanding == '0) begin
+              state <= SS_DECODE;
+              if (ui.kind == UK_BRANCH && branch_taken) upc <= ui.target;
+              else if (ui.kind == UK_JNEXT && ui.flag && (loop_j != 0)) upc <= ui.target;
+              else if (ui.kind == UK_JNEXT && !ui.flag && (loop_j != bound_t'(NUM_COEFS - 1)))
+                upc <= ui.target;
+              else upc <= upc + 1'b1;
+            end
+          end
+
+          SS_PASS: if (pass_finished) state <= SS_DRAIN;
+
+          SS_LOAD: if (move_last) state <= SS_DRAIN;
+
+          SS_TABLE: if (move_last) state <= SS_DRAIN;
+
+          SS_STORE: if (move_last) state <= SS_DRAIN;
+
+          SS_FINISH: begin
+            job.done <= 1'b1;
+            state <= SS_IDLE;
+          end
+
+          default: state <= SS_IDLE;
+        endcase
+      end
+    end
+  end
+
+  // Table writes drain two cycles after the last read, within the drain wait of the next
+  // instruction, which waits on nothing else after TABLE.
+  always_ff @(posedge clk) begin
+    if (state == SS_DECODE) ui <= rom_instr;
+    if (state == SS_DECODE && rom_instr.kind == UK_TABLE) table_replica <= rom_instr.flag;
+    load_index <= move_index[COEF_INDEX_W-1:0];
+    store_index <= move_index[COEF_INDEX_W-1:0];
+  end
+
+  // LOOP AND ELEMENT COUNTERS
+  always_ff @(posedge clk) begin
+    if (state == SS_DECODE && rom_instr.kind == UK_JSET) begin
+      loop_j <= rom_instr.flag ? bound_t'(NUM_COEFS - 1) : '0;
+    end else if (state == SS_DRAIN && outstanding == '0 && ui.kind == UK_JNEXT) begin
+      if (ui.flag && (loop_j != 0)) loop_j <= loop_j - 1'b1;
+      else if (!ui.flag && (loop_j != bound_t'(NUM_COEFS - 1))) loop_j <= loop_j + 1'b1;
+    end
+
+    if (state == SS_LOOP_START) begin
+      loop_k <= k_first;
+      loop_i <= i_first_now;
+      slot <= '0;
+      node <= '0;
+      tap <= '0;
+    end else if (state == SS_ISSUE) begin
+      if (pass_over) begin
+        loop_k <= k_next;
+        loop_i <= i_first_next;
+        slot <= '0;
+        node <= '0;
+        tap <= '0;
+      end else begin
+        slot <= slot + 1'b1;
+        if (i_active) begin
+          loop_i <= loop_i + 1'b1;
+          if (tap == 2'(MEMORY_DEPTH - 1)) begin
+            tap <= '0;
+            node <= node + 1'b1;
+          end else begin
+            tap <= tap + 1'b1;
+          end
+        end
+      end
+    end
+
+    if (state == SS_DECODE) begin
+      move_index <= '0;
+      move_node <= '0;
+      move_tap <= '0;
+    end else if (state == SS_LOAD || state == SS_TABLE || state == SS_STORE) begin
+      move_index <= move_index + 1'b1;
+      if (move_tap == 2'(MEMORY_DEPTH - 1)) begin
+        move_tap <= '0;
+        move_node <= move_node + 1'b1;
+      end else begin
+        move_tap <= move_tap + 1'b1;
+      end
+    end
+  end
+
+  // JOB INTERFACE
+  always_ff @(posedge clk) begin
+    if (job_start) begin
+      run <= job.job;
+      run_verify <= job.verify;
+      run_ep_base <= job.ep_base;
+      run_ep_prev <= job.ep_prev;
+      run_ep_prev_valid <= job.ep_prev_valid;
+      lambda <= {1'b0, 8'd127 - {2'b00, job.job.exponent}, 23'd0};
+    end
+  end
+
+  assign job.ready = state == SS_IDLE;
+  assign job.busy = state != SS_IDLE;
+  assign job.ep = ep_value;
+  assign job.ep_rose = flag_rose;
+  assign job.ep_close = flag_close && run_ep_prev_valid;
+
+endmodule

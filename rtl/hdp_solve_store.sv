@@ -1,0 +1,171 @@
+// Float coefficient copies that mirror the actuator banks, with identity flags and the readback window.
+module hdp_solve_store
+  import hdp_pkg::*;
+#(
+    parameter int unsigned NUM_CHANNELS = 4,
+    parameter int unsigned NUM_COEFS = 15,
+    parameter int unsigned LUT_NODES = 32
+) (
+    input logic clk,
+    input logic rst_n,
+
+    input logic [NUM_CHANNELS-1:0] clear,
+    input logic [NUM_CHANNELS-1:0] poly_active,
+    input logic                    job_busy,
+
+    // engine access, active copy read and shadow copy write
+    input  logic                    rd_en,
+    input  logic [   CHANNEL_W-1:0] rd_channel,
+    input  logic [COEF_INDEX_W-1:0] rd_index,
+    output hdp_cfloat_t             rd_data,
+    output logic                    rd_identity,  // with rd_data
+    input  logic                    wr_en,
+    input  logic [   CHANNEL_W-1:0] wr_channel,
+    input  logic [COEF_INDEX_W-1:0] wr_index,
+    input  hdp_cfloat_t             wr_data,
+
+    hdp_win_if.slave win
+);
+
+  localparam int unsigned CH_W = NUM_CHANNELS > 1 ? $clog2(NUM_CHANNELS) : 1;
+  localparam int unsigned ENTRY_W = 6;
+  localparam int unsigned ADDR_W = CH_W + 2 + ENTRY_W;
+  localparam int unsigned DEPTH = NUM_CHANNELS * 4 * (1 << ENTRY_W);
+  localparam logic [9:0] WIN_POLY_ACTIVE = 10'h000;
+  localparam logic [9:0] WIN_POLY_SHADOW = 10'h040;
+  localparam logic [9:0] WIN_LUT_ACTIVE = 10'h080;
+  localparam logic [9:0] WIN_LUT_SHADOW = 10'h100;
+  localparam logic [9:0] WIN_END = 10'h180;
+
+  // The stage bit is kept in the address so that table copies can join later.
+  function automatic logic [ADDR_W-1:0] store_addr(input logic [CH_W-1:0] channel,
+                                                   input logic copy,
+                                                   input logic [ENTRY_W-1:0] entry);
+    store_addr = {channel, 1'b0, copy, entry};
+  endfunction
+
+  // IDENTITY FLAGS
+  // Table copies are never written by the solver, so they always read as identity.
+  logic [NUM_CHANNELS-1:0][1:0] poly_identity;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      poly_identity <= '1;
+    end else begin
+      if (wr_en) poly_identity[wr_channel[CH_W-1:0]][!poly_active[wr_channel[CH_W-1:0]]] <= 1'b0;
+      for (int channel = 0; channel < NUM_CHANNELS; channel++) begin
+        if (clear[channel]) poly_identity[channel] <= '1;
+      end
+    end
+  end
+
+  // WINDOW DECODE
+  logic win_accept;
+  logic win_pending;
+  logic [CHANNEL_W-1:0] win_channel;
+  logic [9:0] win_offset;
+  logic win_poly;
+  logic win_lut;
+  logic win_shadow;
+  logic [ENTRY_W-1:0] win_entry;
+  logic win_mapped;
+  logic win_copy;
+  logic win_identity;
+
+  always_comb begin
+    win_accept = win.req && !win_pending;
+    win_channel = win.addr[12:10];
+    win_offset = win.addr[9:0];
+    win_poly = win_offset < WIN_LUT_ACTIVE;
+    win_lut = (win_offset >= WIN_LUT_ACTIVE) && (win_offset < WIN_END);
+    win_shadow = win_poly ? win_offset >= WIN_POLY_SHADOW : win_offset >= WIN_LUT_SHADOW;
+    win_entry = win_poly ? {1'b0, win_offset[5:1]} : win_offset[6:1];
+    win_mapped = (32'(win_channel) < NUM_CHANNELS) &&
+        ((win_poly && (32'(win_entry) < NUM_COEFS)) || (win_lut && (32'(win_entry) < LUT_NODES)));
+    win_copy = poly_active[win_channel[CH_W-1:0]] ^ win_shadow;
+    win_identity = win_lut || poly_identity[win_channel[CH_W-1:0]][win_copy];
+  end
+
+  // RAM PORT
+  logic ram_en;
+  logic ram_we;
+  logic [ADDR_W-1:0] ram_addr;
+  hdp_cfloat_t ram_rdata;
+
+  always_comb begin
+    ram_en = 1'b0;
+    ram_we = 1'b0;
+    ram_addr = '0;
+    if (wr_en) begin
+      ram_en = 1'b1;
+      ram_we = 1'b1;
+      ram_addr = store_addr(wr_channel[CH_W-1:0], !poly_active[wr_channel[CH_W-1:0]], ENTRY_W'(wr_index));
+    end else if (rd_en) begin
+      ram_en = 1'b1;
+      ram_addr = store_addr(rd_channel[CH_W-1:0], poly_active[rd_channel[CH_W-1:0]], ENTRY_W'(rd_index));
+    end else if (win_accept && !job_busy && win_mapped && !win_identity) begin
+      ram_en = 1'b1;
+      ram_addr = store_addr(win_channel[CH_W-1:0], win_copy, win_entry);
+    end
+  end
+
+  hdp_ram_sp #(
+      .WIDTH(2 * FP_W),
+      .DEPTH(DEPTH)
+  ) u_ram (
+      .clk(clk),
+      .en(ram_en),
+      .we(ram_we),
+      .addr(ram_addr),
+      .wdata(wr_data),
+      .rdata(ram_rdata)
+  );
+
+  // ENGINE READ
+  always_ff @(posedge clk) begin
+    if (rd_en) rd_identity <= poly_identity[rd_channel[CH_W-1:0]][poly_active[rd_channel[CH_W-1:0]]];
+  end
+
+  assign rd_data = ram_rdata;
+
+  // WINDOW REPLY
+  typedef enum logic [1:0] {
+    WR_ZERO,
+    WR_ONE,
+    WR_RAM
+  } win_reply_e;
+
+  win_reply_e win_reply;
+  logic win_err;
+  logic win_imag;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      win_pending <= 1'b0;
+    end else begin
+      win_pending <= win_accept;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (win_accept) begin
+      win_err <= job_busy;
+      win_imag <= win_offset[0];
+      if (job_busy || !win_mapped) win_reply <= WR_ZERO;
+      else if (!win_identity) win_reply <= WR_RAM;
+      else if (win_lut || (win_entry == '0)) win_reply <= WR_ONE;
+      else win_reply <= WR_ZERO;
+    end
+  end
+
+  always_comb begin
+    win.ack = win_pending;
+    win.err = win_err;
+    unique case (win_reply)
+      WR_RAM: win.rdata = win_imag ? ram_rdata.im : ram_rdata.re;
+      WR_ONE: win.rdata = win_imag ? FLOAT_ZERO : FLOAT_ONE;
+      default: win.rdata = '0;
+    endcase
+  end
+
+endmodule
