@@ -1,0 +1,286 @@
+Crest-factor reduction (hdp_cfr)
+================================
+
+Each transmitter has its own hdp_cfr. It contains two peak-cancellation stages in
+series, and both have the same structure with their own threshold, window and
+cancellation pulse. A stage finds local peaks of the envelope above its threshold,
+computes for each peak the excess that would bring it down to the threshold, and
+subtracts that excess shaped by a programmable 63-tap pulse centred on the peak. Four
+pulse generators per stage share the pulse. The main path is delayed to the pulse
+centre, so every sample leaves the unit exactly 88 cycles after it entered, whatever
+the data, the gaps or the settings.
+
+This note is the bit-exact specification of the unit. Everything below is integer
+arithmetic. Shifts written ``>>`` are arithmetic (floor) shifts.
+
+Ports
+-----
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 10 65
+
+   * - Port
+     - Dir
+     - Use
+   * - ``clk``, ``rst_n``
+     - in
+     - Clock and synchronous active-low reset
+   * - ``cfg.chan[CHANNEL].cfr_threshold[s]``
+     - in
+     - Threshold T of stage s (0 is the first stage), unsigned 16 bits
+   * - ``cfg.chan[CHANNEL].cfr_window[s]``
+     - in
+     - Half-window W of stage s, 4 bits
+   * - ``cfg.cfr_skipped[CHANNEL]``
+     - out
+     - Skipped-peak count of both stages, 32 bits
+   * - ``pulse_wr``
+     - in
+     - Pulse tap writes, taken when ``channel`` equals CHANNEL
+   * - ``in``
+     - in
+     - Sample and sideband from the ingress register
+   * - ``out``
+     - out
+     - Sample and sideband, 88 cycles after ``in``
+
+Formats
+-------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 18 60
+
+   * - Quantity
+     - Format
+     - Meaning
+   * - x, y (I and Q)
+     - signed 16
+     - Sample, full scale 1.0 = 2^15
+   * - p
+     - unsigned 32
+     - Squared envelope ``I*I + Q*Q``, at most 2^31
+   * - T
+     - unsigned 16
+     - Threshold on the amplitude, 2^15 = full scale
+   * - W
+     - unsigned 4
+     - Half-window, 0 reads as 1 and 9 to 15 read as 8
+   * - h[k] (I and Q)
+     - signed 16
+     - Pulse tap k (0 to 62), one = 2^14
+   * - K
+     - unsigned 16
+     - Excess gain ``1 - T/|x|``, one = 2^15
+   * - c (I and Q)
+     - signed 16
+     - Excess of a peak, sample units
+   * - t (I and Q)
+     - signed 19
+     - One generator term, sample units
+   * - skipped count
+     - unsigned 32
+     - Saturates at 2^32 - 1
+
+A pulse tap uses a different scale from a sample (one = 2^14), so that a centre tap of
+exactly one can be written.
+
+Stage function
+--------------
+
+Samples are numbered by the cycle n in which they enter the stage. The stage input is
+first cleaned of gaps: a sample whose ``side.valid`` is low is taken as zero, whatever
+its data. Gaps then go through the detector as zero samples.
+
+Peak detection
+~~~~~~~~~~~~~~
+
+The stage is enabled when T < 2^15. A disabled stage finds no peaks. When enabled,
+sample n is a peak when all of these hold:
+
+- ``p(n) > T*T``;
+- ``p(n) > p(n-k)`` for every k from 1 to W;
+- ``p(n) >= p(n+k)`` for every k from 1 to W.
+
+The comparison is strict towards earlier samples and not strict towards later ones. Of
+several equal maxima within a window, the earliest is therefore the peak and the others
+are not. Samples before the first one after reset count as zero.
+
+Generator allocation
+~~~~~~~~~~~~~~~~~~~~
+
+Peaks are handled in sample order, and each is decided in one cycle, so two peaks
+never compete. A generator that takes peak q is busy for peaks q+1 to q+62 and free
+again for peak q+63. A new peak takes the free generator with the lowest number (0 to
+3). When all four are busy the peak is skipped. It gets no pulse at all and adds one to
+the skipped count. The second stage sees the uncancelled peak and may treat it.
+
+Excess
+~~~~~~
+
+For a peak with ``p >= 1`` the excess ``c = x (1 - T/|x|)`` is computed as follows. The
+steps are exact integer operations in this order.
+
+1. Normalize: s is the largest value from 0 to 15 with ``p << 2s`` below 2^32, and
+   ``pn = p << 2s``. Then ``j = pn >> 24`` (64 to 255) and ``m = pn >> 14`` (18 bits).
+2. Seed ROM: ``a = A[j]`` and ``b = B[j]``, 18-bit unsigned entries described below.
+3. ``mt = (m * T) >> 15``.
+4. Newton step, scaled by T: ``r = 8 * T * a - mt * b``. This is never negative.
+5. Ratio: ``g = min((r << s) >> 20, 2^15)``. It is T/|x| with one = 2^15.
+6. ``K = 2^15 - g``.
+7. ``c.i = (x.i * K + 2^14) >> 15`` and ``c.q = (x.q * K + 2^14) >> 15``.
+
+The normalized envelope is ``v = pn / 2^32``, in [0.25, 1). The ROM holds the seed y0 of
+``1/sqrt(v)`` at the centre ``u = (j + 0.5) / 256`` of each of its 192 intervals, in the
+two forms that the Newton step ``y1 = 1.5 y0 - 0.5 v y0^3`` needs:
+
+- ``A[j] = floor(1.5 * 2^16 / sqrt(u) + 0.5)``;
+- ``B[j] = floor(0.5 * 2^16 / u^1.5 + 0.5)``.
+
+The table is ``rtl/hdp_cfr_rsqrt_rom.sv``, written by ``scripts/gen_rsqrt_rom.py``.
+The values must be computed in double precision. ``B[112]`` is 112481, and its exact
+value lies less than 1e-6 below the rounding boundary. Entries 0 to 63 are never
+addressed and read as zero. Against floating point, over 200,000 random samples and
+thresholds, the excess stayed within 1.8 LSB of the exact value.
+
+Pulse terms and output
+~~~~~~~~~~~~~~~~~~~~~~
+
+A generator that takes peak q adds a term to each of the 63 output samples
+``y(q-31)`` to ``y(q+31)``. Tap 31 lines up with the peak. The term of tap k is the
+complex product ``c * h[k]``, rounded half up to sample units:
+
+- ``t.i = (c.i * h[k].i - c.q * h[k].q + 2^13) >> 14``;
+- ``t.q = (c.i * h[k].q + c.q * h[k].i + 2^13) >> 14``.
+
+The output sums the delayed input and all terms exactly and then saturates:
+
+- ``acc(n) = x(n) - sum of the terms for sample n``, at most four of them;
+- ``y(n) = min(max(acc(n), -32768), 32767)`` for I and Q separately;
+- ``y(n) = 0`` when the sample is a gap (valid low).
+
+A gap that falls within a pulse therefore stays zero. With the identity pulse described
+below, a detected peak leaves the stage with amplitude T, give or take the rounding.
+
+Disabled stage
+~~~~~~~~~~~~~~
+
+With T at 2^15 or above the stage finds no peaks, so once earlier pulses have ended
+``y(n) = x(n)`` for every valid sample, at the same latency.
+
+Pulse store
+-----------
+
+Each stage has its own 63 taps, written through ``pulse_wr`` (``stage``, ``tap`` and
+``data`` with data ``{q, i}``). Writes to tap 63 are ignored. The store is not reset.
+Instead each stage keeps an identity flag, which reset sets and the first write to
+that stage clears. While the flag is set, the pulse reads as the unit impulse, h[31]
+equal to one and every other tap zero. Firmware must write all 63 taps of a stage once
+it writes one of them.
+
+Skipped-peak count
+------------------
+
+``cfg.cfr_skipped[CHANNEL]`` counts the skipped peaks of both stages since reset and
+stops at 2^32 - 1. When both stages skip in the same cycle it goes up by two. A peak of
+sample n in a stage is included from cycle n + 12, with n counted at that stage's
+input.
+
+Timing
+------
+
+A sample that enters a stage in cycle n leaves it in cycle n + 44, so the unit takes
+88 cycles. The sideband (``valid``, ``tdd``, ``swap_lut``, ``swap_poly``) goes through
+unchanged with the same delay.
+
+Reset clears the sideband pipeline, the detector and the generators. For the first 44
+cycles after reset a stage outputs zero samples with valid low, and the samples that
+entered before reset are lost. Samples that enter after reset see a history of zero
+gaps. Reset does not change the pulse store, only its identity flag.
+
+The threshold and window are sampled every cycle. A sample decided while they change
+can see either the old or the new value, and the same holds for a pulse tap written
+while a pulse is being emitted. Settings are exact for every sample when they are
+changed while the stage has had no sample above the lower of the two thresholds in the
+last 88 cycles, for example during silence or with the stage disabled.
+
+Implementation
+--------------
+
+One stage is a fixed pipeline. The cycle numbers below count from the cycle in which
+the sample enters the stage.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 15 85
+
+   * - Cycle
+     - Step
+   * - 0
+     - Gap cleaning, I^2 and Q^2
+   * - 1
+     - p, candidate test ``p > T*T``, comparison with the eight previous envelopes
+   * - 2 to 6
+     - Normalization, seed ROM and ``m * T``, the two Newton products, r, then g and K
+   * - 7
+     - c
+   * - 8 to 9
+     - Tap 0 product and its rounding, for every sample
+   * - 9
+     - Last window comparison (sample n+8 against n), peak decision
+   * - 10
+     - Allocation, tap 0 term into the generator, tap 1 product
+   * - 11 to 72
+     - Taps 1 to 62, one per cycle
+   * - 42 and 43
+     - Sum of x and the terms, saturation and gap zeroing into the output register
+
+Because the pulse must start 31 samples ahead of its peak, only 13 cycles remain from
+the arrival of a sample to its tap 0 term, and eight of them wait for the end of the
+window. The tap 0 product is therefore computed for every sample before the decision
+and used only when the sample turns out to be a peak. A free generator holds taps 1
+and 2 ready so that it can start its own products in the cycle of the decision. Each
+comparison of a new envelope with the eight before it serves both samples, as a strict
+test for the newer one and as the opposite test for the older one.
+
+We keep the pulse store as flops (2,016 bits per stage) because every generator reads
+its own tap each cycle.
+
+Verification
+------------
+
+The unit bench in ``dv/unit/cfr`` runs ``hdp_cfr`` against its own Python model of this
+note and compares every output sample, the sideband and the skipped count. It covers
+isolated and clustered peaks (more than four within 63 samples), peaks at the window
+edges, equal neighbours, gaps, disabled stages, full-scale inputs, random traffic and
+reset in the middle of traffic.
+
+The crest-factor test uses 16,384 samples of a multicarrier signal: 12 carriers of
+16-QAM, each at 1/72 of the sample rate with raised-cosine roll-off 0.1, spaced by
+0.016 of the sample rate (70.8 MHz occupied at 368.64 MHz), scaled to -12 dBFS rms and
+rounded to 16 bits (``multicarrier(seed=3)`` in the bench). The pulse is a windowed sinc
+(Kaiser, beta 6) with cut-off 0.1 of the sample rate, which covers the occupied band,
+scaled so that tap 31 is one. The thresholds are 7.8 dB (first stage) and 8.0 dB (second
+stage) above the input rms, both with W = 4. PAPR is read at 0.1 % of the CCDF of
+``|y|^2``, and the added EVM is ``sqrt(sum |y - x|^2 / sum |x|^2)``, both on the RTL
+output. The same figures were measured on both simulators.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Result
+     - Target
+     - Measured
+   * - Input PAPR at 0.1 % CCDF
+     -
+     - 8.52 dB
+   * - Output PAPR at 0.1 % CCDF
+     - 8.0 dB or less
+     - 7.83 dB
+   * - Added EVM
+     - 2.5 % or less
+     - 2.24 %
+   * - Skipped peaks
+     -
+     - 0

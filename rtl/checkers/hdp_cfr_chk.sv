@@ -1,0 +1,115 @@
+// Assertions on the crest-factor reduction, bound into every hdp_cfr.
+module hdp_cfr_chk
+  import hdp_pkg::*;
+(
+    input logic                                           clk,
+    input logic                                           rst_n,
+    input hdp_side_t                                      in_side,
+    input hdp_side_t                                      out_side,
+    input logic      [          31:0]                     skipped_count,
+    input logic      [CFR_STAGES-1:0]                     peak,
+    input logic      [CFR_STAGES-1:0][CFR_GENERATORS-1:0] busy,
+    input logic      [CFR_STAGES-1:0][CFR_GENERATORS-1:0] start,
+    input logic      [CFR_STAGES-1:0]                     skipped
+);
+
+  localparam int unsigned AGE_W = 8;
+
+  logic [AGE_W-1:0] age;  // cycles since reset, saturating at LAT_CFR
+  logic armed;  // a reset has been seen
+  hdp_side_t expected[LAT_CFR];
+
+  // The checker is never synthesized, so it alone may start from an initial value.
+  // Nothing before the first reset is checked.
+  initial armed = 1'b0;
+
+  always @(posedge clk) begin
+    if (!rst_n) armed <= 1'b1;
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) age <= '0;
+    else if (int'(age) < LAT_CFR) age <= age + 1'b1;
+  end
+
+  always_ff @(posedge clk) begin
+    expected[0] <= in_side;
+    for (int k = 1; k < LAT_CFR; k++) begin
+      expected[k] <= expected[k-1];
+    end
+  end
+
+  // LATENCY AND SIDEBAND
+  a_side_delay :
+  assert property (@(posedge clk) disable iff (!rst_n || !armed)
+                   int'(age) == LAT_CFR |-> out_side == expected[LAT_CFR-1]);
+
+  a_side_after_reset :
+  assert property (@(posedge clk) disable iff (!rst_n || !armed) int'(age) < LAT_CFR |-> out_side == '0);
+
+  // GENERATORS
+  for (genvar s = 0; s < CFR_STAGES; s++) begin : g_stage
+    a_start_onehot :
+    assert property (@(posedge clk) disable iff (!rst_n || !armed) $onehot0(start[s]));
+
+    a_start_free :
+    assert property (@(posedge clk) disable iff (!rst_n || !armed) (start[s] & busy[s]) == '0);
+
+    a_start_needs_peak :
+    assert property (@(posedge clk) disable iff (!rst_n || !armed) start[s] != '0 |-> peak[s]);
+
+    a_peak_served :
+    assert property (@(posedge clk) disable iff (!rst_n || !armed) peak[s] && busy[s] != '1 |-> start[s] != '0);
+
+    a_skip_when_full :
+    assert property (@(posedge clk) disable iff (!rst_n || !armed) peak[s] && busy[s] == '1 |=> skipped[s]);
+
+    a_skip_only_when_full :
+    assert property (@(posedge clk) disable iff (!rst_n || !armed) skipped[s] |-> $past(
+        peak[s] && busy[s] == '1
+    ));
+
+    a_busy_count :
+    assert property (@(posedge clk) disable iff (!rst_n || !armed) $countones(
+        busy[s]
+    ) + $countones(
+        start[s]
+    ) <= CFR_GENERATORS);
+
+    for (genvar g = 0; g < CFR_GENERATORS; g++) begin : g_gen
+      a_pulse_length :
+      assert property (@(posedge clk) disable iff (!rst_n || !armed)
+                       start[s][g] |=> busy[s][g] [* CFR_TAPS - 1] ##1 !busy[s][g]);
+    end
+  end
+
+  // SKIPPED COUNT
+  a_skip_monotonic :
+  assert property (@(posedge clk) disable iff (!rst_n || !armed) $past(
+      rst_n
+  ) |-> skipped_count >= $past(
+      skipped_count
+  ));
+
+  a_skip_step :
+  assert property (@(posedge clk) disable iff (!rst_n || !armed) $past(
+      rst_n
+  ) && $past(
+      skipped_count
+  ) < 32'hFFFF_FFF0 |-> skipped_count - $past(
+      skipped_count
+  ) <= CFR_STAGES);
+
+endmodule
+
+bind hdp_cfr hdp_cfr_chk u_cfr_chk (
+    .clk          (clk),
+    .rst_n        (rst_n),
+    .in_side      (in.side),
+    .out_side     (out.side),
+    .skipped_count(skipped_count),
+    .peak         ({g_stage[1].u_stage.peak, g_stage[0].u_stage.peak}),
+    .busy         ({g_stage[1].u_stage.busy, g_stage[0].u_stage.busy}),
+    .start        ({g_stage[1].u_stage.start, g_stage[0].u_stage.start}),
+    .skipped      (skipped)
+);

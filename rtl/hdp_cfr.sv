@@ -1,0 +1,67 @@
+// Two-stage crest-factor reduction of one transmitter.
+module hdp_cfr
+  import hdp_pkg::*;
+#(
+    parameter int unsigned NUM_CHANNELS = 4,
+    parameter int unsigned CHANNEL = 0
+) (
+    input logic               clk,
+    input logic               rst_n,
+          hdp_cfg_if.cfr      cfg,
+          hdp_pulse_wr_if.dst pulse_wr,
+          hdp_sample_if.dst   in,
+          hdp_sample_if.src   out
+);
+
+  localparam int unsigned COUNT_W = 32;
+
+  if (CHANNEL >= NUM_CHANNELS) begin : g_bad_channel
+    $error("hdp_cfr: CHANNEL %0d out of range", CHANNEL);
+  end
+
+  hdp_iq_t stage_data[CFR_STAGES+1];
+  hdp_side_t stage_side[CFR_STAGES+1];
+  logic [CFR_STAGES-1:0] skipped;
+  logic [COUNT_W-1:0] skipped_count;
+  logic pulse_mine;
+
+  assign stage_data[0] = in.data;
+  assign stage_side[0] = in.side;
+  assign pulse_mine = pulse_wr.valid && pulse_wr.channel == CHANNEL_W'(CHANNEL);
+
+  // STAGES
+  for (genvar s = 0; s < CFR_STAGES; s++) begin : g_stage
+    hdp_cfr_stage u_stage (
+        .clk        (clk),
+        .rst_n      (rst_n),
+        .threshold  (cfg.chan[CHANNEL].cfr_threshold[s]),
+        .window     (cfg.chan[CHANNEL].cfr_window[s]),
+        .pulse_write(pulse_mine && pulse_wr.stage == 1'(s)),
+        .pulse_tap  (pulse_wr.tap),
+        .pulse_data (pulse_wr.data),
+        .in_data    (stage_data[s]),
+        .in_side    (stage_side[s]),
+        .out_data   (stage_data[s+1]),
+        .out_side   (stage_side[s+1]),
+        .skipped    (skipped[s])
+    );
+  end
+
+  assign out.data = stage_data[CFR_STAGES];
+  assign out.side = stage_side[CFR_STAGES];
+
+  // SKIPPED PEAKS
+  always_ff @(posedge clk) begin
+    logic [COUNT_W:0] next;
+    next = (COUNT_W + 1)'(skipped_count);
+    for (int s = 0; s < CFR_STAGES; s++) begin
+      next = next + (COUNT_W + 1)'(skipped[s]);
+    end
+    if (!rst_n) skipped_count <= '0;
+    else if (next[COUNT_W]) skipped_count <= '1;
+    else skipped_count <= next[COUNT_W-1:0];
+  end
+
+  assign cfg.cfr_skipped[CHANNEL] = skipped_count;
+
+endmodule

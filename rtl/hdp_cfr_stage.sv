@@ -1,0 +1,227 @@
+// One peak-cancellation stage of the crest-factor reduction.
+module hdp_cfr_stage
+  import hdp_pkg::*;
+(
+    input  logic                      clk,
+    input  logic                      rst_n,
+    input  logic      [ SAMPLE_W-1:0] threshold,    // amplitude, 2^15 and above disables
+    input  logic      [CFR_WIN_W-1:0] window,
+    input  logic                      pulse_write,
+    input  logic      [CFR_TAP_W-1:0] pulse_tap,
+    input  hdp_iq_t                   pulse_data,
+    input  hdp_iq_t                   in_data,
+    input  hdp_side_t                 in_side,
+    output hdp_iq_t                   out_data,
+    output hdp_side_t                 out_side,
+    output logic                      skipped       // a peak found no free generator
+);
+
+  localparam int unsigned POWER_W = 2 * SAMPLE_W;
+  localparam int unsigned TERM_W = SAMPLE_W + 3;
+  localparam int unsigned SUM_W = SAMPLE_W + 6;
+  localparam int unsigned EXCESS_AT = 7;  // cycle of the excess product
+  localparam int unsigned SUM_AT = LAT_CFR_STAGE - 2;
+  localparam int unsigned GAIN_FRAC = SAMPLE_FRAC;
+  localparam int unsigned EXCESS_W = 2 * SAMPLE_W + 1;
+  localparam logic signed [EXCESS_W-1:0] HALF = EXCESS_W'(1) <<< (GAIN_FRAC - 1);
+  localparam logic signed [SUM_W-1:0] SAMPLE_MAX = SUM_W'((1 << (SAMPLE_W - 1)) - 1);
+  localparam logic signed [SUM_W-1:0] SAMPLE_MIN = -SUM_W'(1 << (SAMPLE_W - 1));
+
+  logic enable;
+  logic [POWER_W-1:0] threshold_sq;
+  logic [SAMPLE_W-2:0] threshold_r;
+  logic [CFR_WIN_W-1:0] window_r;
+  hdp_iq_t clean;
+  hdp_iq_t x_line[1:SUM_AT];
+  hdp_side_t side_line[1:LAT_CFR_STAGE];
+  logic [POWER_W-1:0] power;
+  logic peak;
+  logic [SAMPLE_W-1:0] gain;
+  hdp_iq_t excess[3];  // excess at cycles 8, 9 and 10
+  hdp_iq_t tap0;
+  hdp_iq_t tap1;
+  hdp_iq_t tap2;
+  logic signed [TERM_W-1:0] tap0_i;
+  logic signed [TERM_W-1:0] tap0_q;
+  logic signed [TERM_W-1:0] tap0_term_i;
+  logic signed [TERM_W-1:0] tap0_term_q;
+  logic [CFR_GENERATORS-1:0] busy;
+  logic [CFR_GENERATORS-1:0] start;
+  logic [CFR_GENERATORS-1:0][CFR_TAP_W-1:0] read_tap;
+  hdp_iq_t [CFR_GENERATORS-1:0] read_data;
+  logic signed [TERM_W-1:0] term_i[CFR_GENERATORS];
+  logic signed [TERM_W-1:0] term_q[CFR_GENERATORS];
+  logic signed [SUM_W-1:0] sum_i;
+  logic signed [SUM_W-1:0] sum_q;
+
+  // SETTINGS
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      enable   <= 1'b0;
+      window_r <= CFR_WIN_W'(1);
+    end else begin
+      enable <= !threshold[SAMPLE_W-1];
+      if (window == '0) window_r <= CFR_WIN_W'(1);
+      else if (int'(window) > CFR_WIN_MAX) window_r <= CFR_WIN_W'(CFR_WIN_MAX);
+      else window_r <= window;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    threshold_r  <= threshold[SAMPLE_W-2:0];
+    threshold_sq <= POWER_W'(threshold[SAMPLE_W-2:0]) * POWER_W'(threshold[SAMPLE_W-2:0]);
+  end
+
+  // DELAY LINES
+  assign clean = in_side.valid ? in_data : '0;
+
+  always_ff @(posedge clk) begin
+    x_line[1] <= clean;
+    for (int k = 2; k <= SUM_AT; k++) begin
+      x_line[k] <= x_line[k-1];
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      for (int k = 1; k <= LAT_CFR_STAGE; k++) begin
+        side_line[k] <= '0;
+      end
+    end else begin
+      side_line[1] <= in_side;
+      for (int k = 2; k <= LAT_CFR_STAGE; k++) begin
+        side_line[k] <= side_line[k-1];
+      end
+    end
+  end
+
+  // DETECTION AND EXCESS
+  hdp_cfr_peak u_peak (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .sample      (clean),
+      .enable      (enable),
+      .threshold_sq(threshold_sq),
+      .window      (window_r),
+      .power       (power),
+      .peak        (peak)
+  );
+
+  hdp_cfr_rsqrt u_rsqrt (
+      .clk      (clk),
+      .power    (power),
+      .threshold(threshold_r),
+      .gain     (gain)
+  );
+
+  always_ff @(posedge clk) begin
+    excess[0].i <= SAMPLE_W'((EXCESS_W'(x_line[EXCESS_AT].i) * $signed(
+        {1'b0, gain}
+    ) + HALF) >>> GAIN_FRAC);
+    excess[0].q <= SAMPLE_W'((EXCESS_W'(x_line[EXCESS_AT].q) * $signed(
+        {1'b0, gain}
+    ) + HALF) >>> GAIN_FRAC);
+    excess[1] <= excess[0];
+    excess[2] <= excess[1];
+  end
+
+  // PULSE STORE
+  hdp_cfr_pulse_store u_store (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .write_en  (pulse_write),
+      .write_tap (pulse_tap),
+      .write_data(pulse_data),
+      .read_tap  (read_tap),
+      .read_data (read_data),
+      .tap0      (tap0),
+      .tap1      (tap1),
+      .tap2      (tap2)
+  );
+
+  // TAP 0 FOR EVERY SAMPLE
+  hdp_cfr_cmul #(
+      .TERM_W(TERM_W)
+  ) u_tap0 (
+      .clk   (clk),
+      .excess(excess[0]),
+      .tap   (tap0),
+      .term_i(tap0_i),
+      .term_q(tap0_q)
+  );
+
+  always_ff @(posedge clk) begin
+    tap0_term_i <= tap0_i;
+    tap0_term_q <= tap0_q;
+  end
+
+  // ALLOCATION
+  always_comb begin
+    logic taken;
+    taken = 1'b0;
+    for (int g = 0; g < CFR_GENERATORS; g++) begin
+      start[g] = peak && !busy[g] && !taken;
+      if (!busy[g]) taken = 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) skipped <= 1'b0;
+    else skipped <= peak && (&busy);
+  end
+
+  // GENERATORS
+  for (genvar g = 0; g < CFR_GENERATORS; g++) begin : g_gen
+    hdp_cfr_pulse_gen #(
+        .TERM_W(TERM_W)
+    ) u_gen (
+        .clk        (clk),
+        .rst_n      (rst_n),
+        .start      (start[g]),
+        .excess     (excess[2]),
+        .tap0_term_i(tap0_term_i),
+        .tap0_term_q(tap0_term_q),
+        .tap1       (tap1),
+        .tap2       (tap2),
+        .read_tap   (read_tap[g]),
+        .read_data  (read_data[g]),
+        .busy       (busy[g]),
+        .term_i     (term_i[g]),
+        .term_q     (term_q[g])
+    );
+  end
+
+  // OUTPUT SUM AND SATURATION
+  always_ff @(posedge clk) begin
+    logic signed [SUM_W-1:0] acc_i;
+    logic signed [SUM_W-1:0] acc_q;
+    acc_i = SUM_W'(x_line[SUM_AT].i);
+    acc_q = SUM_W'(x_line[SUM_AT].q);
+    for (int g = 0; g < CFR_GENERATORS; g++) begin
+      acc_i = acc_i - SUM_W'(term_i[g]);
+      acc_q = acc_q - SUM_W'(term_q[g]);
+    end
+    sum_i <= acc_i;
+    sum_q <= acc_q;
+  end
+
+  function automatic logic signed [SAMPLE_W-1:0] saturate(input logic signed [SUM_W-1:0] value);
+    if (value > SAMPLE_MAX) return SAMPLE_W'(SAMPLE_MAX);
+    if (value < SAMPLE_MIN) return SAMPLE_W'(SAMPLE_MIN);
+    return value[SAMPLE_W-1:0];
+  endfunction
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      out_data <= '0;
+    end else if (side_line[LAT_CFR_STAGE-1].valid) begin
+      out_data.i <= saturate(sum_i);
+      out_data.q <= saturate(sum_q);
+    end else begin
+      out_data <= '0;
+    end
+  end
+
+  assign out_side = side_line[LAT_CFR_STAGE];
+
+endmodule
