@@ -1,0 +1,260 @@
+Actuator and protection (hdp_ingress, hdp_mag, hdp_lut, hdp_mpoly, hdp_prot)
+=============================================================================
+
+Each channel runs its samples through the input register (hdp_ingress), the two CFR stages, the
+interpolated gain table (hdp_lut), the memory polynomial (hdp_mpoly) and the protection stage
+(hdp_prot), whose last register drives ``tx_out``. The table stages find their table position with
+the envelope unit hdp_mag, and the replica actuator (hdp_replica) reuses the polynomial datapath
+for the alignment stream. Every unit has a fixed latency and handles one sample per clock, so a
+gap is processed like any other sample.
+
+This note is the bit-exact specification of these units. All arithmetic is on integers. ``>>`` is an
+arithmetic shift right (floor division by a power of two), ``round_k(a)`` is ``(a + 2^(k-1)) >> k``
+and ``sat16(a)`` limits ``a`` to -32768 .. 32767.
+
+Formats and latency
+-------------------
+
+=====================  ==========================  ================================
+Quantity               Format                      One
+=====================  ==========================  ================================
+Sample I, Q            signed 16 bits              2^15
+Table gain I, Q        signed 18 bits              2^15 (``COEF_ONE``)
+Table index            unsigned 6 bits             node number, 0 .. N-2
+Table fraction         unsigned 13 bits            4096, range 0 .. 4096
+Output gain level      unsigned 5 bits             16, range 0 .. 16
+Power                  unsigned 32 bits            I^2 + Q^2 in LSB^2
+=====================  ==========================  ================================
+
+A sample on a unit input in cycle t is on its output in cycle t + L.
+
+=====================  ===========================  =======
+Unit                   Constant                     L
+=====================  ===========================  =======
+hdp_ingress            ``LAT_INGRESS``              1
+hdp_mag                ``LAT_MAG``                  9
+hdp_lut                ``LAT_LUT``, with hdp_mag    14
+hdp_mpoly              ``LAT_MPOLY``, with hdp_mag  17
+hdp_replica            ``LAT_MPOLY``                17
+hdp_prot               ``LAT_PROT + LAT_EGRESS``    5
+=====================  ===========================  =======
+
+The sideband (valid, tdd, swap_lut, swap_poly) leaves every unit unchanged at the same latency, except
+that hdp_ingress creates it. Sideband and control registers are reset, the sample registers are not.
+
+Ingress
+-------
+
+``s_axis_tready`` equals ``rst_n``, so it is low in every reset cycle and high in the first cycle
+after reset. A sample is accepted in a cycle with ``rst_n`` and ``tvalid`` high. The output register
+takes the accepted sample, or zero with valid low in any other cycle, together with ``tdd_tx_on`` of
+the same cycle.
+
+The valid-sample counter is 32 bits, reset to zero, and counts accepted samples modulo 2^32. The
+first valid sample after reset has index 0, and ``bank.sample_index`` shows the index that the next
+valid sample will get.
+
+Commit tagging
+~~~~~~~~~~~~~~
+
+An ``arm`` pulse in cycle a loads ``arm_at``, ``arm_sample``, ``arm_lut`` and ``arm_poly`` and sets
+``armed`` from cycle a+1. From cycle a+1 on, the first input cycle that meets the condition below
+carries the tag. The tagged sample gets ``swap_lut = arm_lut`` and ``swap_poly = arm_poly``. It is on
+the ingress output one cycle later, in the same cycle as the one-cycle ``tag_issued`` pulse, and
+``armed`` is low from that cycle.
+
+==============  ==============================================================================
+``arm_at``      The tag goes on the input cycle that
+==============  ==============================================================================
+AT_NOW          comes first, valid or not (cycle a+1)
+AT_SAMPLE       accepts the valid sample whose index equals ``arm_sample``
+AT_NEXT_TDD     has ``tdd_tx_on`` high while the previous cycle had it low
+==============  ==============================================================================
+
+For AT_NEXT_TDD the previous cycle may be cycle a itself, and the flag of the cycle before the first
+cycle after reset counts as low. A ``disarm`` pulse clears ``armed``, and no tag goes on the sample of
+that cycle. A new ``arm`` while armed replaces the pending arm, and no tag goes on the sample of the
+arm cycle. An AT_SAMPLE index that has already passed waits for the counter to wrap.
+
+Envelope (hdp_mag)
+------------------
+
+hdp_mag converts the I and Q of a sample to the index and fraction of a table of N nodes (N is
+``NODES``, 16, 32 or 64). Node k sits at envelope k/(N-1) of full scale. The unit is a vectoring
+CORDIC of 12 iterations, two per cycle, with 8 guard bits, followed by one constant multiply that
+folds in the CORDIC gain.
+
+#. ``X0 = |I| * 256`` and ``Y0 = |Q| * 256``. Note that ``|-32768| = 32768``.
+#. For i = 0 .. 11: if ``Yi >= 0`` then ``X(i+1) = Xi + (Yi >> i)`` and ``Y(i+1) = Yi - (Xi >> i)``,
+   else ``X(i+1) = Xi - (Yi >> i)`` and ``Y(i+1) = Yi + (Xi >> i)``. X and Y are signed 26 bits and
+   never overflow.
+#. ``E = X12 >> 2``, the envelope times the CORDIC gain with 6 fraction bits (unsigned 23 bits).
+#. ``P = (E * C + 2^(S-1)) >> S`` with C and S from the table below. P is the position in units of
+   1/4096 node.
+#. If ``E >= E_clamp``: index = N-2 and fraction = 4096. Otherwise index = ``P >> 12`` and
+   fraction = ``P mod 4096``.
+
+``E >= E_clamp`` holds exactly when ``P >= (N-1) * 4096``, so an envelope at or above full scale
+uses node N-1. The constants are ``C = round((N-1) * 2^S / (512 * K))`` with K the gain of 12
+iterations (1.646760192684695), and S the smallest shift that makes C at least 2^21. The RTL
+computes them from ``K * 2^30 = 1768195293``.
+
+======  ====  ===========  ===========
+N       S     C            E_clamp
+======  ====  ===========  ===========
+16      27    2387816      3453479
+32      26    2467410      3453493
+64      25    2507207      3453500
+======  ====  ===========  ===========
+
+Against the exact position ``sqrt(I^2 + Q^2) * (N-1) / 8``, P differs from the nearest integer in
+3% of random samples for N = 64 and 1% for N = 16. The largest difference seen in 400,000 random
+samples was 0.62 of a fraction LSB.
+
+The pipeline is one register for the fold (step 1), six for the iterations, one for the two
+halves of the multiply and one for the rounding and the clamp. The sample and its sideband travel
+with it, so the output carries them with the index and fraction of the same sample.
+
+Gain table (hdp_lut)
+--------------------
+
+The table holds ``LUT_NODES`` complex gains in each of two banks. For a sample x with index i and
+fraction f from hdp_mag (N = ``LUT_NODES``), and nodes n_i and n_(i+1) of the bank it reads, each of
+the I and Q parts of the gain is
+
+``g = (n_i * 4096 + (n_(i+1) - n_i) * f + 2048) >> 12``
+
+which equals ``n_i + round_12((n_(i+1) - n_i) * f)`` and always lies between the two nodes. The
+output is
+
+``v_i = sat16(round_15(x_i * g_i - x_q * g_q))`` and ``v_q = sat16(round_15(x_i * g_q + x_q * g_i))``
+
+where the products and sums are exact. A sample is clipped when either part saturates.
+
+The pipeline after hdp_mag is: node read and difference, interpolation, partial products, sums with
+the rounding constant, saturation (5 registers, 14 with hdp_mag).
+
+Polynomial stage (hdp_mpoly)
+----------------------------
+
+The polynomial stage computes
+
+``u(n) = sum over m = 0 .. M-1 of v(n-m) * G_m(|v(n-m)|)``
+
+with M = ``MEMORY_DEPTH`` and one 64-node table per tap in each of two banks. One hdp_mag (N = 64) runs
+on v, and tap m uses the sample, index and fraction of v(n-m), which are those of v(n) delayed by m
+cycles. Tap m interpolates g_m from its table exactly as the gain table does and forms the exact
+products ``p_m,i = v_i * g_i - v_q * g_q`` and ``p_m,q = v_i * g_q + v_q * g_i``. The output is
+
+``u_i = sat16(round_15(sum of p_m,i))`` and ``u_q = sat16(round_15(sum of p_m,q))``
+
+with the tap sum exact and one rounding. The sample registers are not reset, so after a reset the
+memory taps of the first M-1 samples reach back to whatever the pipeline held. A model should start its
+tap history with the samples that entered after reset and compare from the M-th valid output on, or
+hold reset for at least the port-to-port latency.
+
+The pipeline after hdp_mag is: node read, difference, interpolation, partial products, tap sums,
+sums of tap pairs, total with the rounding constant, saturation (8 registers, 17 with hdp_mag).
+
+The datapath is the module hdp_mpoly_core, with a parameter for one or two banks, so that the replica
+computes the same numbers.
+
+Banks, swaps and identity
+-------------------------
+
+The gain table and the polynomial stage each have a bank select (reset to 0) and an identity flag for
+each bank (both set by reset). The same rules apply to both stages. The polynomial tables of all taps
+share one select and one pair of flags.
+
+* A sample reads its table in the cycle it leaves hdp_mag, LAT_MAG cycles after it entered the stage.
+  It reads bank ``select XOR tag``, where tag is ``swap_lut`` (gain table) or ``swap_poly``
+  (polynomial). The select takes that value at the end of the cycle. The tagged sample and every later
+  one therefore read the new bank, and all taps of one polynomial output read the same bank.
+* ``bank.lut_active`` and ``bank.poly_active`` show the select. ``lut_swapped`` and ``poly_swapped``
+  pulse for one cycle in the first cycle that shows the new select, which is cycle
+  t + LAT_MAG + 1 for a tagged sample that entered the stage in cycle t.
+* A bank whose identity flag is set reads as identity: every node equals ``COEF_ONE`` in the gain table
+  and polynomial tap 0, and zero in taps 1 .. M-1. An identity stage passes every sample unchanged.
+* ``bank.clear[CHANNEL]`` sets both identity flags of both stages and leaves the select alone.
+
+Table writes come from ``tbl_wr``. The gain table of channel c takes a write with ``valid`` high,
+``replica`` low, ``channel = c``, ``stage = STAGE_LUT`` and ``node < LUT_NODES``. The polynomial stage
+takes one with ``replica`` low, ``channel = c``, ``stage = STAGE_POLY`` and ``tap < MEMORY_DEPTH``. A
+write presented in cycle w is registered and lands at the end of cycle w+1 in the bank that the sample
+path does not read in cycle w+1 (the shadow), and clears that bank's identity flag. A sample reading
+in cycle w+2 or later sees it. In a swap cycle the write goes to the bank that was active until then,
+which no sample reads again. A clear in the same cycle as a landing write wins, so the flags are set.
+
+Replica (hdp_replica)
+---------------------
+
+The replica is hdp_mpoly_core with one bank and the same M. It takes writes with ``valid`` and
+``replica`` high, ``stage = STAGE_POLY`` and ``tap < MEMORY_DEPTH``, whatever the channel field, with
+the same one-cycle delay, and the first such write clears its identity flag. ``set_identity`` sets the
+flag. Because there is only one bank, a write lands in the table that samples read, so the loader must
+finish before the samples that should use the new table reach the read (LAT_MAG cycles after
+``in_valid``). ``in_data`` is used as it is whatever ``in_valid`` is, and ``out_valid`` is ``in_valid``
+delayed by 17 cycles. Fed with the same samples as a channel's polynomial stage (gaps as zero) and the
+same table contents, the replica gives the same output.
+
+Protection (hdp_prot)
+---------------------
+
+The protection stage passes the sample through five registers. A sample that entered with its tdd flag
+low or its valid bit low is replaced by zero in the first register, and its valid bit is kept. Gaps
+therefore leave as zero even where the memory taps of the polynomial stage give them a tail. The second register applies
+the output gain level G (0 .. 16, reset to 16) of that cycle:
+
+``y = (x * G + 8) >> 4``
+
+for I and Q separately, which is exact pass-through at G = 16. The fifth register drives
+``tx_out_data`` and ``tx_out_valid``, which is the valid bit of the sample.
+
+Power limit
+~~~~~~~~~~~
+
+The limiter watches the output. The power of a valid output sample is I^2 + Q^2 and that of a gap is
+zero. Powers reach the limiter two cycles after the sample is on ``tx_out``. Each block is 2^b
+consecutive powers (b = ``plim_block_log2``, 0 to 15), and the window is the sum W of the last 16
+complete blocks (fewer after a restart). After each block, W is compared with the threshold T
+(``plim_threshold``) as
+
+``W > T * 2^(b+4)``
+
+that is, the mean power per sample over a full window above T. With ``plim_enable`` high this trips
+the limiter five cycles after the last power of the block reached it. ``plim_trip`` then goes high and
+stays high until ``clear``. While tripped, G falls by one per cycle, so the output is zero within 16
+samples. While not tripped and below 16, G rises by one per cycle, so after a ``clear`` the gain
+ramps back to one in 16 cycles. ``clear`` also empties the window and restarts the block count.
+Changes to b take effect at the next block boundary and should be followed by a clear.
+
+Meters and saturation counter
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+======================  =========================================================================
+Output                  Content
+======================  =========================================================================
+``cfg.meter_in[c]``     mean power of the samples entering hdp_prot (before gating)
+``cfg.meter_out[c]``    mean power of the samples on ``tx_out``
+``cfg.sat_count[c]``    valid samples clipped in hdp_lut or hdp_mpoly, counted once per sample
+======================  =========================================================================
+
+Each meter sums the powers of 2^(p+8) consecutive cycles (p = ``meter_log2``), gaps counting zero, and
+latches ``sum >> (p+8)`` when a window ends. Windows follow each other from reset and read zero until
+the first one ends. The meters are not affected by ``clear``.
+
+The saturation counter is 32 bits, stops at 2^32-1, and is zeroed by reset and by ``clear``. A sample
+counts once even when it is clipped in both stages. The clip flag of hdp_lut rides through hdp_mpoly
+on the ports ``out_sat`` and ``in_sat`` beside the sample.
+
+Checks
+------
+
+The bound checkers (``rtl/checkers/hdp_{ingress,lut,mpoly,prot}_chk.sv``) assert that ``tready`` is low
+in reset, that the bank select changes only on a tagged sample, that shadow writes never land in the
+bank being read, and that each unit keeps its latency and sideband. ``formal/bank_swap.sby`` proves the
+swap rules on a one-tap polynomial stage by k-induction (depth 24): the select changes exactly on a
+tagged sample, every tagged and later sample reads the new bank, ``poly_swapped`` marks the change, a
+shadow write never lands in the bank being read, and the identity flag of the bank in use changes only
+by a clear. The gain table uses the same select and write logic and is covered in simulation by its
+checker.

@@ -1,0 +1,2 @@
+TOPLEVEL := hdp_mag_tb
+SOURCES := rtl/hdp_mag.f

@@ -1,0 +1,66 @@
+// Assertions on the input register, the sample counter and the commit tagger.
+module hdp_ingress_chk
+  import hdp_pkg::*;
+(
+    input logic                           clk,
+    input logic                           rst_n,
+    input logic                           s_axis_tvalid,
+    input logic                           s_axis_tready,
+    input logic                           armed_q,
+    input logic                           arm,
+    input logic                           tag_issued_q,
+    input logic      [SAMPLE_INDEX_W-1:0] count_q,
+    /* verilator lint_off UNUSEDSIGNAL */
+    input hdp_side_t                      out_side        // tdd is not checked here
+    /* verilator lint_on UNUSEDSIGNAL */
+);
+
+  // READY
+  ready_low_in_reset :
+  assert property (@(posedge clk) !rst_n |-> !s_axis_tready)
+  else $error("ingress ready while in reset");
+
+  ready_high_out_of_reset :
+  assert property (@(posedge clk) rst_n |-> s_axis_tready);
+
+  // SIDEBAND
+  valid_follows_input :
+  assert property (@(posedge clk) disable iff (!rst_n) $past(
+      rst_n
+  ) |-> out_side.valid == $past(
+      s_axis_tvalid
+  ));
+
+  count_follows_input :
+  assert property (@(posedge clk) disable iff (!rst_n) $past(
+      rst_n
+  ) |-> count_q == $past(
+      count_q
+  ) + SAMPLE_INDEX_W'($past(
+      s_axis_tvalid
+  )));
+
+  // TAGGER
+  tag_needs_arm :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (out_side.swap_lut || out_side.swap_poly) |-> tag_issued_q);
+
+  tag_from_armed :
+  assert property (@(posedge clk) disable iff (!rst_n) tag_issued_q |-> $past(armed_q));
+
+  one_tag_per_arm :
+  assert property (@(posedge clk) disable iff (!rst_n) tag_issued_q && !$past(arm) |-> !armed_q);
+
+endmodule
+
+bind hdp_ingress hdp_ingress_chk u_ingress_chk (
+    .clk(clk),
+    .rst_n(rst_n),
+    .s_axis_tvalid(s_axis_tvalid),
+    .s_axis_tready(s_axis_tready),
+    .armed_q(armed_q),
+    .arm(bank.arm[CHANNEL]),
+    .tag_issued_q(tag_issued_q),
+    .count_q(count_q),
+    .out_side(out.side)
+);

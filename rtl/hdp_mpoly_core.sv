@@ -1,0 +1,236 @@
+// Memory-polynomial datapath with per-tap interpolated tables, shared by the actuator and the replica.
+module hdp_mpoly_core
+  import hdp_pkg::*;
+#(
+    parameter int unsigned MEMORY_DEPTH = 3,
+    parameter int unsigned BANKS = 2
+) (
+    input logic clk,
+    input logic rst_n,
+
+    // table writes into the shadow bank, or the only bank
+    input logic                   wr_en,
+    input logic      [       1:0] wr_tap,
+    input logic      [NODE_W-1:0] wr_node,
+    input hdp_coef_t              wr_data,
+    input logic                   set_identity, // pulse, every bank reads as identity
+
+    input hdp_iq_t   in_data,
+    input hdp_side_t in_side,
+
+    output hdp_iq_t   out_data,
+    output hdp_side_t out_side,
+    output logic      out_sat,   // the sample on out_data was clipped here
+    output logic      active,    // bank the sample path reads
+    output logic      swapped    // pulse, first cycle with the new active bank
+);
+
+  localparam int unsigned LAT_READ = 2;
+  localparam int unsigned LAT_GAIN = LAT_READ + 1;
+  localparam int unsigned LAT_CMUL = 2;
+  localparam int unsigned LAT_SUM = 3;  // pair sums, total with rounding, saturation
+  localparam int unsigned LAT_AFTER_MAG = LAT_GAIN + LAT_CMUL + LAT_SUM;
+  localparam int unsigned TAP_W = SAMPLE_W + COEF_W + 1;
+  localparam int unsigned PAIR_W = TAP_W + 1;
+  localparam int unsigned SUM_W = TAP_W + 2;
+  localparam int unsigned PAIRS = (MEMORY_DEPTH + 1) / 2;
+  localparam int unsigned DATA_DELAY = MEMORY_DEPTH - 1 + LAT_GAIN;
+
+  if (LAT_MAG + LAT_AFTER_MAG != LAT_MPOLY) begin : g_latency_check
+    $error("hdp_mpoly_core pipeline does not match LAT_MPOLY");
+  end
+  if (MEMORY_DEPTH < 1 || MEMORY_DEPTH > MEMORY_DEPTH_MAX) begin : g_depth_check
+    $error("hdp_mpoly_core MEMORY_DEPTH out of range");
+  end
+
+  // ENVELOPE
+  hdp_sample_if mag_in ();
+  hdp_env_if mag_out ();
+
+  assign mag_in.data = in_data;
+  assign mag_in.side = in_side;
+
+  hdp_mag #(
+      .NODES(POLY_NODES)
+  ) u_mag (
+      .clk(clk),
+      .rst_n(rst_n),
+      .in(mag_in.dst),
+      .out(mag_out.src)
+  );
+
+  // BANK SELECT AND IDENTITY FLAGS
+  logic select_q;
+  logic read_bank;
+  logic [1:0] identity_q;
+  logic swapped_q;
+  logic write_q;
+  logic [1:0] write_tap_q;
+  logic [NODE_W-1:0] write_node_q;
+  hdp_coef_t write_data_q;
+  logic write_bank;
+
+  if (BANKS == 2) begin : g_swap
+    assign read_bank = select_q ^ mag_out.side.swap_poly;
+  end else begin : g_fixed
+    assign read_bank = 1'b0;
+  end
+
+  // A write in the swap cycle goes to the bank just left, which no sample reads again.
+  assign write_bank = BANKS == 2 ? ~read_bank : 1'b0;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      select_q   <= 1'b0;
+      swapped_q  <= 1'b0;
+      identity_q <= 2'b11;
+      write_q    <= 1'b0;
+    end else begin
+      select_q  <= read_bank;
+      swapped_q <= read_bank != select_q;
+      write_q   <= wr_en;
+      if (set_identity) identity_q <= 2'b11;
+      else if (write_q) identity_q[write_bank] <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    write_tap_q  <= wr_tap;
+    write_node_q <= wr_node;
+    write_data_q <= wr_data;
+  end
+
+  assign active  = select_q;
+  assign swapped = swapped_q;
+
+  // TAP DELAY LINES
+  hdp_iq_t data_q[DATA_DELAY+1];
+  logic [NODE_W-1:0] index_q[MEMORY_DEPTH];
+  logic [FRAC_W:0] frac_q[MEMORY_DEPTH];
+
+  assign data_q[0]  = mag_out.data;
+  assign index_q[0] = mag_out.index;
+  assign frac_q[0]  = mag_out.frac;
+
+  always_ff @(posedge clk) begin
+    for (int unsigned stage = 1; stage <= DATA_DELAY; stage++) data_q[stage] <= data_q[stage-1];
+    for (int unsigned tap = 1; tap < MEMORY_DEPTH; tap++) begin
+      index_q[tap] <= index_q[tap-1];
+      frac_q[tap]  <= frac_q[tap-1];
+    end
+  end
+
+  // TAP TABLES AND PRODUCTS
+  logic signed [TAP_W-1:0] tap_re[MEMORY_DEPTH];
+  logic signed [TAP_W-1:0] tap_im[MEMORY_DEPTH];
+
+  for (genvar tap = 0; tap < MEMORY_DEPTH; tap++) begin : g_tap
+    hdp_coef_t gain;
+
+    hdp_lut_table #(
+        .NODES(POLY_NODES),
+        .BANKS(BANKS),
+        .READ_STAGES(LAT_READ),
+        .IDENTITY(tap == 0 ? COEF_ONE : '0)
+    ) u_table (
+        .clk(clk),
+        .wr_en(write_q && write_tap_q == 2'(tap)),
+        .wr_bank(write_bank),
+        .wr_node(write_node_q),
+        .wr_data(write_data_q),
+        .rd_bank(read_bank),
+        .rd_identity(identity_q[read_bank]),
+        .rd_index(index_q[tap]),
+        .rd_frac(frac_q[tap]),
+        .gain(gain)
+    );
+
+    hdp_lut_cmul u_cmul (
+        .clk(clk),
+        .sample(data_q[tap+LAT_GAIN]),
+        .gain(gain),
+        .re(tap_re[tap]),
+        .im(tap_im[tap])
+    );
+  end
+
+  // TAP SUM
+  logic signed [PAIR_W-1:0] pair_re_q[PAIRS];
+  logic signed [PAIR_W-1:0] pair_im_q[PAIRS];
+  logic signed [ SUM_W-1:0] sum_re;
+  logic signed [ SUM_W-1:0] sum_im;
+  logic signed [ SUM_W-1:0] sum_re_q;
+  logic signed [ SUM_W-1:0] sum_im_q;
+
+  always_ff @(posedge clk) begin
+    for (int unsigned pair = 0; pair < PAIRS; pair++) begin
+      if (2 * pair + 1 < MEMORY_DEPTH) begin
+        pair_re_q[pair] <= PAIR_W'(tap_re[2*pair]) + PAIR_W'(tap_re[2*pair+1]);
+        pair_im_q[pair] <= PAIR_W'(tap_im[2*pair]) + PAIR_W'(tap_im[2*pair+1]);
+      end else begin
+        pair_re_q[pair] <= PAIR_W'(tap_re[2*pair]);
+        pair_im_q[pair] <= PAIR_W'(tap_im[2*pair]);
+      end
+    end
+  end
+
+  always_comb begin
+    sum_re = SUM_W'(1 << (COEF_FRAC - 1));
+    sum_im = SUM_W'(1 << (COEF_FRAC - 1));
+    for (int unsigned pair = 0; pair < PAIRS; pair++) begin
+      sum_re = sum_re + SUM_W'(pair_re_q[pair]);
+      sum_im = sum_im + SUM_W'(pair_im_q[pair]);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    sum_re_q <= sum_re;
+    sum_im_q <= sum_im;
+  end
+
+  // ROUND AND SATURATE
+  logic clip_i;
+  logic clip_q;
+  logic signed [SAMPLE_W-1:0] round_i;
+  logic signed [SAMPLE_W-1:0] round_q;
+
+  hdp_lut_saturate #(
+      .IN_W(SUM_W)
+  ) u_saturate_i (
+      .value  (sum_re_q),
+      .result (round_i),
+      .clipped(clip_i)
+  );
+
+  hdp_lut_saturate #(
+      .IN_W(SUM_W)
+  ) u_saturate_q (
+      .value  (sum_im_q),
+      .result (round_q),
+      .clipped(clip_q)
+  );
+
+  always_ff @(posedge clk) begin
+    out_data.i <= round_i;
+    out_data.q <= round_q;
+  end
+
+  // SIDEBAND
+  hdp_side_t side_q[LAT_AFTER_MAG];
+  logic sat_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      for (int unsigned stage = 0; stage < LAT_AFTER_MAG; stage++) side_q[stage] <= '0;
+      sat_q <= 1'b0;
+    end else begin
+      side_q[0] <= mag_out.side;
+      for (int unsigned stage = 1; stage < LAT_AFTER_MAG; stage++) side_q[stage] <= side_q[stage-1];
+      sat_q <= (clip_i | clip_q) && side_q[LAT_AFTER_MAG-2].valid;
+    end
+  end
+
+  assign out_side = side_q[LAT_AFTER_MAG-1];
+  assign out_sat  = sat_q;
+
+endmodule

@@ -1,0 +1,99 @@
+// Sliding-window power limit over 16 blocks of 2^b samples.
+module hdp_prot_limit
+  import hdp_pkg::*;
+(
+    input  logic        clk,
+    input  logic        rst_n,
+    input  logic        restart,     // empty the window
+    input  logic        enable,
+    input  logic [ 3:0] block_log2,  // b
+    input  logic [31:0] threshold,   // mean power per sample over the window
+    input  logic [31:0] power,       // i*i + q*q of one sample
+    output logic        over         // pulse, the window sum exceeded the limit
+);
+
+  localparam int unsigned BLOCKS = 16;
+  localparam int unsigned BLOCK_PTR_W = 4;
+  localparam int unsigned COUNT_W = 16;
+  localparam int unsigned BLOCK_W = 32 + 15;
+  localparam int unsigned WINDOW_W = BLOCK_W + BLOCK_PTR_W;
+
+  // BLOCK SUMS
+  logic [COUNT_W-1:0] count_q;
+  logic [COUNT_W-1:0] last;
+  logic [BLOCK_W-1:0] block_q;
+  logic [BLOCK_W-1:0] finished_q;
+  logic finished_valid_q;
+
+  assign last = (COUNT_W'(1) << block_log2) - 1'b1;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || restart) begin
+      count_q <= '0;
+      block_q <= '0;
+      finished_valid_q <= 1'b0;
+    end else if (count_q >= last) begin
+      count_q <= '0;
+      block_q <= '0;
+      finished_valid_q <= 1'b1;
+    end else begin
+      count_q <= count_q + 1'b1;
+      block_q <= block_q + BLOCK_W'(power);
+      finished_valid_q <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (count_q >= last) finished_q <= block_q + BLOCK_W'(power);
+  end
+
+  // RING OF THE LAST 16 BLOCKS
+  logic [BLOCK_W-1:0] ring[BLOCKS];
+  logic [BLOCK_PTR_W-1:0] pointer_q;
+  logic full_q;
+  logic signed [BLOCK_W:0] delta_q;
+  logic delta_valid_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || restart) begin
+      pointer_q <= '0;
+      full_q <= 1'b0;
+      delta_valid_q <= 1'b0;
+    end else begin
+      delta_valid_q <= finished_valid_q;
+      if (finished_valid_q) begin
+        pointer_q <= pointer_q + 1'b1;
+        if (pointer_q == BLOCK_PTR_W'(BLOCKS - 1)) full_q <= 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (finished_valid_q) begin
+      ring[pointer_q] <= finished_q;
+      delta_q <= $signed({1'b0, finished_q}) - (full_q ? $signed({1'b0, ring[pointer_q]}) : '0);
+    end
+  end
+
+  // WINDOW SUM AND COMPARE
+  logic [WINDOW_W-1:0] window_q;
+  logic compare_q;
+  logic [WINDOW_W-1:0] limit_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || restart) begin
+      window_q <= '0;
+      compare_q <= 1'b0;
+      over <= 1'b0;
+    end else begin
+      if (delta_valid_q) window_q <= window_q + WINDOW_W'(delta_q);
+      compare_q <= delta_valid_q;
+      over <= compare_q && enable && window_q > limit_q;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    limit_q <= WINDOW_W'(threshold) << (32'(block_log2) + BLOCK_PTR_W);
+  end
+
+endmodule

@@ -1,0 +1,59 @@
+// Single-bank memory-polynomial actuator that the alignment stream runs the capture through.
+module hdp_replica
+  import hdp_pkg::*;
+#(
+    parameter int unsigned MEMORY_DEPTH = 3
+) (
+    input logic clk,
+    input logic rst_n,
+    hdp_tbl_wr_if.dst tbl_wr,
+    input logic set_identity,  // pulse: table reads as identity until the next replica write
+    input logic in_valid,
+    input hdp_iq_t in_data,
+    output logic out_valid,
+    output hdp_iq_t out_data  // latency LAT_MPOLY, bit-exact with hdp_mpoly
+);
+
+  logic write;
+  hdp_side_t in_side;
+  hdp_side_t out_side;
+  logic core_sat;
+  logic core_active;
+  logic core_swapped;
+
+  assign write = tbl_wr.valid && tbl_wr.replica && tbl_wr.stage == STAGE_POLY &&
+      32'(tbl_wr.tap) < MEMORY_DEPTH;
+
+  assign in_side = '{valid: in_valid, tdd: 1'b0, swap_lut: 1'b0, swap_poly: 1'b0};
+
+  hdp_mpoly_core #(
+      .MEMORY_DEPTH(MEMORY_DEPTH),
+      .BANKS(1)
+  ) u_core (
+      .clk(clk),
+      .rst_n(rst_n),
+      .wr_en(write),
+      .wr_tap(tbl_wr.tap),
+      .wr_node(tbl_wr.node),
+      .wr_data(tbl_wr.data),
+      .set_identity(set_identity),
+      .in_data(in_data),
+      .in_side(in_side),
+      .out_data(out_data),
+      .out_side(out_side),
+      .out_sat(core_sat),
+      .active(core_active),
+      .swapped(core_swapped)
+  );
+
+  assign out_valid = out_side.valid;
+
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic unused_side;  // only the valid bit rides through, and one bank never swaps
+  logic [CHANNEL_W-1:0] unused_channel;  // replica writes take any channel field
+  /* verilator lint_on UNUSEDSIGNAL */
+  assign unused_side = ^{out_side.tdd, out_side.swap_lut, out_side.swap_poly, core_sat, core_active,
+                         core_swapped};
+  assign unused_channel = tbl_wr.channel;
+
+endmodule
