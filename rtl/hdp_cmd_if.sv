@@ -17,11 +17,49 @@ interface hdp_cmd_if #(
 
   logic [NUM_CHANNELS-1:0] snapshot;  // pulse, STATUS executed
   hdp_chan_status_t [NUM_CHANNELS-1:0] status;
+  logic [NUM_CHANNELS-1:0] poly_staged;
+  logic [NUM_CHANNELS-1:0] lut_staged;
+  logic [NUM_CHANNELS-1:0] commit_armed;  // a commit or rollback is armed or its tag in flight
+  logic [NUM_CHANNELS-1:0] lease_held;
+  logic [NUM_CHANNELS-1:0] capture_valid;
+  logic [NUM_CHANNELS-1:0] capture_aligned;
 
-  modport regs(output push, output cmd, output compl_pop, input full, input queue_count,
-               input compl_valid, input compl, input compl_count, input compl_pushed,
-               input snapshot, input status);
-  modport seq(input push, input cmd, input compl_pop, output full, output queue_count,
-              output compl_valid, output compl, output compl_count, output compl_pushed,
-              output snapshot, output status);
+  modport regs(
+      output push,
+      output cmd,
+      output compl_pop,
+      input full,
+      input queue_count,
+      input compl_valid,
+      input compl,
+      input compl_count,
+      input compl_pushed,
+      input snapshot,
+      input status,
+      input poly_staged,
+      input lut_staged,
+      input commit_armed,
+      input lease_held,
+      input capture_valid,
+      input capture_aligned
+  );
+  modport seq(
+      input push,
+      input cmd,
+      input compl_pop,
+      output full,
+      output queue_count,
+      output compl_valid,
+      output compl,
+      output compl_count,
+      output compl_pushed,
+      output snapshot,
+      output status,
+      output poly_staged,
+      output lut_staged,
+      output commit_armed,
+      output lease_held,
+      output capture_valid,
+      output capture_aligned
+  );
 endinterface

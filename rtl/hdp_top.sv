@@ -47,7 +47,7 @@ module hdp_top
 
   // SHARED CONNECTIONS
   hdp_cfg_if #(.NUM_CHANNELS(NUM_CHANNELS)) cfg ();
-  hdp_cmd_if #(.NUM_CHANNELS(NUM_CHANNELS)) cmd ();
+  hdp_cmd_if #(.NUM_CHANNELS(NUM_CHANNELS)) cmd_bus ();
   hdp_bank_if #(.NUM_CHANNELS(NUM_CHANNELS)) bank ();
   hdp_tap_if #(.NUM_CHANNELS(NUM_CHANNELS)) tap ();
   hdp_tbl_wr_if tbl_wr ();
@@ -69,6 +69,8 @@ module hdp_top
     hdp_sample_if cfr_out ();
     hdp_sample_if lut_out ();
     hdp_sample_if mpoly_out ();
+    logic lut_sat;
+    logic mpoly_sat;
 
     hdp_ingress #(
         .NUM_CHANNELS(NUM_CHANNELS),
@@ -109,7 +111,8 @@ module hdp_top
         .tbl_wr(tbl_wr.dst),
         .bank(bank.lut),
         .in(cfr_out.dst),
-        .out(lut_out.src)
+        .out(lut_out.src),
+        .out_sat(lut_sat)
     );
 
     hdp_mpoly #(
@@ -122,7 +125,9 @@ module hdp_top
         .tbl_wr(tbl_wr.dst),
         .bank(bank.poly),
         .in(lut_out.dst),
-        .out(mpoly_out.src)
+        .in_sat(lut_sat),
+        .out(mpoly_out.src),
+        .out_sat(mpoly_sat)
     );
 
     hdp_prot #(
@@ -134,6 +139,7 @@ module hdp_top
         .cfg(cfg.prot),
         .clear(bank.clear[ch]),
         .in(mpoly_out.dst),
+        .in_sat(mpoly_sat),
         .plim_trip(plim_trip[ch]),
         .tx_out_data(tx_out_data[ch*2*SAMPLE_W+:2*SAMPLE_W]),
         .tx_out_valid(tx_out_valid[ch])
@@ -207,7 +213,7 @@ module hdp_top
       .clk(clk),
       .rst_n(rst_n),
       .cfg(cfg.unit),
-      .cmd(cmd.seq),
+      .cmd(cmd_bus.seq),
       .bank(bank.seq),
       .plim_trip(plim_trip),
       .cap_job(cap_job.seq),
@@ -235,7 +241,7 @@ module hdp_top
       .pslverr(pslverr),
       .irq(irq),
       .cfg(cfg.regs),
-      .cmd(cmd.regs),
+      .cmd(cmd_bus.regs),
       .pulse_wr(pulse_wr.src),
       .cap_win(cap_win.master),
       .coef_win(coef_win.master)

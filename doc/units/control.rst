@@ -1,0 +1,172 @@
+Sequencer and registers
+=======================
+
+``hdp_regs`` is the APB4 slave of the block and ``hdp_seq`` runs the adaptation commands that firmware
+pushes through it. The two meet at ``hdp_cmd_if``: pushes and completion pops go one way, live channel
+status and snapshot pulses the other. Everything here is control logic. No sample passes through it.
+
+Sequencer
+---------
+
+The sequencer is built from these parts.
+
+================  ===================================================================================
+Module            Function
+================  ===================================================================================
+hdp_seq_queue     16-entry command queue, kept packed with the oldest entry at index 0
+hdp_seq_slot      one per channel: the running command and the adaptation state of the channel
+hdp_seq_lease     capture buffer lease, its round-robin grant and timeout, and the buffer tag
+hdp_seq_engine    one per engine (capture, alignment, solver): round-robin grant from request to done
+hdp_seq_compl     completion FIFO and the order in which finished slots write it
+hdp_seq_rr        round-robin pick shared by the lease and the engine grants
+hdp_fifo          first-word-fall-through FIFO on the register-file wrapper
+================  ===================================================================================
+
+Dispatch
+~~~~~~~~
+
+Every cycle the queue marks each entry whose slot is free and takes the lowest marked index, so the
+oldest eligible command leaves and the entries above it shift down. A push in the same cycle lands
+behind the shifted entries. A command for a channel field at or above ``NUM_CHANNELS`` uses an extra
+slot that only holds its BAD_CHANNEL record, so it needs no channel slot. The slot latches the command
+and makes its checks in the next cycle.
+
+Channel slot
+~~~~~~~~~~~~
+
+A slot moves through a short sequence of phases.
+
+==========  ====================================================================================
+Phase       Meaning
+==========  ====================================================================================
+CHECK       dispatch checks in the order of the specification
+LEASE       waiting for the capture buffer
+JOB         one engine job requested or running; VERIFY runs capture, alignment and EP in turn
+ARM         one cycle: LATE check and the ``arm`` pulse
+TAG         waiting for ``tag_issued``, with the WAIT_TIMEOUT count for a COMMIT
+FLIP        waiting for ``lut_swapped`` and ``poly_swapped`` of every armed stage
+DONE        holding the completion record until it is written
+==========  ====================================================================================
+
+The LATE check and the ``arm`` pulse fall in the same cycle and use the ``sample_index`` of that cycle,
+so the next valid sample is exactly the one the check counted from. A rollback is an ``at = now`` arm
+of the stage of the unverified commit and has no timeout. ``disarm`` is driven in the cycle the timeout
+or a fault is decided, and only when ``tag_issued`` is low in that cycle. The ingress ignores a firing
+in a disarm cycle, so a tag seen with the disarm is always followed to its flips.
+
+The slot keeps the channel state: state, round, converged flag, shadow state of each stage (empty,
+staged, previous), version number of each stage, the staged baseline EP, the unverified commit (stage,
+baseline, state before it), the EP of the last kept version of each stage, the live EP, and the CAPTURE
+and ALIGN settings that VERIFY reuses. A commit, a rollback and a verification update this state in
+the cycle the last flip or the job result is seen. The round and the version numbers wrap modulo 256.
+
+Capture buffer lease
+~~~~~~~~~~~~~~~~~~~~
+
+Only the lease owner runs buffer jobs, so the engines are in practice never contended. CAPTURE and
+VERIFY always request the lease. A request from the current owner ends its lease first, so waiting
+channels get their turn before a second capture. ALIGN and SOLVE on a valid capture of their own
+channel take the lease again when it has ended in the meantime (after a SINGULAR SOLVE, say). A grant
+to a capturing command invalidates the buffer tag at once, which is how a capture by another channel
+invalidates the buffer for the old owner. The lease timeout counts down from LEASE_TIMEOUT while the
+owner has no buffer command queued or running, and the lease ends when the count is zero and another
+channel is waiting.
+
+Engine jobs
+~~~~~~~~~~~
+
+Each engine grant is free, requesting or running. The job fields come from the owning slot and stay
+stable from the request until ``done``.
+
+=================  ===============================================================================
+Signal             Rule
+=================  ===============================================================================
+``req``            high until ``ready``; never withdrawn, also when the channel faults meanwhile
+``job``            stable from ``req`` to ``done``; ``sweeps`` is zero, LMS jobs are never issued
+``verify``         the channel has an unverified commit, so the rise test applies
+``ep_base``        baseline of the unverified commit
+``ep_prev``        EP of the kept version before it, valid with ``ep_prev_valid``
+``abort``          high while the job runs and its channel is in FAULT, until ``done``
+``done``           one per accepted job; ``status`` with it, and ``ep``, ``ep_rose`` and
+                   ``ep_close`` from the solver
+=================  ===============================================================================
+
+A SOLVE or EP job that ends with any status but FAULT has measured EP, which becomes the live EP. With
+``verify`` set, ``ep_rose`` starts the rollback, otherwise the commit counts as verified and its EP is
+recorded for the convergence test. The converged flag follows ``ep_close`` only when the fit ended
+with OK, because the solver runs its close test after the fit.
+
+Completions
+~~~~~~~~~~~
+
+Finished slots hold their records. An age matrix orders them by the cycle they finished in, lower
+channel first within a cycle, and the oldest one is written when the FIFO has room. The FIFO accepts
+no write in a cycle in which it is full, even with a pop.
+
+Registers
+---------
+
+``hdp_regs_apb`` decodes a transfer in its address phase and registers ``prdata``, ``pready`` and
+``pslverr``, so a register access completes in its access phase with no wait state and ``pready`` is
+low in reset. Side effects (writes, the command push, the completion pop) are taken in the address
+phase. The push and the pop reach the sequencer one cycle later, which no following transfer can
+observe. A window read drives ``req`` of the capture or coefficient window until ``ack`` and then
+completes, with PSLVERR and zero data when ``err`` is set. A window write completes at once with
+PSLVERR. ``hdp_regs_irq`` sets IRQ_STATUS bits on these events.
+
+=====  ========================================================================================
+Bit    Set when
+=====  ========================================================================================
+0      a completion record is written into the FIFO
+1      a push is refused because the queue is full
+2      the state of any channel becomes FAULT
+3      the completion count becomes 16
+=====  ========================================================================================
+
+Decisions where the specification is silent
+-------------------------------------------
+
+We made these choices and ask for them to be folded into the interface specification.
+
+* CFR_WINDOW fields outside 1 to 8 are stored as 1 (for 0) or 8 (above 8). ALIGN_CORR_LEN is stored
+  clamped to 64 to 3960. A PULSE_ADDR tap of 63 is stored as 0. Reads return the stored values.
+* The register map and the windows ignore address bits [1:0]. The coefficient window of a channel at or
+  above ``NUM_CHANNELS`` reads zero without PSLVERR.
+* A failed SOLVE clears the staged polynomial flag whatever its status (also STATE, FAULT and
+  NO_CAPTURE). A failed COMMIT (NOTHING_STAGED, LATE, TIMEOUT, FAULT) keeps the candidate staged.
+* LMS is checked in this order: NOT_CONVERGED, STATE, NO_CAPTURE, NOT_ALIGNED, STALE_CAPTURE, then
+  BAD_COMMAND. It starts no job, does not verify an unverified commit and does not end the lease.
+* CAPTURE and ALIGN remember their settings for VERIFY once they pass their dispatch checks, whatever
+  the result of their job. CLEAR keeps these settings.
+* An ALIGN_RANGE result keeps the capture and the lease and clears the aligned flag.
+* CLEAR invalidates the capture of its channel, sets both version numbers to zero and sets the live EP
+  to zero. A trip in the same cycle as a CLEAR wins, so the channel is left in FAULT.
+* A trip seen while a command waits for the lease, an engine or a commit tag ends it with FAULT. A trip
+  after a rollback tag entered lets the rollback finish, and the command completes with ROLLED_BACK.
+  A trip seen only in the cycle the command completes does not change its status.
+* The version that identity commits (version 0 after reset or CLEAR) never gets an EP, so the first
+  convergence test compares the second and first kept polynomial versions.
+* A table test that passes moves TABLE to TRACKING and one that fails moves TRACKING back to TABLE. A
+  later polynomial test may clear the converged flag. Neither can happen in this release.
+* A COMMIT tag must enter within WAIT_TIMEOUT cycles after the arm cycle, so a WAIT_TIMEOUT of zero
+  times out every COMMIT.
+* STATUS bit 20 (commit armed) is set from the arm cycle until the last flip, for COMMIT and rollback.
+* The capture number of the buffer tag is kept by ``hdp_cap``. The sequencer does not use it.
+
+Verification
+------------
+
+The bound checkers ``hdp_seq_chk`` and ``hdp_regs_chk`` assert that the command queue and completion
+FIFO never overflow or underflow, that a slot is loaded only when free and frees only when its record
+is written (one record per dispatched command), that no younger entry of a channel is dispatched
+before an older one, that at most one channel holds the lease and only the owner starts buffer jobs,
+that an engine request holds its fields until accepted, that no solver job of a channel runs while its
+commit is armed, the APB rules (ready and error only in the access phase, stable address and data
+while waiting, ready low in reset), the window request handshake and the interrupt level.
+
+A unit bench with models of the engines, the ingress and the windows ran seven tests under Verilator
+with these checkers: register reset values and clamps, windows with wait states and errors, a
+bring-up with verification and rollback, three rounds to convergence, every BAD_COMMAND field,
+LATE and TIMEOUT, queue overflow and a full completion FIFO, faults in a capture and in a commit,
+four interleaved channels with the lease timeout, and a reset in mid-capture. All passed. It is not
+part of the project; the top-level tests cover these units.

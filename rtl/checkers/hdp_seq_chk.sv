@@ -1,0 +1,144 @@
+// Assertions on the sequencer queue, slots, lease and engine handshakes.
+module hdp_seq_chk
+  import hdp_pkg::*;
+#(
+    parameter int unsigned NUM_CHANNELS = 4,
+    localparam int unsigned ENGINES = 3
+) (
+    input logic clk,
+    input logic rst_n,
+
+    input logic           push,
+    input logic           full,
+    input logic     [4:0] queue_count,
+    input logic           dispatch,
+    input logic     [3:0] dispatch_channel,
+    input hdp_cmd_t       queue_entry     [CMD_QUEUE_DEPTH],
+    input logic     [3:0] dispatch_index,
+
+    input logic [NUM_CHANNELS-1:0] record_valid,
+    input logic [NUM_CHANNELS-1:0] record_taken,
+    input logic [NUM_CHANNELS-1:0] slot_free,
+    input logic                    reject_busy,
+    input logic                    compl_pop,
+    input logic                    compl_valid,
+    input logic [             4:0] compl_count,
+    input logic                    compl_pushed,
+
+    input logic [NUM_CHANNELS-1:0] lease_held,
+    input logic [NUM_CHANNELS-1:0] commit_armed,
+    input logic [ENGINES-1:0][NUM_CHANNELS-1:0] engine_owned,
+    input logic [NUM_CHANNELS-1:0] arm,
+    input logic [NUM_CHANNELS-1:0] armed,
+
+    input logic     [ENGINES-1:0] job_req,
+    input logic     [ENGINES-1:0] job_ready,
+    input hdp_job_t [ENGINES-1:0] job
+);
+
+  localparam int unsigned ENGINE_SOLVE = 2;
+
+  default clocking cb @(posedge clk);
+  endclocking
+  default disable iff (!rst_n);
+
+  // COMMAND QUEUE
+  a_queue_no_overflow :
+  assert property (push |-> !full);
+  a_queue_no_underflow :
+  assert property (dispatch |-> queue_count != '0);
+  a_queue_count :
+  assert property (##1 queue_count == $past(
+      queue_count
+  ) + 5'($past(
+      push && !full
+  )) - 5'($past(
+      dispatch
+  )));
+  a_queue_bound :
+  assert property (queue_count <= 5'(CMD_QUEUE_DEPTH));
+
+  // A command leaves the queue ahead of every younger command of its channel.
+  for (genvar k = 0; k < CMD_QUEUE_DEPTH - 1; k++) begin : g_order
+    a_channel_order :
+    assert property (dispatch && k < 32'(dispatch_index) && 5'(k) < queue_count |->
+                     queue_entry[k].channel != dispatch_channel);
+  end
+
+  // COMPLETIONS
+  a_compl_no_overflow :
+  assert property (compl_pushed |-> compl_count < 5'(COMPL_FIFO_DEPTH));
+  a_compl_no_underflow :
+  assert property (compl_pop |-> compl_valid);
+  a_compl_bound :
+  assert property (compl_count <= 5'(COMPL_FIFO_DEPTH));
+
+  // One record for every dispatched command: a slot is loaded only when free and becomes free
+  // again only when its record is taken.
+  for (genvar c = 0; c < NUM_CHANNELS; c++) begin : g_slot
+    a_load_free :
+    assert property (dispatch && dispatch_channel == 4'(c) |-> slot_free[c]);
+    a_free_after_record :
+    assert property (!slot_free[c] ##1 slot_free[c] |-> $past(record_taken[c]));
+    a_record_held :
+    assert property (record_valid[c] && !record_taken[c] |=> record_valid[c]);
+    a_taken_valid :
+    assert property (record_taken[c] |-> record_valid[c]);
+  end
+
+  a_reject_free :
+  assert property (dispatch && dispatch_channel >= 4'(NUM_CHANNELS) |-> !reject_busy);
+
+  // LEASE
+  a_one_lease_owner :
+  assert property ($onehot0(lease_held));
+
+  for (genvar e = 0; e < ENGINES; e++) begin : g_engine
+    a_job_by_owner :
+    assert property (job_req[e] && job_ready[e] |->
+                     (lease_held & NUM_CHANNELS'(1 << job[e].channel)) != '0);
+    a_req_held :
+    assert property (job_req[e] && !job_ready[e] |=> job_req[e] && $stable(job[e]));
+    a_one_owner :
+    assert property ($onehot0(engine_owned[e]));
+  end
+
+  // COMMITS
+  for (genvar c = 0; c < NUM_CHANNELS; c++) begin : g_commit
+    a_no_write_while_armed :
+    assert property (!(engine_owned[ENGINE_SOLVE][c] && commit_armed[c]));
+    a_arm_idle :
+    assert property (arm[c] |-> !armed[c]);
+  end
+
+endmodule
+
+bind hdp_seq hdp_seq_chk #(
+    .NUM_CHANNELS(NUM_CHANNELS)
+) u_hdp_seq_chk (
+    .clk(clk),
+    .rst_n(rst_n),
+    .push(cmd.push),
+    .full(cmd.full),
+    .queue_count(cmd.queue_count),
+    .dispatch(dispatch),
+    .dispatch_channel(dispatch_cmd.channel),
+    .queue_entry(u_queue.entry_q),
+    .dispatch_index(u_queue.pick),
+    .record_valid(record_valid[NUM_CHANNELS-1:0]),
+    .record_taken(record_taken[NUM_CHANNELS-1:0]),
+    .slot_free(slot_free),
+    .reject_busy(reject_busy_q),
+    .compl_pop(cmd.compl_pop),
+    .compl_valid(cmd.compl_valid),
+    .compl_count(cmd.compl_count),
+    .compl_pushed(cmd.compl_pushed),
+    .lease_held(lease_held),
+    .commit_armed(cmd.commit_armed),
+    .engine_owned(engine_owned),
+    .arm(bank.arm),
+    .armed(bank.armed),
+    .job_req({solve_job.req, align_job.req, cap_job.req}),
+    .job_ready({solve_job.ready, align_job.ready, cap_job.ready}),
+    .job({solve_job.job, align_job.job, cap_job.job})
+);
