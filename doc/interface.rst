@@ -274,7 +274,9 @@ SOLVE ch stage=poly mode lambda
 LMS ch stage=lut mu sweeps
    Allowed in POLY once converged, in TABLE and in TRACKING. In IDLE, and in POLY before convergence,
    it completes with NOT_CONVERGED. STATE when a polynomial candidate is staged. Table adaptation is not
-   built in this release, so an LMS that passes every check completes with BAD_COMMAND.
+   built in this release, so an LMS that passes every check completes with BAD_COMMAND. The checks
+   are made in the order NOT_CONVERGED, STATE, NO_CAPTURE, NOT_ALIGNED, STALE_CAPTURE. LMS starts no
+   job, verifies nothing and leaves the lease alone.
 
 COMMIT ch at
    Allowed in every state but FAULT. NOTHING_STAGED when neither stage holds a staged candidate. For
@@ -307,8 +309,10 @@ STATUS ch
 
 CLEAR ch
    Allowed in every state. Sets identity in both banks of both stages at once, drops staged candidates,
-   EP history and convergence, sets round 0 and state IDLE, clears the fault, ends the channel's lease
-   and ramps the output gain back up. Completes with OK.
+   EP history and convergence, sets round 0 and state IDLE, clears the fault, ends the channel's lease,
+   invalidates the channel's capture, sets both version numbers and the live EP to zero and ramps the
+   output gain back up. The CAPTURE and ALIGN settings remembered for VERIFY are kept. Completes with
+   OK.
 
 Error power, verification and convergence
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -372,13 +376,20 @@ power-limit trip while a COMMIT tag is in     the swap completes and COMMIT comp
 flight                                        then in FAULT
 shadow write while a commit is armed          never happens: SOLVE and LMS of the same channel wait behind the
                                               COMMIT in the queue
+power-limit trip in the cycle of a CLEAR      the trip wins and the channel stays in FAULT
+power-limit trip after a rollback tag has     the rollback completes and the command completes with ROLLED_BACK
+entered
+a CAPTURE of another channel is granted the   the old buffer tag is invalid from the grant, before the capture
+buffer                                        starts
 ============================================  ===================================================================
 
 Registers
 ---------
 
 All registers are 32 bits wide at word-aligned byte addresses. Reads of unmapped addresses return zero,
-writes to them and to read-only registers are ignored, and neither raises PSLVERR. Register accesses
+writes to them and to read-only registers are ignored, and neither raises PSLVERR. A value written out
+of its range is clamped: CFR_WINDOW fields to 1 .. 8, ALIGN_CORR_LEN to 64 .. 3960, and a PULSE_ADDR tap
+of 63 becomes 0. Register accesses
 complete with ``pready`` high in the access phase. Window reads insert wait states until the data
 returns.
 
@@ -435,7 +446,7 @@ Offset   Name               Access  Reset       Description
 0x20     PULSE_ADDR         RW      0           [5:0] tap 0 to 62, [8] stage (0 is stage 1)
 0x24     PULSE_DATA         WO      0           writes {q[31:16], i[15:0]} to the tap at PULSE_ADDR, then the tap
                                                 advances by one (62 wraps to 0)
-0x28     PLIM_THRESHOLD     RW      0xFFFFFFFF  power-limit threshold on the windowed power sum
+0x28     PLIM_THRESHOLD     RW      0xFFFFFFFF  power-limit threshold, mean power per sample over the window
 0x2C     PLIM_CONFIG        RW      0           [3:0] block size 2^b samples, [8] limit enable,
                                                 [15:12] meter window 2^(p+8) samples
 0x30     METER_IN           RO      0           latched input power
@@ -462,7 +473,8 @@ Byte address       Access     Contents
                               0x400 + 8i gain table shadow copy, node i
 =================  =========  ===============================================================================
 
-A copy with its identity flag set reads as identity (coefficient j = 0 is 1.0 and the others zero, every
+The coefficient window of a channel that is not built reads zero without an error. A copy with its
+identity flag set reads as identity (coefficient j = 0 is 1.0 and the others zero, every
 table node 1.0). Writes to a window complete with PSLVERR. A window access while a job is writing or
 reading that memory completes with PSLVERR and reads zero (see the table of requests that meet).
 
