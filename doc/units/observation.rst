@@ -1,0 +1,246 @@
+Observation path
+================
+
+The observation path is shared by all channels. ``hdp_cap`` switches the observation receiver to one
+transmitter and records its reference tap and its observation into two 4096 x 32 memories.
+``hdp_align`` finds the loop delay and gain of that capture and replays the aligned samples.
+``hdp_corr`` builds the basis on the replayed samples and accumulates the correlations that the solver
+asks for, one pass at a time. Only one job of one channel uses the memories at any time, because the
+sequencer grants the capture buffer to one channel and runs its jobs in order.
+
+All integer arithmetic below is exact unless a rounding is named. ``floor(v / 2^s)`` is an arithmetic
+right shift, ``sat_w(v)`` clamps v to the w-bit signed range, and ``round`` means floor after adding
+half. Samples use full scale 1.0 = 2^15 (reference, stream) or 2^13 (observation ADC).
+
+Capture
+-------
+
+A CAPTURE job of channel ``ch`` with length L (64 to 3960) runs in four steps.
+
+1. Switch. When ``orx_en`` is high and ``orx_sel`` equals ``ch``, nothing is switched and the capture
+   goes straight to the trigger. Otherwise ``orx_sel`` becomes ``ch`` and ``orx_en`` becomes 1 in the
+   cycle after the job is accepted, and the capture waits SETTLE cycles of that channel. ``orx_sel`` and
+   ``orx_en`` then keep their value after the job, so a second capture of the same channel needs no
+   switch. Reset clears both.
+2. Trigger. With ``trig = now`` the window starts in the first cycle after the switch step. With
+   ``trig = tdd_on`` it starts in the first cycle whose reference tap sample carries ``tdd = 1``. When no
+   such sample is seen within WAIT_TIMEOUT cycles the job ends with TIMEOUT. The first cycle of the
+   window is called c0.
+3. Recording. The window holds W = L + 136 words. With D the channel's LOOP_DELAY,
+
+   * ``ref[a]`` is the reference tap sample ``{q, i}`` of cycle c0 + a, for a = 0 .. W-1. A gap in
+     the transmit input is recorded as the zero sample it became.
+   * ``obs[a]`` is the observation sample of cycle c0 + a + D, with I and Q sign-extended from 14 to
+     16 bits.
+
+4. Completion. The job ends with OK after the last observation word is written, and the buffer then
+   holds a valid capture of ``ch`` with length L.
+
+The capture is aborted with CAPTURE_ABORT, and the buffer holds no valid capture, when any of the
+following is seen between the acceptance of the job and its completion:
+
+* an observation cycle of the window (c0 + D to c0 + D + W - 1) with ``tvalid`` low,
+* an observation sample of the window whose ``tdest`` differs from ``ch``,
+* a reference sample of the window (c0 to c0 + W - 1) with ``tdd`` low,
+* ``plim_trip`` of ``ch`` high in any cycle.
+
+An ``abort`` from the sequencer ends the job at once with FAULT. Observation samples outside the
+window are dropped. ``s_axis_obs_tready`` is high in every cycle out of reset and low in reset.
+The buffer is invalid from the acceptance of any CAPTURE job until that job completes with OK.
+
+Memory layout
+~~~~~~~~~~~~~
+
+The analysis region is a = A0 .. A0 + L - 1 with A0 = 68 (65 search lags and three Farrow or memory
+taps in front). Analysis index n refers to address A0 + n in both memories, so n = 0 is the first
+sample the fit uses. Reading ``obs`` at lag d means address A0 + n + d, so a loop delay of exactly
+LOOP_DELAY cycles appears as d = 0. The margins give every lag of -65 .. +65, three samples before
+n = 0 and two after n = L - 1 a word inside the window.
+
+Register window
+~~~~~~~~~~~~~~~
+
+The window reads word ``a`` of the reference memory at window word address ``a`` and of the
+observation memory at ``0x1000 + a``. Observation words read back sign-extended. A window read
+completes with ``err = 1`` and ``rdata = 0`` when a capture job is running, when an alignment or
+solver job is running (``buffer_in_use``), or when the alignment read port is active in that cycle.
+Otherwise ``ack`` follows the request after three cycles.
+
+Delay search
+------------
+
+An ALIGN job of channel ``ch`` with window ``win`` (1 to 64) needs a valid capture of ``ch``, else it
+completes with NO_CAPTURE. The correlation length is Nc = ALIGN_CORR_LEN, replaced by L when it is zero
+or larger than L. The squared envelopes are scaled to at most 2^15:
+
+* ``ex(n) = floor((xi^2 + xq^2) / 2^16)`` from ``ref[A0 + n]``,
+* ``ey(n) = floor((yi^2 + yq^2) / 2^12)`` from ``obs[A0 + n]``.
+
+For every lag d from -(win+1) to win+1 the unit forms, with sums over n = 0 .. Nc-1,
+
+* ``Sx = sum ex(n)``, ``Sxx = sum ex(n)^2``,
+* ``Sy(d) = sum ey(n+d)``, ``Syy(d) = sum ey(n+d)^2``, ``Sxy(d) = sum ex(n) ey(n+d)``,
+* ``V = Nc Sxx - Sx^2``, ``B(d) = Nc Syy(d) - Sy(d)^2``, ``A(d) = Nc Sxy(d) - Sx Sy(d)``.
+
+A(d) is the mean-removed covariance and the normalised correlation is A / sqrt(V B). All three are
+exact integers. Peak selection compares the normalised values through a short float form with a 16-bit
+mantissa, so that no divide and no 170-bit product is needed. For an integer X > 0, ``nf(X) = (m, e)``
+with e = bitlength(X) - 16 and m = floor(X / 2^e) (a left shift when e < 0), so 2^15 <= m < 2^16.
+``sq(m) = floor(m^2 / 2^16)`` with its exponent raised by 16.
+
+* A lag is a candidate when A(d) > 0 and B(d) > 0.
+* Lags are visited from -(win+1) upwards. The first candidate becomes the best lag. A later candidate
+  i replaces the best lag j only when ``sq(ma_i) mb_j 2^(2 ea_i + eb_j)`` is strictly larger than
+  ``sq(ma_j) mb_i 2^(2 ea_j + eb_i)``, with (ma, ea) = nf(A) and (mb, eb) = nf(B). Ties keep the lower
+  lag.
+
+The job completes with ALIGN_RANGE when V = 0, when there is no candidate, when the best lag is -(win+1)
+or win+1, or when the peak is below ALIGN_MIN_PEAK (p, binary32). The peak test passes when p is
+negative, zero or below 2^-63 (biased exponent under 64). Otherwise mp = 2^15 + floor(fraction / 2^8)
+and ep = biased exponent - 142, and the test passes when
+
+  ``sq(ma) 2^(2 ea) >= sq(mp) floor(mv mb / 2^16) 2^(2 ep + ev + eb + 32)``
+
+with (mv, ev) = nf(V) and ma, mb of the best lag. The reset value of ALIGN_MIN_PEAK is 0.5.
+
+Fractional delay
+----------------
+
+With c- = A(d-1), c0 = A(d) and c+ = A(d+1) of the best lag d, num = c+ - c- and den = 2 (2 c0 - c- - c+).
+The fraction in 1/256 of a sample is ``mu = 0`` when den <= 0, else ``mu = sign(num) floor(|num| 256 / den)``
+clamped to -128 .. 128. The quotient comes from the restoring divider, which shares its 18-bit quotient
+and the clamp with the gain. The aligned reference is x_al(n) = x(n - mu/256).
+
+Farrow weights
+~~~~~~~~~~~~~~
+
+When mu >= 0 the base is b = n and U = mu, otherwise b = n + 1 and U = mu + 256, so U is 0 .. 255. The
+four cubic Lagrange weights, Q14 (one = 2^14), for the samples x(b+1), x(b), x(b-1), x(b-2) are
+
+* ``t_m1 = U (U-256) (U-512)``, ``w_m1 = floor(-t_m1 * 10923 / 2^26)``,
+* ``t_0 = (U+256) (U-256) (U-512)``, ``w_0 = floor(t_0 / 2^11)``,
+* ``t_1 = (U+256) U (U-512)``, ``w_1 = floor(-t_1 / 2^11)``,
+* ``t_2 = (U+256) U (U-256)``, ``w_2 = floor(t_2 * 10923 / 2^26)``.
+
+10923 is 2^16 / 6 rounded. The weights are computed once per job and the filter applies them to every
+sample, so the Farrow polynomial in U is evaluated only once:
+
+  ``x_al = sat18(floor((w_m1 x(b+1) + w_0 x(b) + w_1 x(b-1) + w_2 x(b-2) + 2^13) / 2^14))``
+
+for I and Q separately. The replica output r goes through the same filter and gives r_al.
+
+Complex gain
+------------
+
+With the lag d and the weights fixed, one more pass over n = 0 .. Nc-1 forms, with y = obs[A0 + n + d]
+in ADC units and x_al in stream units,
+
+* ``C = sum x_al(n) conj(y)`` (re = xi yi + xq yq, im = xq yi - xi yq),
+* ``E = sum yi^2 + yq^2``.
+
+The job completes with ALIGN_RANGE when E = 0. Otherwise each part of the gain is
+``g = sign(C) min(floor(|C| 2^10 / E), 2^17 - 1)``, an 18-bit signed value with one = 2^12 in
+stream-per-ADC units, so g = 4 x 2^12 when the observation equals the reference. The aligned
+observation is
+
+  ``y~(n) = sat18(round((g y(n + d)) / 2^10))`` with re = gr yi - gi yq and im = gr yq + gi yi.
+
+The job then stores d, mu, the weights and g with the buffer and completes with OK. A new capture
+invalidates them, and the stream still runs but carries no meaning.
+
+Stream
+------
+
+The stream carries stream index i = n + 3, so a request with ``start`` s and ``count`` c returns the
+samples n = s - 3 .. s - 3 + c - 1 in order, one per cycle, with ``last`` on the final one. Each
+sample carries x_al(n), r_al(n) and y~(n), 18-bit signed, Q15. The replica is fed with the unshifted
+reference from eight samples before the first one needed, so its memory taps hold real samples. A new
+request is accepted (``ready``) once the reads of the previous one have finished, and the samples of
+both follow one another. The replica runs with the tables the solver wrote through ``tbl_wr`` with
+``replica = 1``.
+
+Basis and accumulation
+----------------------
+
+A pass of ``count`` samples asks the stream for s = 4 - M and c = count + M - 1, so the first M - 1
+samples only fill the memory taps and the sums run over n = 0 .. count-1. The basis signal is
+s = x_al when ``basis_on_x`` is set, else y~.
+
+Envelope and polynomials
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+``hdp_mag`` with 64 nodes takes s saturated to 16 bits per component and gives index and frac. With
+R = 4096 index + frac, ``r15 = floor((R * 266305 + 2^20) / 2^21)``, so r15 = 32768 at full scale and
+r = r15 / 2^15 = min(|s|, 1) to within the envelope error. The orthogonal polynomials
+
+  ``q_k(r) = sum over l = 1..k of c(k,l) r^(l-1)``, ``c(k,l) = (-1)^(l+k) (k+l)! / ((l-1)! (l+1)! (k-l)!)``
+
+are evaluated by Horner in Q16. With h = c(k,k) 2^16, for l = k-1 down to 1,
+``h = floor(h r15 / 2^15) + c(k,l) 2^16``, and q_k = h. The coefficients are integers of at most
+13,860 in magnitude (order 7), so h fits 32 bits.
+
+=====  ==========================================
+k      c(k,1) .. c(k,k)
+=====  ==========================================
+1      1
+2      -3, 4
+3      6, -20, 15
+4      -10, 60, -105, 56
+5      15, -140, 420, -504, 210
+6      -21, 280, -1260, 2520, -2310, 792
+7      28, -504, 3150, -9240, 13860, -10296, 3003
+=====  ==========================================
+
+The basis is ``psi_k(n) = sat18(floor((s(n) q_k + 2^15) / 2^16))`` per component, in Q15, and
+``psi_j(n) = psi_k(n - m)`` with j = (k-1) M + m. Because r |q_k(r)| <= 1 on [0, 1] and q_k(1) = 1,
+every psi_k is bounded by |s|, so the block shift of every order is zero and psi keeps the sample
+format.
+
+Lanes
+~~~~~
+
+Each of the four lanes takes one operation per pass. With a = psi_a(n) and b = psi_b(n):
+
+=========  ===========================================  ===========================================
+Operation  re term per sample                           im term per sample
+=========  ===========================================  ===========================================
+LANE_R     ar br + ai bi                                ar bi - ai br
+LANE_P     ar ti + ai tq, t = r_al(n)                   ar tq - ai ti
+LANE_EP    floor((ei^2 + eq^2) / 4), e = x_al - y~      xi^2 + xq^2, x = x_al(n)
+LANE_OFF   0                                            0
+=========  ===========================================  ===========================================
+
+The terms are added exactly into 48-bit signed accumulators. A term is below 2^35 and count is at most
+3960, so no sum can overflow. The block shift S is 2 for the re part of LANE_EP and 0 for every other
+sum.
+
+Float results
+~~~~~~~~~~~~~
+
+At the end of a pass every accumulator Acc is converted to the binary32 value nearest to
+Acc 2^(S - 30), ties to even, so a result is the mathematical sum with samples in full-scale units.
+Zero converts to +0.0. No sum can overflow, underflow or become subnormal. ``done`` pulses once per pass
+with the four results, in the order the passes were accepted.
+
+Throughput
+~~~~~~~~~~
+
+A pass takes count + M - 1 stream samples plus about 30 cycles of pipeline. A new pass is accepted
+as soon as the last stream sample of the previous one has arrived, while that pass is still in the
+basis and lane pipeline, so passes follow each other with only the stream start-up between them.
+
+Checkers
+--------
+
+The bound checkers hold these properties in simulation:
+
+* at most one channel holds the observation grant,
+* an observation word is written only under the grant, with a valid sample whose tag equals the
+  granted channel,
+* an alignment job reads only a valid buffer of its own channel,
+* stream and pass requests stay asserted until ``ready`` and their fields are stable meanwhile,
+* ``done`` of a pass follows an accepted pass, one for one.
+
+The grant and write properties are also proved by SymbiYosys (``formal/obs_grant.sby``) on the capture
+controller with two channels and captures shorter than eight words. The ``prove`` task (PDR) proves
+them for every depth and the ``bmc`` task checks them to depth 40.

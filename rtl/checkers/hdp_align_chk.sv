@@ -1,0 +1,57 @@
+// Buffer ownership and stream handshake of hdp_align.
+module hdp_align_chk
+  import hdp_pkg::*;
+(
+    input logic                 clk,
+    input logic                 rst_n,
+    input logic                 job_busy,
+    input logic                 job_done,
+    input logic                 capmem_req,
+    input logic                 buf_valid,
+    input logic [CHANNEL_W-1:0] buf_channel,
+    input logic [CHANNEL_W-1:0] job_channel,
+    input logic                 stream_req,
+    input logic                 stream_ready,
+    input logic                 stream_valid,
+    input logic                 stream_last
+);
+
+  logic streaming_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) streaming_q <= 1'b0;
+    else if (stream_req && stream_ready) streaming_q <= 1'b1;
+    else if (stream_valid && stream_last) streaming_q <= 1'b0;
+  end
+
+  // BUFFER OWNERSHIP
+  job_reads_own_buffer :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      job_busy && capmem_req |-> buf_valid && buf_channel == job_channel);
+
+  // STREAM
+  stream_not_during_job :
+  assert property (@(posedge clk) disable iff (!rst_n) stream_ready |-> !job_busy);
+
+  stream_samples_requested :
+  assert property (@(posedge clk) disable iff (!rst_n) stream_valid |-> streaming_q);
+
+  done_is_pulse :
+  assert property (@(posedge clk) disable iff (!rst_n) job_done |=> !job_done);
+
+endmodule
+
+bind hdp_align hdp_align_chk u_align_chk (
+    .clk(clk),
+    .rst_n(rst_n),
+    .job_busy(job.busy),
+    .job_done(job.done),
+    .capmem_req(capmem.req),
+    .buf_valid(capmem.buf_valid),
+    .buf_channel(capmem.buf_channel),
+    .job_channel(channel_q),
+    .stream_req(stream.req),
+    .stream_ready(stream.ready),
+    .stream_valid(stream.valid),
+    .stream_last(stream.last)
+);

@@ -1,0 +1,188 @@
+// Aligned stream datapath: replica, Farrow filters, gain and the gain-estimate sums.
+module hdp_align_stream
+  import hdp_pkg::*;
+#(
+    parameter int unsigned MEMORY_DEPTH = 3,
+    parameter int unsigned VALUE_W = 18,
+    parameter int unsigned GAIN_W = 18
+) (
+    input logic clk,
+    input logic rst_n,
+
+    hdp_tbl_wr_if.dst tbl_wr,
+
+    // read data and its flags, in step with the capture memories
+    input logic                  in_valid,
+    input logic                  in_output,  // the sample leaves on the stream or feeds the sums
+    input logic                  in_last,
+    input logic                  in_gain,    // gain-estimate pass, nothing leaves on the stream
+    input logic [CAP_WORD_W-1:0] in_ref,
+    input logic [CAP_WORD_W-1:0] in_obs,
+
+    input logic        [       3:0][17:0] weight,
+    input logic signed [GAIN_W-1:0]       gain_re,
+    input logic signed [GAIN_W-1:0]       gain_im,
+
+    output logic                 out_valid,
+    output logic                 out_last,
+    output logic [2*VALUE_W-1:0] out_x,
+    output logic [2*VALUE_W-1:0] out_r,
+    output logic [2*VALUE_W-1:0] out_y,
+
+    output logic               sums_valid,  // pulse after the last sample of a gain pass
+    output logic signed [45:0] sum_c_re,
+    output logic signed [45:0] sum_c_im,
+    output logic        [39:0] sum_e
+);
+
+  localparam int unsigned LAT_FILTER = 3;
+  localparam int unsigned GAIN_SHIFT = 10;
+  localparam int unsigned PRODUCT_W = GAIN_W + SAMPLE_W;
+  localparam logic signed [PRODUCT_W:0] HALF = (PRODUCT_W + 1)'(1) <<< (GAIN_SHIFT - 1);
+  localparam logic signed [PRODUCT_W:0] VALUE_MAX = ((PRODUCT_W + 1)'(1) <<< (VALUE_W - 1)) - 1'b1;
+  localparam logic signed [PRODUCT_W:0] VALUE_MIN = -((PRODUCT_W + 1)'(1) <<< (VALUE_W - 1));
+
+  typedef logic signed [PRODUCT_W:0] wide_t;
+
+  hdp_iq_t x_line[LAT_MPOLY+1];
+  hdp_iq_t replica_out;
+  hdp_iq_t y_raw_q[LAT_FILTER];
+  logic signed [PRODUCT_W-1:0] y_product_q[4];
+  wide_t y_re;
+  wide_t y_im;
+  logic [LAT_FILTER-1:0] output_q;
+  logic [LAT_FILTER-1:0] last_q;
+  logic [LAT_FILTER-1:0] gain_q;
+
+  logic signed [VALUE_W-1:0] x_al_i;
+  logic signed [VALUE_W-1:0] x_al_q;
+  logic signed [2*VALUE_W-1:0] cross_q[4];
+  logic [2*SAMPLE_W-1:0] energy_q[2];
+  logic sum_step_q;
+  logic sum_first_q;
+  logic sum_last_q;
+  logic sum_open_q;
+  /* verilator lint_off UNUSEDSIGNAL */  // validity travels with the read flags
+  logic replica_valid;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  function automatic logic [VALUE_W-1:0] saturate(input wide_t value);
+    if (value > VALUE_MAX) return VALUE_MAX[VALUE_W-1:0];
+    if (value < VALUE_MIN) return VALUE_MIN[VALUE_W-1:0];
+    return value[VALUE_W-1:0];
+  endfunction
+
+  // REFERENCE AND REPLICA
+  assign x_line[0] = hdp_iq_t'(in_ref);
+
+  for (genvar stage = 1; stage <= LAT_MPOLY; stage++) begin : g_x_line
+    always_ff @(posedge clk) x_line[stage] <= x_line[stage-1];
+  end
+
+  hdp_replica #(
+      .MEMORY_DEPTH(MEMORY_DEPTH)
+  ) u_replica (
+      .clk(clk),
+      .rst_n(rst_n),
+      .tbl_wr(tbl_wr),
+      .set_identity(1'b0),
+      .in_valid(in_valid),
+      .in_data(hdp_iq_t'(in_ref)),
+      .out_valid(replica_valid),
+      .out_data(replica_out)
+  );
+
+  hdp_align_farrow u_farrow_x (
+      .clk(clk),
+      .weight(weight),
+      .in_data(x_line[LAT_MPOLY]),
+      .out_data(out_x)
+  );
+
+  hdp_align_farrow u_farrow_r (
+      .clk(clk),
+      .weight(weight),
+      .in_data(replica_out),
+      .out_data(out_r)
+  );
+
+  // OBSERVATION TIMES GAIN
+  // The observation is read LAT_MPOLY cycles after the reference of the same output sample, so
+  // its path is only as long as the filters.
+  always_ff @(posedge clk) begin
+    y_raw_q[0] <= hdp_iq_t'(in_obs);
+    for (int s = 1; s < LAT_FILTER; s++) y_raw_q[s] <= y_raw_q[s-1];
+    y_product_q[0] <= gain_re * y_raw_q[0].i;
+    y_product_q[1] <= gain_im * y_raw_q[0].q;
+    y_product_q[2] <= gain_re * y_raw_q[0].q;
+    y_product_q[3] <= gain_im * y_raw_q[0].i;
+  end
+
+  assign y_re = (wide_t'(y_product_q[0]) - wide_t'(y_product_q[1]) + HALF) >>> GAIN_SHIFT;
+  assign y_im = (wide_t'(y_product_q[2]) + wide_t'(y_product_q[3]) + HALF) >>> GAIN_SHIFT;
+
+  always_ff @(posedge clk) begin
+    out_y <= {saturate(y_im), saturate(y_re)};
+  end
+
+  // FLAGS
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      output_q <= '0;
+      last_q   <= '0;
+      gain_q   <= '0;
+    end else begin
+      output_q <= {output_q[LAT_FILTER-2:0], in_valid && in_output};
+      last_q   <= {last_q[LAT_FILTER-2:0], in_valid && in_output && in_last};
+      gain_q   <= {gain_q[LAT_FILTER-2:0], in_gain};
+    end
+  end
+
+  assign out_valid = output_q[LAT_FILTER-1] && !gain_q[LAT_FILTER-1];
+  assign out_last = last_q[LAT_FILTER-1] && !gain_q[LAT_FILTER-1];
+
+  // GAIN-ESTIMATE SUMS
+  assign x_al_i = out_x[VALUE_W-1:0];
+  assign x_al_q = out_x[2*VALUE_W-1:VALUE_W];
+
+  always_ff @(posedge clk) begin
+    cross_q[0]  <= x_al_i * y_raw_q[LAT_FILTER-1].i;
+    cross_q[1]  <= x_al_q * y_raw_q[LAT_FILTER-1].q;
+    cross_q[2]  <= x_al_q * y_raw_q[LAT_FILTER-1].i;
+    cross_q[3]  <= x_al_i * y_raw_q[LAT_FILTER-1].q;
+    energy_q[0] <= y_raw_q[LAT_FILTER-1].i * y_raw_q[LAT_FILTER-1].i;
+    energy_q[1] <= y_raw_q[LAT_FILTER-1].q * y_raw_q[LAT_FILTER-1].q;
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      sum_step_q  <= 1'b0;
+      sum_first_q <= 1'b0;
+      sum_last_q  <= 1'b0;
+      sum_open_q  <= 1'b0;
+      sums_valid  <= 1'b0;
+    end else begin
+      sum_step_q  <= output_q[LAT_FILTER-1] && gain_q[LAT_FILTER-1];
+      sum_first_q <= output_q[LAT_FILTER-1] && gain_q[LAT_FILTER-1] && !sum_open_q;
+      sum_last_q  <= last_q[LAT_FILTER-1] && gain_q[LAT_FILTER-1];
+      if (output_q[LAT_FILTER-1] && gain_q[LAT_FILTER-1]) sum_open_q <= 1'b1;
+      if (sum_last_q) sum_open_q <= 1'b0;
+      sums_valid <= sum_last_q;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (sum_step_q) begin
+      if (sum_first_q) begin
+        sum_c_re <= 46'(cross_q[0]) + 46'(cross_q[1]);
+        sum_c_im <= 46'(cross_q[2]) - 46'(cross_q[3]);
+        sum_e <= 40'(energy_q[0]) + 40'(energy_q[1]);
+      end else begin
+        sum_c_re <= sum_c_re + 46'(cross_q[0]) + 46'(cross_q[1]);
+        sum_c_im <= sum_c_im + 46'(cross_q[2]) - 46'(cross_q[3]);
+        sum_e <= sum_e + 40'(energy_q[0]) + 40'(energy_q[1]);
+      end
+    end
+  end
+
+endmodule

@@ -1,0 +1,199 @@
+// Orthogonal memory-polynomial basis built on the replayed stream.
+module hdp_corr_basis
+  import hdp_pkg::*;
+#(
+    parameter int unsigned POLY_ORDER = 5,
+    parameter int unsigned MEMORY_DEPTH = 3,
+    parameter int unsigned VALUE_W = 18,
+    parameter int unsigned FLAGS_W = 5
+) (
+    input logic clk,
+    input logic rst_n,
+
+    input logic                 in_basis_on_x,
+    input logic [2*VALUE_W-1:0] in_x,           // {q, i}
+    input logic [2*VALUE_W-1:0] in_r,
+    input logic [2*VALUE_W-1:0] in_y,
+    input logic [  FLAGS_W-1:0] in_flags,
+
+    output logic [POLY_ORDER*MEMORY_DEPTH-1:0][2*VALUE_W-1:0] psi,
+    output logic [              2*VALUE_W-1:0]                out_x,
+    output logic [              2*VALUE_W-1:0]                out_r,
+    output logic [              2*VALUE_W-1:0]                out_y,
+    output logic [                FLAGS_W-1:0]                out_flags
+);
+
+  localparam int unsigned K = POLY_ORDER;
+  localparam int unsigned M = MEMORY_DEPTH;
+  localparam int unsigned HORNER_STEPS = K - 1;
+  localparam int unsigned H_W = 32;  // Q16 polynomial value
+  localparam int unsigned H_FRAC = 16;
+  localparam int unsigned R_W = 17;  // Q15 envelope, 0 to 2^15
+  localparam int unsigned POS_W = NODE_W + FRAC_W + 1;
+  localparam longint RECIP_63 = 266305;  // 2^21 * 8 / 63, rounded
+  localparam int unsigned RECIP_SHIFT = 21;
+
+  // Front pipeline: select, envelope, r15; then two stages per Horner step and two for psi.
+  localparam int unsigned LAT_FRONT = 1 + LAT_MAG + 1;
+  localparam int unsigned LAT_HORNER = 2 * HORNER_STEPS;
+  localparam int unsigned LAT_PSI = 2;
+  localparam int unsigned LAT_SIDE = LAT_FRONT + LAT_HORNER + LAT_PSI;
+
+  typedef logic signed [H_W-1:0] poly_t;
+  typedef struct packed {
+    logic signed [VALUE_W-1:0] q;
+    logic signed [VALUE_W-1:0] i;
+  } cvalue_t;
+
+  // Coefficient c(k, l) of q_k, zero above the degree so that every order runs the same steps.
+  function automatic longint factorial(input int unsigned n);
+    longint result = 1;
+    for (int unsigned i = 2; i <= n; i++) result = result * longint'(i);
+    return result;
+  endfunction
+
+  function automatic longint coef(input int unsigned k, input int unsigned l);
+    longint magnitude;
+    if (l > k) return 0;
+    magnitude = factorial(k + l) / (factorial(l - 1) * factorial(l + 1) * factorial(k - l));
+    return ((l + k) % 2 == 1) ? -magnitude : magnitude;
+  endfunction
+
+  localparam int unsigned PRODUCT_W = VALUE_W + H_W;
+  localparam logic signed [PRODUCT_W-1:0] VALUE_MAX = (PRODUCT_W'(1) <<< (VALUE_W - 1)) - 1'b1;
+  localparam logic signed [PRODUCT_W-1:0] VALUE_MIN = -(PRODUCT_W'(1) <<< (VALUE_W - 1));
+  localparam logic signed [PRODUCT_W-1:0] PSI_HALF = PRODUCT_W'(1) <<< (H_FRAC - 1);
+  localparam logic signed [VALUE_W-1:0] SAMPLE_MAX = VALUE_W'(32767);
+  localparam logic signed [VALUE_W-1:0] SAMPLE_MIN = -VALUE_W'(32768);
+
+  typedef logic signed [PRODUCT_W-1:0] product_t;
+
+  function automatic logic signed [VALUE_W-1:0] saturate(input product_t value);
+    if (value > VALUE_MAX) return VALUE_MAX[VALUE_W-1:0];
+    if (value < VALUE_MIN) return VALUE_MIN[VALUE_W-1:0];
+    return value[VALUE_W-1:0];
+  endfunction
+
+  function automatic logic signed [SAMPLE_W-1:0] narrow(input logic signed [VALUE_W-1:0] value);
+    if (value > SAMPLE_MAX) return SAMPLE_MAX[SAMPLE_W-1:0];
+    if (value < SAMPLE_MIN) return SAMPLE_MIN[SAMPLE_W-1:0];
+    return value[SAMPLE_W-1:0];
+  endfunction
+
+  hdp_sample_if mag_in ();
+  hdp_env_if mag_out ();
+
+  cvalue_t s_q;
+  cvalue_t side_x[LAT_SIDE+1];
+  cvalue_t side_r[LAT_SIDE+1];
+  cvalue_t side_y[LAT_SIDE+1];
+  cvalue_t side_s[LAT_SIDE+1];
+  logic [FLAGS_W-1:0] side_flags[LAT_SIDE+1];
+  logic [POS_W-1:0] position;
+  logic [R_W-1:0] r_q[LAT_HORNER+1];
+  poly_t horner_q[LAT_HORNER+1][K];
+  logic signed [H_W+R_W-1:0] product_q[HORNER_STEPS][K];
+  product_t psi_product_i[K];
+  product_t psi_product_q[K];
+  cvalue_t psi_now[K];
+  cvalue_t psi_delay[M][K];
+
+  // BASIS SIGNAL
+  always_ff @(posedge clk) begin
+    s_q <= in_basis_on_x ? cvalue_t'(in_x) : cvalue_t'(in_y);
+  end
+
+  assign mag_in.data = '{q: narrow(s_q.q), i: narrow(s_q.i)};
+  assign mag_in.side = '0;
+
+  hdp_mag #(
+      .NODES(POLY_NODES)
+  ) u_mag (
+      .clk(clk),
+      .rst_n(rst_n),
+      .in(mag_in.dst),
+      .out(mag_out.src)
+  );
+
+  // SIDE DELAY LINES
+  assign side_x[0] = cvalue_t'(in_x);
+  assign side_r[0] = cvalue_t'(in_r);
+  assign side_y[0] = cvalue_t'(in_y);
+  assign side_s[0] = in_basis_on_x ? cvalue_t'(in_x) : cvalue_t'(in_y);
+  assign side_flags[0] = in_flags;
+
+  for (genvar stage = 1; stage <= LAT_SIDE; stage++) begin : g_side
+    always_ff @(posedge clk) begin
+      side_x[stage] <= side_x[stage-1];
+      side_r[stage] <= side_r[stage-1];
+      side_y[stage] <= side_y[stage-1];
+      side_s[stage] <= side_s[stage-1];
+    end
+    always_ff @(posedge clk) begin
+      if (!rst_n) side_flags[stage] <= '0;
+      else side_flags[stage] <= side_flags[stage-1];
+    end
+  end
+
+  // ENVELOPE IN Q15
+  assign position = {mag_out.index, FRAC_W'(0)} + POS_W'(mag_out.frac);
+
+  always_ff @(posedge clk) begin
+    r_q[0] <= R_W'((longint'(position) * RECIP_63 + (longint'(1) << (RECIP_SHIFT - 1))) >>>
+                   RECIP_SHIFT);
+  end
+
+  for (genvar k = 1; k <= K; k++) begin : g_horner_start
+    assign horner_q[0][k-1] = poly_t'(coef(k, K) <<< H_FRAC);
+  end
+
+  // HORNER STEPS
+  for (genvar step = 1; step <= HORNER_STEPS; step++) begin : g_step
+    localparam int unsigned L = K - step;
+    for (genvar k = 1; k <= K; k++) begin : g_order
+      always_ff @(posedge clk) begin
+        product_q[step-1][k-1]  <= horner_q[2*step-2][k-1] * $signed({1'b0, r_q[2*step-2]});
+        horner_q[2*step-1][k-1] <= horner_q[2*step-2][k-1];
+      end
+      always_ff @(posedge clk) begin
+        horner_q[2*step][k-1] <= poly_t'(product_q[step-1][k-1] >>> 15) +
+            poly_t'(coef(k, L) <<< H_FRAC);
+      end
+    end
+    always_ff @(posedge clk) begin
+      r_q[2*step-1] <= r_q[2*step-2];
+      r_q[2*step]   <= r_q[2*step-1];
+    end
+  end
+
+  // PSI = S Q_K
+  for (genvar k = 0; k < K; k++) begin : g_psi
+    always_ff @(posedge clk) begin
+      psi_product_i[k] <= side_s[LAT_FRONT+LAT_HORNER].i * horner_q[LAT_HORNER][k];
+      psi_product_q[k] <= side_s[LAT_FRONT+LAT_HORNER].q * horner_q[LAT_HORNER][k];
+    end
+    always_ff @(posedge clk) begin
+      psi_now[k].i <= saturate((psi_product_i[k] + PSI_HALF) >>> H_FRAC);
+      psi_now[k].q <= saturate((psi_product_q[k] + PSI_HALF) >>> H_FRAC);
+    end
+  end
+
+  // MEMORY TAPS
+  for (genvar k = 0; k < K; k++) begin : g_tap_order
+    assign psi_delay[0][k] = psi_now[k];
+    for (genvar m = 1; m < M; m++) begin : g_tap
+      always_ff @(posedge clk) begin
+        if (side_flags[LAT_SIDE][0]) psi_delay[m][k] <= psi_delay[m-1][k];
+      end
+    end
+    for (genvar m = 0; m < M; m++) begin : g_out
+      assign psi[k*M+m] = psi_delay[m][k];
+    end
+  end
+
+  assign out_x = side_x[LAT_SIDE];
+  assign out_r = side_r[LAT_SIDE];
+  assign out_y = side_y[LAT_SIDE];
+  assign out_flags = side_flags[LAT_SIDE];
+
+endmodule
