@@ -15,8 +15,16 @@ module hdp_ingress
            hdp_sample_if.src                    out
 );
 
-  // Ready follows reset directly, so the first cycle out of reset already accepts.
-  assign s_axis_tready = rst_n;
+  // READY
+  logic ready_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) ready_q <= 1'b0;
+    else ready_q <= 1'b1;
+  end
+
+  // Gated by rst_n as well, so no transfer is taken in the first cycle of a reset.
+  assign s_axis_tready = ready_q && rst_n;
 
   // COMMIT ARMING
   logic armed_q;
@@ -30,7 +38,7 @@ module hdp_ingress
   logic due;
   logic fire;
 
-  assign accept = s_axis_tvalid && rst_n;
+  assign accept = s_axis_tvalid && s_axis_tready;
 
   always_comb begin
     unique case (at_q)
@@ -84,7 +92,7 @@ module hdp_ingress
       out.side     <= '0;
       tag_issued_q <= 1'b0;
     end else begin
-      out.side.valid     <= s_axis_tvalid;
+      out.side.valid     <= accept;
       out.side.tdd       <= tdd_tx_on;
       out.side.swap_lut  <= fire && swap_lut_q;
       out.side.swap_poly <= fire && swap_poly_q;

@@ -45,8 +45,9 @@ that hdp_ingress creates it. Sideband and control registers are reset, the sampl
 Ingress
 -------
 
-``s_axis_tready`` equals ``rst_n``, so it is low in every reset cycle and high in the first cycle
-after reset. A sample is accepted in a cycle with ``rst_n`` and ``tvalid`` high. The output register
+``s_axis_tready`` is a register set by the first clock edge that samples ``rst_n`` high, gated with
+``rst_n``, so it is low in every reset cycle and high from the cycle after that edge. A sample is
+accepted in a cycle with ``tready`` and ``tvalid`` high. The output register
 takes the accepted sample, or zero with valid low in any other cycle, together with ``tdd_tx_on`` of
 the same cycle.
 

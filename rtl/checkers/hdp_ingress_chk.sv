@@ -21,14 +21,14 @@ module hdp_ingress_chk
   else $error("ingress ready while in reset");
 
   ready_high_out_of_reset :
-  assert property (@(posedge clk) rst_n |-> s_axis_tready);
+  assert property (@(posedge clk) rst_n && $past(rst_n) |-> s_axis_tready);
 
   // SIDEBAND
   valid_follows_input :
   assert property (@(posedge clk) disable iff (!rst_n) $past(
       rst_n
   ) |-> out_side.valid == $past(
-      s_axis_tvalid
+      s_axis_tvalid && s_axis_tready
   ));
 
   count_follows_input :
@@ -37,7 +37,7 @@ module hdp_ingress_chk
   ) |-> count_q == $past(
       count_q
   ) + SAMPLE_INDEX_W'($past(
-      s_axis_tvalid
+      s_axis_tvalid && s_axis_tready
   )));
 
   // TAGGER
