@@ -1,0 +1,123 @@
+SIM ?= poppy
+
+GATESYN ?= gatesyn
+LAYPNR ?= laypnr
+POPPY ?= poppy
+EQCHECK ?= eqcheck
+
+# SIMULATION
+# poppy compiles and runs in one call, so a bench has no separate build step. The sample path
+# starts from a random state drawn from SEED. A failed cocotb test still exits 0, so
+# scripts/run_tests.py reads results.xml as well as the exit code.
+.PHONY: bench-build-poppy bench-run-poppy
+bench-build-poppy:
+	@mkdir -p $(BENCH_OUT)
+	$(POPPY) elab --top $(TOPLEVEL) $(foreach p,$(PARAMETERS),-G $(p)) $(addprefix -f ,$(SOURCES)) \
+	  $(CHECKER_FILES) $(BENCH_SOURCES) $(addprefix -v ,$(MACRO_FILES)) > $(BENCH_OUT)/build.log 2>&1
+
+bench-run-poppy:
+	@rm -rf $(RUN_OUT) && mkdir -p $(RUN_OUT)
+	status=0
+	$(COCOTB_ENV) timeout $(TIMEOUT) $(POPPY) sim --top $(TOPLEVEL) $(foreach p,$(PARAMETERS),-G $(p)) \
+	  --timescale 1ns/1ps --seed $(SEED) --two-state=random:$(SEED) --two-state-module $(DUT) \
+	  --cache $(abspath $(BENCH_OUT))/cache \
+	  -vpi $$($(VENV_PYTHON) -m cocotb_tools.config --lib-name-path vpi icarus) \
+	  $(addprefix -f ,$(SOURCES)) $(CHECKER_FILES) $(BENCH_SOURCES) $(addprefix -v ,$(MACRO_FILES)) \
+	  > $(RUN_OUT)/sim.log 2>&1 || status=$$?
+	echo $$status > $(RUN_OUT)/exit_code
+	exit $$status
+
+# ELABORATION CHECK
+# The chip rules refuse latches, combinational loops, undriven and multiply driven nets.
+elab: lists
+	@mkdir -p $(BUILD)/elab
+	$(GATESYN) lint --top $(TOP) --rules chip --no-latches $(addprefix --ours ,$(MACRO_FILES)) \
+	  -f $(TOP_LIST) 2>&1 | tee $(BUILD)/elab/lint.log
+	echo "elab: clean"
+
+# SYNTHESIS
+# The libraries of the slow corner come from the flow's own platform settings through syn/config.mk.
+ORFS = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(abspath syn/config.mk)
+orfs_value = $(shell $(ORFS) NUM_CHANNELS=$(1) print-$(2) 2>/dev/null | sed -n 's/^$(2): //p')
+SYNTH_CHANNELS ?= 4
+PNR_CHANNELS ?= 1
+SYNTH_THREADS ?= $(JOBS)
+
+flow-check:
+	@test -n "$(FLOW_HOME)" -a -f "$(FLOW_HOME)/Makefile" || { echo "FLOW_HOME must point at OpenROAD-flow-scripts/flow"; exit 1; }
+	for tool in $(GATESYN) $(LAYPNR) $(EQCHECK); do
+	  command -v $$tool > /dev/null || { echo "$$tool is not installed"; exit 1; }
+	done
+
+# $(call run_synthesis,channels,out folder)
+define run_synthesis
+	libs="$(call orfs_value,$(1),LIB_FILES)"
+	test -n "$$libs" || { echo "no libraries from syn/config.mk"; exit 1; }
+	mkdir -p $(2)
+	SYNTH_TOP=$(TOP) SYNTH_OUT=$(2) SYNTH_LIBS="$$libs" SYNTH_FILE_LIST=$(TOP_LIST) \
+	  SYNTH_PARAMS="NUM_CHANNELS=$(1)" SYNTH_SDC=syn/hdp_top.sdc SYNTH_THREADS=$(SYNTH_THREADS) \
+	  $(GATESYN) tools/synth.tcl > $(2)/synth.log 2>&1 || { tail -20 $(2)/synth.log; exit 1; }
+	grep -E '^(Warning|ERROR|Note: \[FLOW-04[0-6]\])' $(2)/synth.log || true
+endef
+
+synth: flow-check lists
+	@$(call run_synthesis,$(SYNTH_CHANNELS),$(abspath $(BUILD))/synth)
+	echo "area: $(BUILD)/synth/area.rpt, timing: $(BUILD)/synth/timing_setup.rpt"
+	cat $(BUILD)/synth/slack.rpt
+
+# LAYOUT
+# The router takes the stock flow's scripts and the netlist of our synthesis. Passing the synthesis
+# results to make with -o keeps each call from redoing every stage.
+PNR_OUT = $(abspath $(BUILD))/pnr
+PNR_FLOW = $(ORFS) NUM_CHANNELS=$(PNR_CHANNELS) WORK_HOME=$(PNR_OUT)/flow \
+  OPENROAD_EXE=$$(command -v $(LAYPNR)) SYNTH_NETLIST_FILES=$(PNR_OUT)/synth/$(TOP).v \
+  VERILOG_FILES=$(PNR_OUT)/synth/$(TOP).v \
+  NUM_CORES=$(JOBS)
+PNR_RESULTS = $(PNR_OUT)/flow/results/asap7/$(TOP)_$(PNR_CHANNELS)ch/base
+
+pnr: flow-check lists
+	@$(call run_synthesis,$(PNR_CHANNELS),$(PNR_OUT)/synth)
+	$(PNR_FLOW) finish 2>&1 | tee $(PNR_OUT)/flow.log | grep -E '^(Elapsed|\[ERROR|Error)' || true
+	test -f $(PNR_RESULTS)/6_final.gds || { echo "pnr: no routed GDS, see $(PNR_OUT)/flow.log"; exit 1; }
+	$(PYTHON) scripts/layout_check.py $(subst /results/,/logs/,$(PNR_RESULTS))
+	$(MAKE) --no-print-directory equivalence
+	echo "pnr: $(PNR_RESULTS)/6_final.gds"
+
+# EQUIVALENCE
+# eqcheck refuses inputs in its working folder and paths through links, so the job runs in the real
+# folder with the netlists one level below. Only exit 0 is a pass.
+EQ_OUT = $(PNR_OUT)/equivalence
+
+equivalence: flow-check
+	@rm -rf $(EQ_OUT) && mkdir -p $(EQ_OUT)/inputs
+	libs="$(call orfs_value,$(PNR_CHANNELS),LIB_FILES)"
+	$(GATESYN) ref --top $(TOP) -G NUM_CHANNELS=$(PNR_CHANNELS) $$(for lib in $$libs; do echo --lib $$lib; done) \
+	  -o $(EQ_OUT)/inputs/ref.v --findings $(EQ_OUT)/inputs/ref.found -f $(TOP_LIST) > $(EQ_OUT)/ref.log 2>&1
+	cp $(PNR_RESULTS)/6_final.v $(EQ_OUT)/inputs/routed.v
+	{
+	  echo "input_paths:"
+	  echo "  - ['inputs/ref.v', 'inputs/ref.v.boxes']"
+	  echo "  - ['inputs/routed.v', 'inputs/ref.v.boxes']"
+	  echo "verilog_design1_top: '$(TOP)'"
+	  echo "verilog_design2_top: '$(TOP)'"
+	  echo "liberty_files: [$$(echo $$libs | sed -e "s/\([^ ]*\)/'\1'/g" -e 's/ /, /g')]"
+	  echo "mode: replace"
+	  echo "golden_x: free"
+	  echo "coarse_cells: true"
+	  echo "clock: ['clk']"
+	  echo "hints: ['inputs/stages']"
+	  echo "budget_wall_s: 3600"
+	  echo "report_json: report.json"
+	} > $(EQ_OUT)/job.yaml
+	cp -r $(PNR_OUT)/synth/stages $(EQ_OUT)/inputs/stages
+	cd $$(realpath $(EQ_OUT)) && $(EQCHECK) --config job.yaml > eqcheck.log 2>&1 \
+	  && echo "equivalence: routed netlist equals the RTL" \
+	  || { status=$$?; tail -20 eqcheck.log; echo "equivalence: FAILED (exit $$status)"; exit 1; }
+
+# The simulator and the elaboration check are needed by every CI run.
+tools-check:
+	@for tool in $(GATESYN) $(POPPY); do
+	  command -v $$tool > /dev/null || { echo "$$tool is not installed"; exit 1; }
+	done
+
+.PHONY: flow-check equivalence tools-check

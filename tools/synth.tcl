@@ -1,0 +1,40 @@
+set top $::env(SYNTH_TOP)
+set out $::env(SYNTH_OUT)
+file mkdir $out
+
+# LIBRARIES
+foreach lib $::env(SYNTH_LIBS) {
+  read_liberty $lib
+}
+
+# DESIGN
+set list [open $::env(SYNTH_FILE_LIST)]
+set files [list]
+foreach line [split [read $list] "\n"] {
+  regsub {//.*} $line {} line
+  if {[string trim $line] ne ""} {
+    lappend files [string trim $line]
+  }
+}
+close $list
+set parameters [list]
+foreach parameter $::env(SYNTH_PARAMS) {
+  lappend parameters -parameter $parameter
+}
+read_rtl -top $top {*}$parameters {*}$files
+read_sdc $::env(SYNTH_SDC)
+
+# BUILD
+set_thread_count $::env(SYNTH_THREADS)
+synthesize -stages $out/stages
+write_netlist $out/$top.v
+
+# REPORTS
+report_cell_usage > $out/area.rpt
+report_design_area >> $out/area.rpt
+report_memories > $out/memories.rpt
+report_checks -path_delay max -path_count 20 > $out/timing_setup.rpt
+report_checks -path_delay min -path_count 5 > $out/timing_hold.rpt
+report_wns > $out/slack.rpt
+report_tns >> $out/slack.rpt
+report_estimate > $out/estimate.rpt
