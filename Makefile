@@ -1,0 +1,189 @@
+SHELL := /bin/bash
+.SHELLFLAGS := -eu -o pipefail -c
+.DEFAULT_GOAL := help
+.DELETE_ON_ERROR:
+.ONESHELL:
+
+# SETTINGS
+BUILD ?= build
+VENV ?= $(BUILD)/venv
+PYTHON ?= python3
+VENV_PYTHON = $(abspath $(VENV))/bin/python
+JOBS ?= $(shell nproc)
+SEED ?= 1
+TOP := hdp_top
+TOP_LIST := rtl/hdp_top.f
+CHECKER_LIST := rtl/checkers.f
+MACRO_LIST := rtl/macros.f
+LINT_CONFIG := lint/verilator.vlt
+KNOWN_FAILURES := dv/known_failures.txt
+MUTANT_TABLE := dv/mutants.tsv
+MUTANT_UNITS ?=
+# Units whose own tests pass; CI runs their share of the mutants
+CI_MUTANT_UNITS :=
+COVERAGE_MIN ?= 90
+MUTANT_TIMEOUT ?= 900
+
+# NUM_CHANNELS,POLY_ORDER,MEMORY_DEPTH,LUT_NODES of every build that lint reads
+LINT_BUILDS ?= 4,5,3,32 1,3,1,16 2,7,4,64 8,5,3,32 4,7,1,16 1,3,4,64
+
+list_files = $(shell sed -e 's,//.*,,' -e 's,\#.*,,' $(1))
+MACRO_FILES = $(call list_files,$(MACRO_LIST))
+
+include tools/flow.mk
+
+.PHONY: help lists lint test coverage formal mutants mutants-draw ci-mutant-units elab synth pnr clean
+
+help:
+	@echo "make lint | test [SIM=$(SIM)|verilator] | elab | synth | pnr | coverage | formal | mutants"
+	@echo "tools and versions: tools/README.rst"
+
+# FILE LISTS
+# Every listed file must exist and every source in rtl/ must be listed, so that a new unit file
+# cannot silently drop out of lint, synthesis and the tests.
+lists:
+	@status=0
+	for list in $(TOP_LIST) $(CHECKER_LIST) $(MACRO_LIST); do
+	  test -f $$list || { echo "missing file list: $$list"; status=1; continue; }
+	  for file in $$(sed -e 's,//.*,,' -e 's,#.*,,' $$list); do
+	    test -f $$file || { echo "$$list: missing source $$file"; status=1; }
+	  done
+	done
+	for file in rtl/*.sv; do
+	  grep -qx "$$file" $(TOP_LIST) || { echo "$(TOP_LIST): $$file is not listed"; status=1; }
+	done
+	for file in $$(find rtl/checkers -name '*.sv' 2>/dev/null); do
+	  grep -qx "$$file" $(CHECKER_LIST) || { echo "$(CHECKER_LIST): $$file is not listed"; status=1; }
+	done
+	exit $$status
+
+# LINT
+lint: lists
+	@status=0
+	for build in $(LINT_BUILDS); do
+	  IFS=, read -r channels order depth nodes <<< "$$build"
+	  params="NUM_CHANNELS=$$channels POLY_ORDER=$$order MEMORY_DEPTH=$$depth LUT_NODES=$$nodes"
+	  echo "lint $(TOP) $$params"
+	  verilator --lint-only -Wall --top-module $(TOP) $(LINT_CONFIG) $$(for p in $$params; do echo -G$$p; done) \
+	    -f $(TOP_LIST) $(addprefix -v ,$(MACRO_FILES)) || status=1
+	  slang -q --top $(TOP) $$(for p in $$params; do echo -G $$p; done) -f $(TOP_LIST) \
+	    $(addprefix -v ,$(MACRO_FILES)) || status=1
+	done
+	echo "lint $(TOP) with bound checkers"
+	verilator --lint-only -Wall --top-module $(TOP) $(LINT_CONFIG) -f $(TOP_LIST) -f $(CHECKER_LIST) \
+	  $(addprefix -v ,$(MACRO_FILES)) || status=1
+	slang -q --top $(TOP) -f $(TOP_LIST) -f $(CHECKER_LIST) $(addprefix -v ,$(MACRO_FILES)) || status=1
+	if [ $$status -ne 0 ]; then echo "lint: FAILED"; else echo "lint: clean"; fi
+	exit $$status
+
+# TESTS
+# scripts/run_tests.py finds the benches, calls bench-build and bench-run below once per bench and
+# test module, and compares the results with $(KNOWN_FAILURES).
+test: venv-check
+	@$(PYTHON) scripts/run_tests.py --sim $(SIM) --jobs $(JOBS) --out $(BUILD)/test/$(SIM) \
+	  --known $(KNOWN_FAILURES) $(if $(ONLY),--only '$(ONLY)') $(if $(BENCHES),$(addprefix --bench ,$(BENCHES)))
+
+venv-check:
+	@test -x $(VENV_PYTHON) || { echo "no Python environment at $(VENV) (create it as .ci/run does)"; exit 1; }
+	$(VENV_PYTHON) -c 'import cocotb' || { echo "cocotb is missing from $(VENV)"; exit 1; }
+
+# ONE BENCH
+# Called as make bench-build BENCH=dv/unit/lut SIM=... and make bench-run BENCH=... MODULE=test_lut.
+ifdef BENCH
+include $(BENCH)/bench.mk
+ifndef TOPLEVEL
+$(error $(BENCH)/bench.mk sets no TOPLEVEL)
+endif
+SOURCES ?= rtl/$(TOPLEVEL).f
+BENCH_SOURCES ?= $(wildcard $(BENCH)/*.sv)
+PARAMETERS ?=
+DUT ?= $(TOPLEVEL)
+TIMEOUT ?= 900
+BENCH_NAME := $(subst /,-,$(patsubst dv/%,%,$(patsubst %/,%,$(BENCH))))
+BENCH_OUT ?= $(BUILD)/sim/$(SIM)$(if $(LINE_COVERAGE),-coverage)/$(BENCH_NAME)
+RUN_OUT ?= $(BENCH_OUT)/$(MODULE)
+BENCH_RTL := $(call list_files,$(SOURCES))
+CHECKER_FILES := $(wildcard $(patsubst rtl/%.sv,rtl/checkers/%_chk.sv,$(filter rtl/%.sv,$(BENCH_RTL))))
+BENCH_DEPS := $(SOURCES) $(BENCH_RTL) $(CHECKER_FILES) $(BENCH_SOURCES) $(MACRO_FILES) $(BENCH)/bench.mk
+
+COCOTB_ENV = COCOTB_TEST_MODULES=$(MODULE) COCOTB_TOPLEVEL=$(TOPLEVEL) \
+  COCOTB_RESULTS_FILE=$(abspath $(RUN_OUT))/results.xml COCOTB_RANDOM_SEED=$(SEED) \
+  $(if $(TEST_FILTER),COCOTB_TEST_FILTER='$(TEST_FILTER)') \
+  PYTHONPATH=$(abspath $(BENCH)):$(abspath dv):$(abspath dv/model) PYGPI_PYTHON_BIN=$(VENV_PYTHON) \
+  GPI_USERS="$$($(VENV_PYTHON) -m cocotb_tools.config --libpython);$$($(VENV_PYTHON) -m cocotb_tools.config --pygpi-entry-point)"
+endif
+
+.PHONY: bench-build bench-run venv-check
+bench-build: bench-build-$(SIM)
+bench-run: bench-run-$(SIM)
+
+# Verilator builds every bench too, for line and branch coverage and as a second simulator.
+VERILATOR_BENCH_FLAGS = --vpi --public-flat-rw --prefix Vtop -o Vtop --timescale 1ns/1ps --assert \
+  --x-assign unique --x-initial unique -Wno-fatal -Wno-lint -Wno-style -O2 \
+  $(if $(LINE_COVERAGE),--coverage-line --coverage-user)
+
+.PHONY: bench-build-verilator bench-run-verilator
+bench-build-verilator: $(BENCH_OUT)/obj/Vtop
+
+$(BENCH_OUT)/obj/Vtop: $(BENCH_DEPS)
+	@mkdir -p $(BENCH_OUT)
+	libdir=$$($(VENV_PYTHON) -m cocotb_tools.config --lib-dir)
+	share=$$($(VENV_PYTHON) -m cocotb_tools.config --share)
+	verilator -cc --exe -Mdir $(BENCH_OUT)/obj --top-module $(TOPLEVEL) $(VERILATOR_BENCH_FLAGS) \
+	  $(addprefix -G,$(PARAMETERS)) -LDFLAGS "-Wl,-rpath,$$libdir -L$$libdir -lcocotbvpi_verilator" \
+	  $(addprefix -f ,$(SOURCES)) $(CHECKER_FILES) $(BENCH_SOURCES) $(addprefix -v ,$(MACRO_FILES)) \
+	  $$share/lib/verilator/verilator.cpp > $(BENCH_OUT)/build.log 2>&1
+	$(MAKE) -s -j $(JOBS) -C $(BENCH_OUT)/obj -f Vtop.mk >> $(BENCH_OUT)/build.log 2>&1
+
+bench-run-verilator:
+	@rm -rf $(RUN_OUT) && mkdir -p $(RUN_OUT)
+	status=0
+	$(COCOTB_ENV) timeout $(TIMEOUT) $(BENCH_OUT)/obj/Vtop +verilator+rand+reset+2 +verilator+seed+$(SEED) \
+	  $(if $(LINE_COVERAGE),+verilator+coverage+file+$(abspath $(RUN_OUT))/coverage.dat) \
+	  > $(RUN_OUT)/sim.log 2>&1 || status=$$?
+	echo $$status > $(RUN_OUT)/exit_code
+	exit $$status
+
+# COVERAGE
+# Test failures are the business of make test; this target judges only the coverage they reach.
+coverage: venv-check
+	@rm -rf $(BUILD)/sim/verilator-coverage $(BUILD)/coverage && mkdir -p $(BUILD)/coverage
+	$(PYTHON) scripts/run_tests.py --sim verilator --coverage --jobs $(JOBS) \
+	  --out $(BUILD)/test/verilator-coverage --known $(KNOWN_FAILURES) || true
+	data=$$(find $(BUILD)/sim/verilator-coverage -name coverage.dat)
+	test -n "$$data" || { echo "coverage: no coverage data was written"; exit 1; }
+	verilator_coverage --write $(BUILD)/coverage/merged.dat $$data
+	verilator_coverage --write-info $(BUILD)/coverage/merged.info $(BUILD)/coverage/merged.dat
+	verilator_coverage --annotate $(BUILD)/coverage/annotated $(BUILD)/coverage/merged.dat > /dev/null
+	$(PYTHON) scripts/coverage_report.py --min $(COVERAGE_MIN) $(BUILD)/coverage/merged.info
+
+# FORMAL
+formal:
+	@jobs=$$(ls formal/*.sby 2>/dev/null) || { echo "formal: no formal/*.sby to prove"; exit 1; }
+	status=0
+	for job in $$jobs; do
+	  name=$$(basename $$job .sby)
+	  if sby -f -d $(abspath $(BUILD))/formal/$$name $$job > $(BUILD)/formal-$$name.log 2>&1; then
+	    echo "formal $$name: PASS"
+	  else
+	    echo "formal $$name: FAIL (see $(BUILD)/formal-$$name.log)"; status=1
+	  fi
+	done
+	exit $$status
+
+# MUTANTS
+mutants: venv-check
+	@$(PYTHON) scripts/mutants.py run --table $(MUTANT_TABLE) --out $(BUILD)/mutants --sim $(SIM) \
+	  --venv $(VENV) --timeout $(MUTANT_TIMEOUT) $(if $(MUTANT_UNITS),--units '$(MUTANT_UNITS)') \
+	  $(if $(MUTANT_IDS),--ids '$(MUTANT_IDS)')
+
+ci-mutant-units:
+	@echo $(CI_MUTANT_UNITS)
+
+# Draws new rows once; the seed is recorded in the table.
+mutants-draw:
+	@$(PYTHON) scripts/mutants.py draw --table $(MUTANT_TABLE) --count $(or $(COUNT),30) --seed $(or $(MUTANT_SEED),$(SEED))
+
+clean:
+	rm -rf $(BUILD)/sim $(BUILD)/test $(BUILD)/coverage $(BUILD)/formal $(BUILD)/mutants $(BUILD)/lint \
+	  $(BUILD)/elab $(BUILD)/synth $(BUILD)/pnr

@@ -1,0 +1,2 @@
+TOPLEVEL := hdp_cfr_tb
+SOURCES := rtl/hdp_cfr.f

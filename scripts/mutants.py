@@ -1,0 +1,316 @@
+#!/usr/bin/env python3
+"""Draws one-line RTL faults into the mutant table and runs each against the test named in its row."""
+
+import argparse
+import json
+import random
+import re
+import shutil
+import subprocess
+import sys
+from pathlib import Path
+
+COLUMNS = ["id", "unit", "kind", "file", "line", "old", "new", "test"]
+HEADER = """\
+# Mutants: deliberate one-line test bugs. make mutants applies each row to a copy of rtl/ under
+# build/mutants and runs the test of its row; the design in rtl/ is never changed.
+# Rows are drawn once by scripts/mutants.py draw (shuf, seed below) and later draws only add rows.
+# A row leaves the table only when it no longer builds or its line is gone.
+"""
+EXCLUDED = re.compile(r"hdp_(top|ram_sp|ram_1r1w)\.sv$|_(if|pkg|rom)\.sv$")
+CONTROL_WORDS = re.compile(
+    r"\b(if|case|state\w*|\w*_state|next_\w+|\w*count\w*|\w*cnt\w*|\w*valid\w*|\w*ready\w*|\w*req\w*|"
+    r"\w*ack\w*|\w*busy\w*|\w*done\w*|\w*start\w*|\w*last\w*|\w*armed\w*|\w*grant\w*|\w*full\w*|"
+    r"\w*empty\w*|\w*ptr\w*|\w*head\w*|\w*tail\w*|\w*_en|\w*enable\w*|\w*swap\w*|\w*timeout\w*|"
+    r"\w*finish\w*|\w*staged\w*|\w*shadow\w*|\w*converged\w*|\w*lease\w*|\w*abort\w*)\b"
+    r"|1'b[01]\s*;"
+)
+# Constant table entries and reset branches make weak mutants, and a line needs an assignment or a
+# condition for any operator to mean something.
+TABLE_ENTRY = re.compile(r"^\s*\d+'[dhb][0-9a-fA-F_]+\s*:")
+STATEMENT = re.compile(r"(<=|(?<![=!<>])=(?!=)|\bif\s*\()")
+SKIP = re.compile(
+    r"^\s*(//|/\*|\*|`|module\b|endmodule|import\b|localparam\b|parameter\b|typedef\b|input\b|output\b|"
+    r"inout\b|logic\b|bit\b|int\b|genvar\b|end\b|endcase|begin\b|else\s*begin\s*$|default\s*:\s*;|"
+    r"assert\b|assume\b|cover\b|\)|\.)"
+)
+
+
+# OPERATORS
+# Each takes a line and returns the faulty line or None when it does not apply.
+def split_assignment(line):
+    """Splits a statement into its target with the assignment operator, its expression and its comment."""
+    code, _, comment = line.partition("//")
+    comment = "//" + comment if comment else ""
+    match = re.search(r"(<=|(?<![=!<>])=(?!=))", code)
+    if not match:
+        return None
+    return code[: match.end()], code[match.end():], comment
+
+
+def swap_operator(line):
+    parts = split_assignment(line)
+    if not parts:
+        return None
+    target, expression, comment = parts
+    pairs = [(" + ", " - "), (" - ", " + "), (" && ", " || "), (" || ", " && "), (" & ", " | "),
+             (" | ", " & "), (" ^ ", " & "), (" < ", " <= "), (" > ", " >= "), (" >= ", " > "),
+             (" == ", " != "), (" != ", " == "), (" << ", " >> "), (" >> ", " << ")]
+    for old, new in pairs:
+        if old in expression:
+            return target + expression.replace(old, new, 1) + comment
+    return None
+
+
+def constant_off_by_one(line):
+    code, _, comment = line.partition("//")
+    comment = "//" + comment if comment else ""
+    sized = re.search(r"(\d+)'d(\d+)\b", code)
+    if sized:
+        width, value = int(sized.group(1)), int(sized.group(2))
+        value = value + 1 if value + 1 < (1 << width) else value - 1
+        return code[: sized.start()] + f"{width}'d{value}" + code[sized.end():] + comment
+    plain = re.search(r"(?<![\w'.])(\d+)(?![\w'.])", code)
+    if plain:
+        return code[: plain.start()] + str(int(plain.group(1)) + 1) + code[plain.end():] + comment
+    return None
+
+
+def invert_condition(line):
+    match = re.search(r"\b(if|while)\s*\((.*)\)\s*(begin)?\s*$", line.split("//")[0])
+    if match:
+        start, end = match.span(2)
+        return line[:start] + "!(" + match.group(2) + ")" + line[end:]
+    parts = split_assignment(line)
+    if parts and "?" in parts[1]:
+        target, expression, comment = parts
+        condition, _, rest = expression.partition("?")
+        return f"{target} !({condition.strip()}) ?{rest}{comment}"
+    return None
+
+
+def swap_index(line):
+    indexes = list(re.finditer(r"\[([^\[\]:]+)\]", line.split("//")[0]))
+    for first in range(len(indexes)):
+        for second in range(first + 1, len(indexes)):
+            a, b = indexes[first], indexes[second]
+            if a.group(1).strip() != b.group(1).strip():
+                return (line[: a.start(1)] + b.group(1) + line[a.end(1): b.start(1)] + a.group(1)
+                        + line[b.end(1):])
+    return None
+
+
+def drop_term(line):
+    code, _, comment = line.partition("//")
+    match = re.search(r"(\s[-+|&^]\s[^-+|&^;]+?)(\)*\s*;)\s*$", code)
+    if not match or "=" not in code[: match.start()]:
+        return None
+    if match.group(1).count("(") != match.group(1).count(")"):
+        return None
+    return code[: match.start(1)] + match.group(2) + (("//" + comment) if comment else "")
+
+
+def flip_bit(line):
+    for old, new in (("1'b0", "1'b1"), ("1'b1", "1'b0")):
+        if old in line.split("//")[0]:
+            return line.replace(old, new, 1)
+    return None
+
+
+OPERATORS = [swap_operator, constant_off_by_one, invert_condition, swap_index, drop_term, flip_bit]
+
+
+def unit_files():
+    """Maps each RTL file to its unit by the unit file lists rtl/hdp_<unit>.f."""
+    owner = {}
+    for file_list in sorted(Path("rtl").glob("hdp_*.f")):
+        unit = file_list.stem[len("hdp_"):]
+        if unit == "top":
+            continue
+        for entry in file_list.read_text().split():
+            name = Path(entry).name
+            if name.startswith(f"hdp_{unit}") or name not in owner:
+                owner[name] = unit
+    return owner
+
+
+def read_table(path):
+    rows = []
+    seed = None
+    if path.is_file():
+        for line in path.read_text().splitlines():
+            if line.startswith("# seed "):
+                seed = line.split()[2]
+            if not line.strip() or line.startswith("#"):
+                continue
+            fields = line.split("\t")
+            if fields[0] == "id":
+                continue
+            rows.append(dict(zip(COLUMNS, fields)))
+    return rows, seed
+
+
+def write_table(path, rows, seeds):
+    lines = [HEADER.rstrip()]
+    lines += [f"# seed {seed}" for seed in seeds]
+    lines.append("\t".join(COLUMNS))
+    lines += ["\t".join(row[column] for column in COLUMNS) for row in rows]
+    path.write_text("\n".join(lines) + "\n")
+
+
+def shuf(lines, count, seed, scratch):
+    """Draws with shuf, fed by a key stream from the seed so that the draw can be repeated."""
+    scratch.write_text("\n".join(lines) + "\n")
+    stream = f"openssl enc -aes-256-ctr -pass pass:{seed} -nosalt -pbkdf2 < /dev/zero 2> /dev/null"
+    command = f"shuf -n {count} --random-source=<({stream}) {scratch}"
+    result = subprocess.run(["bash", "-c", command], capture_output=True, text=True, check=True)
+    return result.stdout.split("\n")[:-1]
+
+
+def draw(args):
+    table = Path(args.table)
+    rows, _ = read_table(table)
+    seeds = [line.split()[2] for line in (table.read_text().splitlines() if table.is_file() else [])
+             if line.startswith("# seed ")]
+    taken = {(row["file"], row["line"]) for row in rows}
+    owner = unit_files()
+    picker = random.Random(args.seed)
+
+    # CANDIDATE LINES
+    candidates = {"control": [], "datapath": []}
+    for path in sorted(Path("rtl").glob("hdp_*.sv")):
+        if EXCLUDED.search(path.name):
+            continue
+        for number, text in enumerate(path.read_text().splitlines(), start=1):
+            if SKIP.match(text) or not text.strip() or (str(path), str(number)) in taken:
+                continue
+            if TABLE_ENTRY.match(text) or not STATEMENT.search(text) or "rst_n" in text:
+                continue
+            if re.match(r"^\s*for\s*\(", text):
+                continue
+            if not any(operator(text) for operator in OPERATORS):
+                continue
+            kind = "control" if CONTROL_WORDS.search(text) else "datapath"
+            candidates[kind].append(f"{path}:{number}")
+    for kind, lines in candidates.items():
+        print(f"{len(lines)} {kind} lines to draw from")
+
+    # DRAW
+    scratch = Path(args.scratch)
+    scratch.mkdir(parents=True, exist_ok=True)
+    next_id = max([int(row["id"][1:]) for row in rows] + [0]) + 1
+    for kind in ("control", "datapath"):
+        share = args.count // 2 + (args.count % 2 if kind == "control" else 0)
+        for entry in sorted(shuf(candidates[kind], share, args.seed, scratch / f"{kind}.txt"),
+                            key=lambda item: (item.split(":")[0], int(item.split(":")[1]))):
+            file, number = entry.rsplit(":", 1)
+            text = Path(file).read_text().splitlines()[int(number) - 1]
+            usable = [operator for operator in OPERATORS if operator(text)]
+            mutated = picker.choice(usable)(text)
+            unit = owner.get(Path(file).name, Path(file).stem[len("hdp_"):].split("_")[0])
+            bench = Path("dv/unit") / unit
+            test = f"test_{unit}" if (bench / f"test_{unit}.py").is_file() else "test_*"
+            rows.append({"id": f"M{next_id:02d}", "unit": unit, "kind": kind, "file": file,
+                         "line": number, "old": text.strip(), "new": mutated.strip(), "test": test})
+            next_id += 1
+    write_table(table, rows, seeds + [str(args.seed)])
+    print(f"{table}: {len(rows)} rows; review the test column before the first run")
+    return 0
+
+
+def apply(row, root):
+    """Copies the repository's sources into root and replaces the row's line there."""
+    if root.exists():
+        shutil.rmtree(root)
+    root.mkdir(parents=True)
+    for name in ("rtl", "dv", "lint", "syn", "tools", "scripts", "formal"):
+        if Path(name).exists():
+            shutil.copytree(name, root / name, ignore=shutil.ignore_patterns("__pycache__"))
+    shutil.copy("Makefile", root / "Makefile")
+    target = root / row["file"]
+    lines = target.read_text().split("\n")
+    number = int(row["line"]) - 1
+    if number >= len(lines) or lines[number].strip() != row["old"]:
+        return False
+    indent = lines[number][: len(lines[number]) - len(lines[number].lstrip())]
+    lines[number] = indent + row["new"]
+    target.write_text("\n".join(lines))
+    return True
+
+
+def run(args):
+    rows, _ = read_table(Path(args.table))
+    if not rows:
+        print(f"mutants: {args.table} has no rows (draw them with make mutants-draw)")
+        return 1
+    if args.units:
+        units = args.units.split()
+        rows = [row for row in rows if row["unit"] in units]
+    if args.ids:
+        ids = args.ids.split()
+        rows = [row for row in rows if row["id"] in ids]
+    if not rows:
+        print("mutants: no row matches the units or ids asked for")
+        return 1
+
+    out = Path(args.out)
+    venv = Path(args.venv).resolve()
+    results = []
+    for row in rows:
+        root = out / row["id"]
+        if not apply(row, root):
+            verdict = "line gone"
+        else:
+            command = ["make", "-s", "--no-print-directory", "-C", str(root), "test", f"SIM={args.sim}",
+                       f"VENV={venv}", f"ONLY={row['test']}", "KNOWN_FAILURES=/dev/null",
+                       f"TIMEOUT={args.timeout}"]
+            try:
+                result = subprocess.run(command, capture_output=True, text=True,
+                                        timeout=args.timeout + 300)
+                summary = json.loads((root / "build/test" / args.sim / "summary.json").read_text()) \
+                    if (root / "build/test" / args.sim / "summary.json").is_file() else []
+                (root / "test.log").write_text(result.stdout + result.stderr)
+                statuses = {entry["status"] for entry in summary}
+                failed = any(outcome == "failed" for entry in summary for _, outcome in entry["cases"])
+                if not summary or "build" in statuses:
+                    verdict = "build error"
+                elif "timeout" in statuses:
+                    verdict = "time-out"
+                elif failed or "error" in statuses:
+                    verdict = "killed"
+                else:
+                    verdict = "survived"
+            except subprocess.TimeoutExpired:
+                verdict = "time-out"
+        results.append((row, verdict))
+        print(f"{row['id']} {row['unit']:8} {row['file']}:{row['line']} {row['test']}: {verdict}", flush=True)
+
+    killed = sum(verdict == "killed" for _, verdict in results)
+    survived = sum(verdict == "survived" for _, verdict in results)
+    other = len(results) - killed - survived
+    print(f"{killed} killed, {survived} survived, {other} not judged (build error, time-out, line gone)")
+    return 0 if killed == len(results) else 1
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    commands = parser.add_subparsers(dest="command", required=True)
+    drawing = commands.add_parser("draw")
+    drawing.add_argument("--table", required=True)
+    drawing.add_argument("--count", type=int, default=30)
+    drawing.add_argument("--seed", required=True)
+    drawing.add_argument("--scratch", default="build/mutants-draw")
+    running = commands.add_parser("run")
+    running.add_argument("--table", required=True)
+    running.add_argument("--out", required=True)
+    running.add_argument("--sim", required=True)
+    running.add_argument("--venv", required=True)
+    running.add_argument("--units")
+    running.add_argument("--ids")
+    running.add_argument("--timeout", type=int, default=900)
+    args = parser.parse_args()
+    return draw(args) if args.command == "draw" else run(args)
+
+
+if __name__ == "__main__":
+    sys.exit(main())

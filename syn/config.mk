@@ -1,0 +1,29 @@
+export HDP_ROOT := $(abspath $(dir $(DESIGN_CONFIG))..)
+NUM_CHANNELS ?= 1
+
+export PLATFORM = asap7
+export DESIGN_NAME = hdp_top
+export DESIGN_NICKNAME = hdp_top_$(NUM_CHANNELS)ch
+
+export VERILOG_FILES = $(addprefix $(HDP_ROOT)/,$(shell sed -e 's,//.*,,' $(HDP_ROOT)/rtl/hdp_top.f))
+export VERILOG_TOP_PARAMS = NUM_CHANNELS $(NUM_CHANNELS)
+export SDC_FILE = $(HDP_ROOT)/syn/hdp_top.sdc
+
+# CORNERS
+export CORNER = WC
+export CORNERS = WC BC
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+# MACROS
+# Every macro that the RAM wrappers can pick is listed; a LEF that no instance uses costs nothing.
+HDP_MACROS = fakeram7_2048x39 fakeram_256x64 fakeram7_256x32 fakeram7_128x64 fakeregfile_64x64 \
+  fakeregfile_128x64
+export ADDITIONAL_LEFS = $(foreach macro,$(HDP_MACROS),$(PLATFORM_DIR)/lef/$(macro).lef)
+export ADDITIONAL_LIBS = $(foreach macro,$(HDP_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
+export MACRO_PLACE_HALO = 2 2
+export GDS_ALLOW_EMPTY = fake.*
+
+# FLOORPLAN AND PLACEMENT
+export CORE_UTILIZATION = 40
+export PLACE_DENSITY = 0.55
