@@ -27,7 +27,7 @@ module hdp_fma
   typedef struct packed {
     logic sign;
     logic zero;
-    logic inf;
+    logic infinity;
     logic nan;
     logic [MANT_W-1:0] mant;  // normalised, hidden bit at the top
     exp_t exp;  // unbiased by the subnormal shift, biased by 127
@@ -35,8 +35,8 @@ module hdp_fma
 
   typedef struct packed {
     logic nan;
-    logic inf;
-    logic inf_sign;
+    logic infinity;
+    logic infinity_sign;
     logic zero_sign;  // sign of an exactly zero result
   } special_t;
 
@@ -66,7 +66,7 @@ module hdp_fma
     shift = lzc_mant(mant);
     unpack.sign = value[31];
     unpack.zero = (field == 8'd0) && (frac == '0);
-    unpack.inf = (field == 8'hFF) && (frac == '0);
+    unpack.infinity = (field == 8'hFF) && (frac == '0);
     unpack.nan = (field == 8'hFF) && (frac != '0);
     unpack.mant = mant << shift;
     unpack.exp = exp_t'({1'b0, field | {7'd0, field == 8'd0}}) - exp_t'({1'b0, shift});
@@ -87,11 +87,11 @@ module hdp_fma
     prod_exp = op_a.exp + op_b.exp - exp_t'(127);
     align_shift = prod_exp - op_c.exp + exp_t'(27);
 
-    special.nan = op_a.nan || op_b.nan || op_c.nan || (op_a.inf && op_b.zero) ||
-        (op_a.zero && op_b.inf) ||
-        ((op_a.inf || op_b.inf) && op_c.inf && (op_a.sign ^ op_b.sign ^ op_c.sign));
-    special.inf = op_a.inf || op_b.inf || op_c.inf;
-    special.inf_sign = (op_a.inf || op_b.inf) ? op_a.sign ^ op_b.sign : op_c.sign;
+    special.nan = op_a.nan || op_b.nan || op_c.nan || (op_a.infinity && op_b.zero) ||
+        (op_a.zero && op_b.infinity) ||
+        ((op_a.infinity || op_b.infinity) && op_c.infinity && (op_a.sign ^ op_b.sign ^ op_c.sign));
+    special.infinity = op_a.infinity || op_b.infinity || op_c.infinity;
+    special.infinity_sign = (op_a.infinity || op_b.infinity) ? op_a.sign ^ op_b.sign : op_c.sign;
     special.zero_sign = (op_a.zero || op_b.zero) && op_c.zero && (op_a.sign ^ op_b.sign) && op_c.sign;
   end
 
@@ -163,19 +163,9 @@ module hdp_fma
     s2_special <= s1_special;
   end
 
-  // STAGE 3: PRODUCT SUM AND ADDITION
-  logic [PROD_W-1:0] product;
-  logic [SUM_W-1:0] product_window;
-  logic [SUM_W:0] total;
-
-  always_comb begin
-    product = {s2_prod_high, (HALF_W)'(0)} + PROD_W'(s2_prod_low);
-    product_window = {(SUM_W - PROD_W - 1)'(0), product, 1'b0};
-    if (s2_subtract) total = {1'b0, s2_addend} - {1'b0, product_window};
-    else total = {1'b0, s2_addend} + {1'b0, product_window};
-  end
-
-  logic [SUM_W:0] s3_total;
+  // STAGE 3: PRODUCT SUM
+  logic [PROD_W-1:0] s3_product;
+  logic [SUM_W-1:0] s3_addend;
   logic s3_subtract;
   logic s3_prod_sign;
   logic s3_add_sign;
@@ -183,7 +173,8 @@ module hdp_fma
   special_t s3_special;
 
   always_ff @(posedge clk) begin
-    s3_total <= total;
+    s3_product <= {s2_prod_high, (HALF_W)'(0)} + PROD_W'(s2_prod_low);
+    s3_addend <= s2_addend;
     s3_subtract <= s2_subtract;
     s3_prod_sign <= s2_prod_sign;
     s3_add_sign <= s2_add_sign;
@@ -191,78 +182,120 @@ module hdp_fma
     s3_special <= s2_special;
   end
 
-  // STAGE 4: MAGNITUDE AND LEADING ZEROS
-  logic negative;
-  logic [SUM_W-1:0] magnitude;
+  // STAGE 4: ADDITION
+  // Both differences are formed side by side and the next stage picks one, so the magnitude needs
+  // no negation and the late sign of the sum drives no wide select in this stage.
+  logic [SUM_W-1:0] product_window;
+  logic [  SUM_W:0] forward;
+  logic [SUM_W-1:0] reverse;
 
   always_comb begin
-    negative = s3_total[SUM_W];
-    magnitude = negative ? SUM_W'(-s3_total) : s3_total[SUM_W-1:0];
+    product_window = {(SUM_W - PROD_W - 1)'(0), s3_product, 1'b0};
+    if (s3_subtract) forward = {1'b0, s3_addend} - {1'b0, product_window};
+    else forward = {1'b0, s3_addend} + {1'b0, product_window};
+    reverse = product_window - s3_addend;
   end
 
-  logic [SUM_W-1:0] s4_magnitude;
-  logic [LZC_W-1:0] s4_lzc;
-  logic s4_sign;
+  logic [SUM_W:0] s4_forward;
+  logic [SUM_W-1:0] s4_reverse;
+  logic s4_subtract;
+  logic s4_prod_sign;
+  logic s4_add_sign;
   exp_t s4_norm_limit;
   special_t s4_special;
 
   always_ff @(posedge clk) begin
-    s4_magnitude <= magnitude;
-    s4_lzc <= lzc_sum(magnitude);
-    s4_sign <= (s3_subtract && negative) ? s3_prod_sign : s3_add_sign;
+    s4_forward <= forward;
+    s4_reverse <= reverse;
+    s4_subtract <= s3_subtract;
+    s4_prod_sign <= s3_prod_sign;
+    s4_add_sign <= s3_add_sign;
     s4_norm_limit <= s3_norm_limit;
     s4_special <= s3_special;
   end
 
-  // STAGE 5: NORMALISE
-  // A result below the normal range is shifted only as far as exponent 1 allows, or right when the
-  // window sits wholly below it, so rounding always happens at window bit 52.
+  // STAGE 5: MAGNITUDE, LEADING ZEROS AND SHIFT DISTANCE
+  // A result below the normal range is shifted left only as far as exponent 1 allows, or right
+  // when the window sits wholly below it, so rounding always happens at window bit 52.
+  logic negative;
+  logic [SUM_W-1:0] magnitude;
+  logic [LZC_W-1:0] lzc;
   exp_t lzc_signed;
-  exp_t result_exp;
-  /* verilator lint_off UNUSEDSIGNAL */  // bit 75 is the hidden bit, implied by the exponent
-  logic [SUM_W-1:0] normalised;
-  /* verilator lint_on UNUSEDSIGNAL */
-  logic [SUM_W-1:0] right_lost;
-  logic right_sticky;
+  logic [6:0] left_amount;
   logic [6:0] right_amount;
+  logic shift_right;
+  exp_t result_exp;
 
   always_comb begin
-    lzc_signed = exp_t'({1'b0, s4_lzc});
+    negative = s4_subtract && s4_forward[SUM_W];
+    magnitude = negative ? s4_reverse : s4_forward[SUM_W-1:0];
+    lzc = negative ? lzc_sum(s4_reverse) : lzc_sum(s4_forward[SUM_W-1:0]);
+    lzc_signed = exp_t'({1'b0, lzc});
+    left_amount = '0;
     right_amount = '0;
-    right_lost = '0;
-    right_sticky = 1'b0;
+    shift_right = 1'b0;
+    result_exp = '0;
     if (s4_norm_limit >= lzc_signed) begin
-      normalised = s4_magnitude << s4_lzc;
-      result_exp = s4_norm_limit - lzc_signed + exp_t'(1);
+      left_amount = lzc;
+      result_exp  = s4_norm_limit - lzc_signed + exp_t'(1);
     end else if (s4_norm_limit >= 0) begin
-      normalised = s4_magnitude << s4_norm_limit[6:0];
-      result_exp = '0;
+      left_amount = s4_norm_limit[6:0];
     end else begin
+      shift_right = 1'b1;
       if (s4_norm_limit < -exp_t'(SUM_W)) right_amount = 7'(SUM_W);
       else right_amount = 7'(-s4_norm_limit);
-      {normalised, right_lost} = {s4_magnitude, (SUM_W)'(0)} >> right_amount;
-      right_sticky = |right_lost;
-      result_exp = '0;
     end
   end
 
-  logic [SUM_W-2:0] s5_normalised;  // hidden bit dropped
-  logic s5_sticky;
+  logic [SUM_W-1:0] s5_magnitude;
+  logic [6:0] s5_left_amount;
+  logic [6:0] s5_right_amount;
+  logic s5_shift_right;
   exp_t s5_exp;
   logic s5_sign;
   logic s5_zero;
   special_t s5_special;
 
   always_ff @(posedge clk) begin
-    s5_normalised <= normalised[SUM_W-2:0];
-    s5_sticky <= right_sticky;
+    s5_magnitude <= magnitude;
+    s5_left_amount <= left_amount;
+    s5_right_amount <= right_amount;
+    s5_shift_right <= shift_right;
     s5_exp <= result_exp;
-    s5_sign <= s4_sign;
-    s5_zero <= s4_magnitude == '0;
+    s5_sign <= negative ? s4_prod_sign : s4_add_sign;
+    s5_zero <= magnitude == '0;
     s5_special <= s4_special;
   end
 
-  // STAGE 6: ROUND AND PACK
+  // STAGE 6: NORMALISE
+  /* verilator lint_off UNUSEDSIGNAL */  // bit 75 is the hidden bit, implied by the exponent
+  logic [SUM_W-1:0] normalised;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic [SUM_W-1:0] right_kept;
+  logic [SUM_W-1:0] right_lost;
+
+  always_comb begin
+    {right_kept, right_lost} = {s5_magnitude, (SUM_W)'(0)} >> s5_right_amount;
+    normalised = s5_shift_right ? right_kept : s5_magnitude << s5_left_amount;
+  end
+
+  logic [SUM_W-2:0] s6_normalised;  // hidden bit dropped
+  logic s6_sticky;
+  exp_t s6_exp;
+  logic s6_sign;
+  logic s6_zero;
+  special_t s6_special;
+
+  always_ff @(posedge clk) begin
+    s6_normalised <= normalised[SUM_W-2:0];
+    s6_sticky <= s5_shift_right && (|right_lost);
+    s6_exp <= s5_exp;
+    s6_sign <= s5_sign;
+    s6_zero <= s5_zero;
+    s6_special <= s5_special;
+  end
+
+  // STAGE 7: ROUND AND PACK
   // A carry out of the fraction lands in the exponent field, which also covers subnormal to
   // normal and the largest finite value to infinity.
   logic round_bit;
@@ -272,16 +305,16 @@ module hdp_fma
   logic [FP_W-1:0] result;
 
   always_comb begin
-    round_bit = s5_normalised[51];
-    sticky = (|s5_normalised[50:0]) || s5_sticky;
-    round_up = round_bit && (sticky || s5_normalised[52]);
-    body = {s5_exp[7:0], s5_normalised[74:52]} + 31'(round_up);
+    round_bit = s6_normalised[51];
+    sticky = (|s6_normalised[50:0]) || s6_sticky;
+    round_up = round_bit && (sticky || s6_normalised[52]);
+    body = {s6_exp[7:0], s6_normalised[74:52]} + 31'(round_up);
 
-    if (s5_special.nan) result = QNAN;
-    else if (s5_special.inf) result = {s5_special.inf_sign, 8'hFF, 23'd0};
-    else if (s5_zero) result = {s5_special.zero_sign, 31'd0};
-    else if (s5_exp >= exp_t'(255)) result = {s5_sign, 8'hFF, 23'd0};
-    else result = {s5_sign, body};
+    if (s6_special.nan) result = QNAN;
+    else if (s6_special.infinity) result = {s6_special.infinity_sign, 8'hFF, 23'd0};
+    else if (s6_zero) result = {s6_special.zero_sign, 31'd0};
+    else if (s6_exp >= exp_t'(255)) result = {s6_sign, 8'hFF, 23'd0};
+    else result = {s6_sign, body};
   end
 
   always_ff @(posedge clk) begin

@@ -293,7 +293,7 @@ package hdp_pkg;
   localparam logic [FP_W-1:0] FLOAT_ONE = 32'h3F80_0000;
 
   // SOLVER PIPELINE
-  localparam int unsigned LAT_FMA = 6;  // binary32 fused multiply-add
+  localparam int unsigned LAT_FMA = 7;  // binary32 fused multiply-add
   localparam int unsigned LAT_CFMA = 2 * LAT_FMA;  // complex, two cascaded pairs
 
 endpackage

@@ -20,7 +20,12 @@ module hdp_solve
 );
 
   localparam int unsigned NUM_COEFS = POLY_ORDER * MEMORY_DEPTH;
-  localparam int unsigned PAD_CYCLES = LAT_CFMA + 3;  // issue to write, so a read sees the write
+  localparam int unsigned PAD_CYCLES = WRITE_AFTER_ISSUE + 1;  // a read then sees the last write
+  localparam int unsigned MATRIX_ROWS = NUM_COEFS > 8 ? NUM_COEFS : 8;  // node values need 8 rows
+  localparam int unsigned WS_ROWS = MATRIX_ROWS + VECTOR_ROWS;
+  localparam int unsigned WS_DEPTH = WS_ROWS << WS_COL_W;
+  localparam int unsigned WS_PHYS_W = $clog2(WS_DEPTH);
+  localparam int unsigned STORE_CH_W = NUM_CHANNELS > 1 ? $clog2(NUM_CHANNELS) : 1;
   localparam int unsigned ITER_W = 9;
   localparam int unsigned OUTSTANDING_W = 5;
   localparam logic [FP_W-1:0] FP_HALF = 32'h3F00_0000;
@@ -48,7 +53,9 @@ module hdp_solve
   logic [UPC_W-1:0] upc;
   uinstr_t rom_instr;
   uinstr_t ui;
-  hdp_job_t run;
+  logic [CHANNEL_W-1:0] run_channel;
+  logic [CAP_LEN_W-1:0] run_len;
+  hdp_solve_mode_e run_mode;
   logic run_verify;
   logic [FP_W-1:0] run_ep_base;
   logic [FP_W-1:0] run_ep_prev;
@@ -92,10 +99,10 @@ module hdp_solve
   bound_t i_first_now;
   bound_t i_first_next;
   bound_t i_last;
-  logic k_empty;
-  logic k_final;
-  logic i_active;
-  logic pass_over;
+  logic   k_empty;
+  logic   k_final;
+  logic   i_active;
+  logic   pass_over;
 
   always_comb begin
     k_first = bound_value(ui.k_down ? ui.k_hi : ui.k_lo, loop_j, loop_k);
@@ -111,22 +118,21 @@ module hdp_solve
   end
 
   // ADDRESS GENERATORS
-  function automatic logic [WS_ROW_W-1:0] index_value(input index_sel_e sel,
-                                                      input logic [WS_ROW_W-1:0] fixed,
-                                                      input bound_t i, input bound_t j,
-                                                      input bound_t k);
+  typedef logic [WS_ROW_W-1:0] index_t;
+
+  function automatic index_t index_value(input index_sel_e sel, input index_t fixed,
+                                         input index_t i, input index_t j, input index_t k);
     unique case (sel)
-      SEL_I: index_value = i[WS_ROW_W-1:0];
-      SEL_J: index_value = j[WS_ROW_W-1:0];
-      SEL_K: index_value = k[WS_ROW_W-1:0];
+      SEL_I:   index_value = i;
+      SEL_J:   index_value = j;
+      SEL_K:   index_value = k;
       default: index_value = fixed;
     endcase
   endfunction
 
-  function automatic logic [WS_ADDR_W-1:0] operand_addr(input operand_t op, input bound_t i,
-                                                        input bound_t j, input bound_t k,
-                                                        input logic [5:0] node_index,
-                                                        input logic [1:0] tap_index);
+  function automatic logic [WS_ADDR_W-1:0] operand_addr(
+      input operand_addr_t op, input index_t i, input index_t j, input index_t k,
+      input logic [5:0] node_index, input logic [1:0] tap_index);
     logic [WS_COL_W-1:0] coef_col;
     coef_col = WS_COL_W'(k[2:0] * 3'(MEMORY_DEPTH)) + WS_COL_W'(tap_index);
     unique case (op.mode)
@@ -161,9 +167,8 @@ module hdp_solve
 
   function automatic logic [FP_W-1:0] const_value(
       input const_e sel, input logic [FP_W-1:0] lambda_value, input logic [FP_W-1:0] threshold,
-      input logic [FP_W-1:0] ep_base, input logic [FP_W-1:0] margin,
-      input logic [FP_W-1:0] ep_prev, input logic [FP_W-1:0] conv,
-      input logic [FP_W-1:0] q_coef, input logic [FP_W-1:0] node_env);
+      input logic [FP_W-1:0] ep_base, input logic [FP_W-1:0] margin, input logic [FP_W-1:0] ep_prev,
+      input logic [FP_W-1:0] conv, input logic [FP_W-1:0] q_coef, input logic [FP_W-1:0] node_env);
     unique case (sel)
       CK_ONE: const_value = FLOAT_ONE;
       CK_HALF: const_value = FP_HALF;
@@ -182,6 +187,9 @@ module hdp_solve
   endfunction
 
   // ISSUE
+  index_t index_i;
+  index_t index_j;
+  index_t index_k;
   logic issue;
   logic [WS_ADDR_W-1:0] addr_a;
   logic [WS_ADDR_W-1:0] addr_b;
@@ -193,19 +201,46 @@ module hdp_solve
 
   always_comb begin
     issue = (state == SS_ISSUE) && i_active;
-    addr_a = operand_addr(ui.a, loop_i, loop_j, loop_k, node, tap);
-    addr_b = operand_addr(ui.b, loop_i, loop_j, loop_k, node, tap);
-    addr_c = operand_addr(ui.c, loop_i, loop_j, loop_k, node, tap);
-    addr_d = operand_addr(ui.d, loop_i, loop_j, loop_k, node, tap);
-    const_a = const_value(ui.a.konst, lambda, cfg.glob.singular_threshold, run_ep_base,
-                          cfg.glob.verify_margin, run_ep_prev, cfg.glob.conv_threshold, q_value,
-                          node_value);
-    const_b = const_value(ui.b.konst, lambda, cfg.glob.singular_threshold, run_ep_base,
-                          cfg.glob.verify_margin, run_ep_prev, cfg.glob.conv_threshold, q_value,
-                          node_value);
-    const_c = const_value(ui.c.konst, lambda, cfg.glob.singular_threshold, run_ep_base,
-                          cfg.glob.verify_margin, run_ep_prev, cfg.glob.conv_threshold, q_value,
-                          node_value);
+    index_i = loop_i[WS_ROW_W-1:0];
+    index_j = loop_j[WS_ROW_W-1:0];
+    index_k = loop_k[WS_ROW_W-1:0];
+    addr_a = operand_addr(ui.a.addr, index_i, index_j, index_k, node, tap);
+    addr_b = operand_addr(ui.b.addr, index_i, index_j, index_k, node, tap);
+    addr_c = operand_addr(ui.c.addr, index_i, index_j, index_k, node, tap);
+    addr_d = operand_addr(ui.d.addr, index_i, index_j, index_k, node, tap);
+    const_a = const_value(
+      ui.a.konst,
+      lambda,
+      cfg.glob.singular_threshold,
+      run_ep_base,
+      cfg.glob.verify_margin,
+      run_ep_prev,
+      cfg.glob.conv_threshold,
+      q_value,
+      node_value
+    );
+    const_b = const_value(
+      ui.b.konst,
+      lambda,
+      cfg.glob.singular_threshold,
+      run_ep_base,
+      cfg.glob.verify_margin,
+      run_ep_prev,
+      cfg.glob.conv_threshold,
+      q_value,
+      node_value
+    );
+    const_c = const_value(
+      ui.c.konst,
+      lambda,
+      cfg.glob.singular_threshold,
+      run_ep_base,
+      cfg.glob.verify_margin,
+      run_ep_prev,
+      cfg.glob.conv_threshold,
+      q_value,
+      node_value
+    );
   end
 
   // WORKING STORE
@@ -217,9 +252,20 @@ module hdp_solve
   logic ws_we;
   logic [WS_ADDR_W-1:0] ws_wr_addr;
   hdp_cfloat_t ws_wr_data;
+  logic ws_write;
+  logic [WS_PHYS_W-1:0] ws_write_addr;
+  hdp_cfloat_t ws_write_data;
   logic [ITER_W-1:0] move_index;  // LOAD, TABLE and STORE element counter
   logic [5:0] move_node;
   logic [1:0] move_tap;
+
+  // The vector rows 28 to 31 sit right after the matrix rows that the build needs.
+  function automatic logic [WS_PHYS_W-1:0] ws_phys(input logic [WS_ADDR_W-1:0] addr);
+    logic [WS_ROW_W-1:0] row;
+    row = addr[WS_ADDR_W-1-:WS_ROW_W];
+    if (row >= ROW_P) row = row - ROW_P + WS_ROW_W'(MATRIX_ROWS);
+    ws_phys = WS_PHYS_W'({row, addr[WS_COL_W-1:0]});
+  endfunction
 
   always_comb begin
     ws_read_a = issue;
@@ -238,11 +284,11 @@ module hdp_solve
       .DEPTH(WS_DEPTH)
   ) u_ws_a (
       .clk(clk),
-      .wr_en(ws_we),
-      .wr_addr(ws_wr_addr),
-      .wr_data(ws_wr_data),
+      .wr_en(ws_write),
+      .wr_addr(ws_write_addr),
+      .wr_data(ws_write_data),
       .rd_en(ws_read_a),
-      .rd_addr(ws_addr_a),
+      .rd_addr(ws_phys(ws_addr_a)),
       .rd_data(ws_data_a)
   );
 
@@ -251,11 +297,11 @@ module hdp_solve
       .DEPTH(WS_DEPTH)
   ) u_ws_b (
       .clk(clk),
-      .wr_en(ws_we),
-      .wr_addr(ws_wr_addr),
-      .wr_data(ws_wr_data),
+      .wr_en(ws_write),
+      .wr_addr(ws_write_addr),
+      .wr_data(ws_write_data),
       .rd_en(issue),
-      .rd_addr(addr_b),
+      .rd_addr(ws_phys(addr_b)),
       .rd_data(ws_data_b)
   );
 
@@ -264,18 +310,27 @@ module hdp_solve
       .DEPTH(WS_DEPTH)
   ) u_ws_c (
       .clk(clk),
-      .wr_en(ws_we),
-      .wr_addr(ws_wr_addr),
-      .wr_data(ws_wr_data),
+      .wr_en(ws_write),
+      .wr_addr(ws_write_addr),
+      .wr_data(ws_write_data),
       .rd_en(issue),
-      .rd_addr(addr_c),
+      .rd_addr(ws_phys(addr_c)),
       .rd_data(ws_data_c)
   );
 
   // OPERAND STAGE
   logic op_valid;
-  uinstr_t op_ui;
+  logic op_a_const;
+  logic op_a_real;
+  logic op_a_conj;
+  logic op_b_const;
+  logic op_b_real;
+  logic op_b_neg;
+  logic op_c_const;
   logic op_c_zero;
+  logic op_write;
+  writeback_e op_wb;
+  compare_e op_cmp;
   logic [FP_W-1:0] op_const_a;
   logic [FP_W-1:0] op_const_b;
   logic [FP_W-1:0] op_const_c;
@@ -287,7 +342,16 @@ module hdp_solve
   end
 
   always_ff @(posedge clk) begin
-    op_ui <= ui;
+    op_a_const <= ui.a.from_const;
+    op_a_real <= ui.a_real;
+    op_a_conj <= ui.a_conj;
+    op_b_const <= ui.b.from_const;
+    op_b_real <= ui.b_real;
+    op_b_neg <= ui.b_neg;
+    op_c_const <= ui.c.from_const;
+    op_write <= ui.write;
+    op_wb <= ui.wb;
+    op_cmp <= ui.cmp;
     op_c_zero <= ui.c_first_zero && (loop_k == k_first);
     op_const_a <= const_a;
     op_const_b <= const_b;
@@ -300,12 +364,12 @@ module hdp_solve
   hdp_cfloat_t operand_c;
 
   always_comb begin
-    operand_a = op_ui.a.from_const ? '{im: FLOAT_ZERO, re: op_const_a} : ws_data_a;
-    if (op_ui.a_real) operand_a.im = FLOAT_ZERO;
-    operand_b = op_ui.b.from_const ? '{im: FLOAT_ZERO, re: op_const_b} : ws_data_b;
-    if (op_ui.b_real) operand_b.im = FLOAT_ZERO;
-    if (op_ui.b_neg) operand_b = '{im: operand_b.im ^ SIGN_BIT, re: operand_b.re ^ SIGN_BIT};
-    operand_c = op_ui.c.from_const ? '{im: FLOAT_ZERO, re: op_const_c} : ws_data_c;
+    operand_a = op_a_const ? '{im: FLOAT_ZERO, re: op_const_a} : ws_data_a;
+    if (op_a_real) operand_a.im = FLOAT_ZERO;
+    operand_b = op_b_const ? '{im: FLOAT_ZERO, re: op_const_b} : ws_data_b;
+    if (op_b_real) operand_b.im = FLOAT_ZERO;
+    if (op_b_neg) operand_b = '{im: operand_b.im ^ SIGN_BIT, re: operand_b.re ^ SIGN_BIT};
+    operand_c = op_c_const ? '{im: FLOAT_ZERO, re: op_const_c} : ws_data_c;
     if (op_c_zero) operand_c = '0;
   end
 
@@ -344,14 +408,15 @@ module hdp_solve
       flag_rose <= 1'b0;
       flag_close <= 1'b0;
     end else if (op_valid) begin
-      unique case (op_ui.cmp)
+      unique case (op_cmp)
         CMP_SING_GE: begin
-          if (fp_nan(operand_a.re[FP_W-2:0]) || fp_less(operand_a.re, operand_b.re)) flag_singular <= 1'b1;
+          if (fp_nan(operand_a.re[FP_W-2:0]) || fp_less(operand_a.re, operand_b.re))
+            flag_singular <= 1'b1;
         end
-        CMP_DEN: flag_den_ok <= fp_less(operand_b.re, operand_a.re);
-        CMP_ROSE: flag_rose <= fp_less(operand_b.re, operand_a.re);
+        CMP_DEN:   flag_den_ok <= fp_less(operand_b.re, operand_a.re);
+        CMP_ROSE:  flag_rose <= fp_less(operand_b.re, operand_a.re);
         CMP_CLOSE: flag_close <= fp_less({1'b0, operand_a.re[30:0]}, operand_b.re);
-        default: ;
+        default:   ;
       endcase
     end
   end
@@ -374,13 +439,13 @@ module hdp_solve
   end
 
   always_ff @(posedge clk) begin
-    fma_conj <= op_ui.a_conj;
+    fma_conj <= op_a_conj;
     fma_a <= operand_a;
     fma_b <= operand_b;
     fma_c <= operand_c;
     fma_addr_d <= op_addr_d;
-    fma_write <= op_ui.write;
-    fma_wb <= op_ui.wb;
+    fma_write <= op_write;
+    fma_wb <= op_wb;
   end
 
   hdp_cfma u_cfma (
@@ -401,37 +466,45 @@ module hdp_solve
   logic [LAT_CFMA-1:0][1:0] wb_mode_pipe;
 
   always_ff @(posedge clk) begin
-    wb_addr_pipe <= {wb_addr_pipe[LAT_CFMA-2:0], fma_addr_d};
+    wb_addr_pipe  <= {wb_addr_pipe[LAT_CFMA-2:0], fma_addr_d};
     wb_write_pipe <= {wb_write_pipe[LAT_CFMA-2:0], fma_write};
-    wb_mode_pipe <= {wb_mode_pipe[LAT_CFMA-2:0], fma_wb};
+    wb_mode_pipe  <= {wb_mode_pipe[LAT_CFMA-2:0], fma_wb};
   end
 
-  logic [WS_ADDR_W-1:0] wb_addr;
-  logic wb_write;
   writeback_e wb_mode;
-  hdp_cfloat_t wb_data;
+  hdp_cfloat_t wb_result;
   logic signed [9:0] seed_exp;
 
   always_comb begin
-    wb_addr = wb_addr_pipe[LAT_CFMA-1];
-    wb_write = fma_out_valid && wb_write_pipe[LAT_CFMA-1];
     wb_mode = writeback_e'(wb_mode_pipe[LAT_CFMA-1]);
     rsqrt_index = {~fma_y.re[23], fma_y.re[22:17]};
     recip_index = fma_y.re[22:17];
     seed_exp = '0;
-    wb_data = fma_y;
+    wb_result = fma_y;
     unique case (wb_mode)
       WB_RSQRT: begin
-        seed_exp = 10'sd126 - ((10'(fma_y.re[30:23]) - 10'sd127) >>> 1);
-        wb_data = '{im: FLOAT_ZERO, re: {1'b0, seed_exp[7:0], rsqrt_frac}};
+        seed_exp  = 10'sd126 - ((10'(fma_y.re[30:23]) - 10'sd127) >>> 1);
+        wb_result = '{im: FLOAT_ZERO, re: {1'b0, seed_exp[7:0], rsqrt_frac}};
       end
       WB_RECIP: begin
         seed_exp = 10'sd253 - 10'(fma_y.re[30:23]);
-        if (seed_exp < 10'sd1) wb_data = '{im: FLOAT_ZERO, re: FLOAT_ZERO};
-        else wb_data = '{im: FLOAT_ZERO, re: {fma_y.re[31], seed_exp[7:0], recip_frac}};
+        if (seed_exp < 10'sd1) wb_result = '{im: FLOAT_ZERO, re: FLOAT_ZERO};
+        else wb_result = '{im: FLOAT_ZERO, re: {fma_y.re[31], seed_exp[7:0], recip_frac}};
       end
       default: ;
     endcase
+  end
+
+  logic wb_write;
+  logic [WS_ADDR_W-1:0] wb_addr;
+  logic wb_done;  // the result is in the working store
+
+  assign wb_write = fma_out_valid && wb_write_pipe[LAT_CFMA-1];
+  assign wb_addr  = wb_addr_pipe[LAT_CFMA-1];
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) wb_done <= 1'b0;
+    else wb_done <= fma_out_valid;
   end
 
   // Ops issued and not yet written; an instruction starts only when this is zero.
@@ -439,14 +512,14 @@ module hdp_solve
 
   always_ff @(posedge clk) begin
     if (!rst_n) outstanding <= '0;
-    else outstanding <= outstanding + OUTSTANDING_W'(issue) - OUTSTANDING_W'(fma_out_valid);
+    else outstanding <= outstanding + OUTSTANDING_W'(issue) - OUTSTANDING_W'(wb_done);
   end
 
   // EP REGISTER
   logic [FP_W-1:0] ep_value;
 
   always_ff @(posedge clk) begin
-    if (wb_write && (wb_addr == ADDR_EP)) ep_value <= flag_den_ok ? wb_data.re : FLOAT_ZERO;
+    if (wb_write && (wb_addr == ADDR_EP)) ep_value <= flag_den_ok ? wb_result.re : FLOAT_ZERO;
   end
 
   // COEFFICIENT STORE
@@ -469,12 +542,12 @@ module hdp_solve
       .poly_active(bank.poly_active),
       .job_busy(job.busy),
       .rd_en(store_rd_en),
-      .rd_channel(run.channel),
+      .rd_channel(run_channel[STORE_CH_W-1:0]),
       .rd_index(move_index[COEF_INDEX_W-1:0]),
       .rd_data(store_rd_data),
       .rd_identity(store_rd_identity),
       .wr_en(store_wr_en),
-      .wr_channel(run.channel),
+      .wr_channel(run_channel[STORE_CH_W-1:0]),
       .wr_index(store_index),
       .wr_data(ws_data_a),
       .win(win)
@@ -498,7 +571,7 @@ module hdp_solve
       .with_ep(ui.flag),
       .ep_only(ui.pad),
       .basis_on_x(ui.basis_on_x),
-      .len(run.len),
+      .len(run_len),
       .finished(pass_finished),
       .pass(pass),
       .ws_we(pass_we),
@@ -510,7 +583,7 @@ module hdp_solve
   always_comb begin
     ws_we = wb_write;
     ws_wr_addr = wb_addr;
-    ws_wr_data = wb_data;
+    ws_wr_data = wb_result;
     if (pass_we) begin
       ws_we = 1'b1;
       ws_wr_addr = pass_addr;
@@ -522,6 +595,18 @@ module hdp_solve
       else if (load_index == '0) ws_wr_data = '{im: FLOAT_ZERO, re: FLOAT_ONE};
       else ws_wr_data = '0;
     end
+  end
+
+  // The port is registered because it fans out to every register-file tile of the three copies.
+  // A write in the cycle of an abort is dropped, so the store is idle once the job has ended.
+  always_ff @(posedge clk) begin
+    if (!rst_n) ws_write <= 1'b0;
+    else ws_write <= ws_we && !cancel;
+  end
+
+  always_ff @(posedge clk) begin
+    ws_write_addr <= ws_phys(ws_wr_addr);
+    ws_write_data <= ws_wr_data;
   end
 
   // TABLE WRITES
@@ -536,13 +621,13 @@ module hdp_solve
   logic signed [COEF_W-1:0] fixed_im;
 
   hdp_solve_tofix u_tofix_re (
-      .clk(clk),
+      .clk  (clk),
       .value(ws_data_a.re),
       .fixed(fixed_re)
   );
 
   hdp_solve_tofix u_tofix_im (
-      .clk(clk),
+      .clk  (clk),
       .value(ws_data_a.im),
       .fixed(fixed_im)
   );
@@ -566,7 +651,7 @@ module hdp_solve
 
   assign tbl_wr.valid = table_out_valid;
   assign tbl_wr.replica = table_replica;
-  assign tbl_wr.channel = run.channel;
+  assign tbl_wr.channel = run_channel;
   assign tbl_wr.stage = STAGE_POLY;
   assign tbl_wr.tap = table_tap_out;
   assign tbl_wr.node = table_node_out;
@@ -589,7 +674,7 @@ module hdp_solve
       BR_SINGULAR: branch_taken = flag_singular;
       BR_ROSE: branch_taken = flag_rose;
       BR_NOT_VERIFY: branch_taken = !run_verify;
-      BR_ILA: branch_taken = run.mode == MODE_ILA;
+      BR_ILA: branch_taken = run_mode == MODE_ILA;
       default: branch_taken = 1'b1;
     endcase
   end
@@ -621,11 +706,11 @@ module hdp_solve
             if (job.req) begin
               unique case (job.job.kind)
                 JOB_SOLVE: begin
-                  upc <= upc_solve;
+                  upc   <= upc_solve;
                   state <= SS_DECODE;
                 end
                 JOB_EP: begin
-                  upc <= '0;
+                  upc   <= '0;
                   state <= SS_DECODE;
                 end
                 default: begin
@@ -649,9 +734,9 @@ module hdp_solve
               UK_TABLE: state <= SS_TABLE;
               UK_STORE: state <= SS_STORE;
               default: begin
-                unique case (rom_instr.done)
-                  DS_SINGULAR: job.status <= ST_SINGULAR;
-                  DS_ROLLED_BACK: job.status <= ST_ROLLED_BACK;
+                unique case (rom_instr.kind)
+                  UK_DONE_SINGULAR: job.status <= ST_SINGULAR;
+                  UK_DONE_ROLLED_BACK: job.status <= ST_ROLLED_BACK;
                   default: job.status <= ST_OK;
                 endcase
                 state <= SS_FINISH;
@@ -699,7 +784,7 @@ module hdp_solve
   always_ff @(posedge clk) begin
     if (state == SS_DECODE) ui <= rom_instr;
     if (state == SS_DECODE && rom_instr.kind == UK_TABLE) table_replica <= rom_instr.flag;
-    load_index <= move_index[COEF_INDEX_W-1:0];
+    load_index  <= move_index[COEF_INDEX_W-1:0];
     store_index <= move_index[COEF_INDEX_W-1:0];
   end
 
@@ -730,7 +815,7 @@ module hdp_solve
         if (i_active) begin
           loop_i <= loop_i + 1'b1;
           if (tap == 2'(MEMORY_DEPTH - 1)) begin
-            tap <= '0;
+            tap  <= '0;
             node <= node + 1'b1;
           end else begin
             tap <= tap + 1'b1;
@@ -741,12 +826,12 @@ module hdp_solve
 
     if (state == SS_DECODE) begin
       move_index <= '0;
-      move_node <= '0;
-      move_tap <= '0;
+      move_node  <= '0;
+      move_tap   <= '0;
     end else if (state == SS_LOAD || state == SS_TABLE || state == SS_STORE) begin
       move_index <= move_index + 1'b1;
       if (move_tap == 2'(MEMORY_DEPTH - 1)) begin
-        move_tap <= '0;
+        move_tap  <= '0;
         move_node <= move_node + 1'b1;
       end else begin
         move_tap <= move_tap + 1'b1;
@@ -757,7 +842,9 @@ module hdp_solve
   // JOB INTERFACE
   always_ff @(posedge clk) begin
     if (job_start) begin
-      run <= job.job;
+      run_channel <= job.job.channel;
+      run_len <= job.job.len;
+      run_mode <= job.job.mode;
       run_verify <= job.verify;
       run_ep_base <= job.ep_base;
       run_ep_prev <= job.ep_prev;

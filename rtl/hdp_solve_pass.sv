@@ -8,19 +8,19 @@ module hdp_solve_pass
     input logic clk,
     input logic rst_n,
 
-    input logic                 start,  // pulse
-    input logic                 cancel,  // stop at once
-    input logic                 with_ep,
-    input logic                 ep_only,
-    input logic                 basis_on_x,
-    input logic [CAP_LEN_W-1:0] len,
-    output logic                finished,  // pulse
+    input  logic                 start,       // pulse
+    input  logic                 cancel,      // stop at once
+    input  logic                 with_ep,
+    input  logic                 ep_only,
+    input  logic                 basis_on_x,
+    input  logic [CAP_LEN_W-1:0] len,
+    output logic                 finished,    // pulse
 
     hdp_pass_if.master pass,
 
-    output logic                 ws_we,
-    output logic [WS_ADDR_W-1:0] ws_addr,
-    output hdp_cfloat_t          ws_data
+    output logic                        ws_we,
+    output logic        [WS_ADDR_W-1:0] ws_addr,
+    output hdp_cfloat_t                 ws_data
 );
 
   typedef enum logic [1:0] {
@@ -192,16 +192,16 @@ module hdp_solve_pass
     if (state == PS_WRITE) begin
       unique case (write_entry.op)
         LANE_R: begin
-          ws_we = 1'b1;
+          ws_we   = 1'b1;
           ws_addr = {write_entry.b, write_entry.a};
           ws_data = '{im: write_result.im ^ 32'h8000_0000, re: write_result.re};
         end
         LANE_P: begin
-          ws_we = 1'b1;
+          ws_we   = 1'b1;
           ws_addr = {ROW_P, write_entry.a};
         end
         LANE_EP: begin
-          ws_we = 1'b1;
+          ws_we   = 1'b1;
           ws_addr = ep_second ? ADDR_EP_DEN : ADDR_EP_NUM;
           ws_data = '{im: FLOAT_ZERO, re: ep_second ? write_result.im : write_result.re};
         end

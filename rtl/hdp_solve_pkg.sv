@@ -5,14 +5,14 @@ package hdp_solve_pkg;
   localparam int unsigned WS_ROW_W = 5;
   localparam int unsigned WS_COL_W = 5;
   localparam int unsigned WS_ADDR_W = WS_ROW_W + WS_COL_W;
-  localparam int unsigned WS_DEPTH = 1 << WS_ADDR_W;
-  localparam logic [WS_ROW_W-1:0] ROW_P = 5'd28;  // p, then y, z and the coefficients
-  localparam logic [WS_ROW_W-1:0] ROW_INV = 5'd29;  // pivot reciprocals, then basis-changed coefficients
-  localparam logic [WS_ROW_W-1:0] ROW_D = 5'd30;  // equilibration
-  localparam logic [WS_ROW_W-1:0] ROW_T = 5'd31;  // scratch vector
+  localparam logic [WS_ROW_W-1:0] ROW_P = 5'd28;  // first vector row, p, then y, z and the coefficients
+  localparam int unsigned VECTOR_ROWS = 4;
   localparam logic [WS_ADDR_W-1:0] ADDR_EP = {ROW_P, 5'd31};
   localparam logic [WS_ADDR_W-1:0] ADDR_EP_NUM = {ROW_P, 5'd28};
   localparam logic [WS_ADDR_W-1:0] ADDR_EP_DEN = {ROW_P, 5'd29};
+
+  // An operation issued in cycle t has its result in the working store from cycle t + WRITE_AFTER_ISSUE + 1
+  localparam int unsigned WRITE_AFTER_ISSUE = hdp_pkg::LAT_CFMA + 3;
 
   // MICROCODE
   localparam int unsigned UPC_W = 8;
@@ -27,7 +27,9 @@ package hdp_solve_pkg;
     UK_LOAD   = 4'd5,  // active coefficients into ROW_P
     UK_TABLE  = 4'd6,  // node values to table writes
     UK_STORE  = 4'd7,  // ROW_P into the shadow copy
-    UK_DONE   = 4'd8
+    UK_DONE_OK = 4'd8,
+    UK_DONE_SINGULAR = 4'd9,
+    UK_DONE_ROLLED_BACK = 4'd10
   } ukind_e;
 
   typedef enum logic [1:0] {
@@ -44,31 +46,31 @@ package hdp_solve_pkg;
   } addr_mode_e;
 
   typedef enum logic [3:0] {
-    CK_ZERO      = 4'd0,
-    CK_ONE       = 4'd1,
-    CK_HALF      = 4'd2,
-    CK_NEG_ONE   = 4'd3,
-    CK_LAMBDA    = 4'd4,
-    CK_SINGULAR  = 4'd5,
-    CK_MIN_NORM  = 4'd6,
-    CK_EP_BASE   = 4'd7,
-    CK_MARGIN    = 4'd8,
-    CK_EP_PREV   = 4'd9,
-    CK_CONV      = 4'd10,
-    CK_QCOEF     = 4'd11,  // q coefficient of order k + 1, power i_hi
-    CK_NODE      = 4'd12   // node i_hi / 63
+    CK_ZERO     = 4'd0,
+    CK_ONE      = 4'd1,
+    CK_HALF     = 4'd2,
+    CK_NEG_ONE  = 4'd3,
+    CK_LAMBDA   = 4'd4,
+    CK_SINGULAR = 4'd5,
+    CK_MIN_NORM = 4'd6,
+    CK_EP_BASE  = 4'd7,
+    CK_MARGIN   = 4'd8,
+    CK_EP_PREV  = 4'd9,
+    CK_CONV     = 4'd10,
+    CK_QCOEF    = 4'd11,  // q coefficient of order k + 1, power i_hi
+    CK_NODE     = 4'd12   // node i_hi / 63
   } const_e;
 
   typedef enum logic [3:0] {
-    BD_ZERO   = 4'd0,
-    BD_J      = 4'd1,
-    BD_J_INC  = 4'd2,
-    BD_J_DEC  = 4'd3,
-    BD_K_INC  = 4'd4,
-    BD_N_DEC  = 4'd5,  // K M - 1
-    BD_KO_DEC = 4'd6,  // K - 1
+    BD_ZERO    = 4'd0,
+    BD_J       = 4'd1,
+    BD_J_INC   = 4'd2,
+    BD_J_DEC   = 4'd3,
+    BD_K_INC   = 4'd4,
+    BD_N_DEC   = 4'd5,  // K M - 1
+    BD_KO_DEC  = 4'd6,  // K - 1
     BD_KO_SUB2 = 4'd7,  // K - 2
-    BD_NODES  = 4'd8   // 64 M - 1
+    BD_NODES   = 4'd8   // 64 M - 1
   } bound_e;
 
   typedef enum logic [1:0] {
@@ -78,11 +80,11 @@ package hdp_solve_pkg;
   } writeback_e;
 
   typedef enum logic [2:0] {
-    CMP_NONE     = 3'd0,
-    CMP_SING_GE  = 3'd1,  // singular unless a >= b
-    CMP_DEN      = 3'd2,  // EP denominator usable when a > b
-    CMP_ROSE     = 3'd3,  // a > b
-    CMP_CLOSE    = 3'd4   // |a| < b
+    CMP_NONE    = 3'd0,
+    CMP_SING_GE = 3'd1,  // singular unless a >= b
+    CMP_DEN     = 3'd2,  // EP denominator usable when a > b
+    CMP_ROSE    = 3'd3,  // a > b
+    CMP_CLOSE   = 3'd4   // |a| < b
   } compare_e;
 
   typedef enum logic [2:0] {
@@ -93,20 +95,19 @@ package hdp_solve_pkg;
     BR_ILA        = 3'd4
   } branch_e;
 
-  typedef enum logic [1:0] {
-    DS_OK          = 2'd0,
-    DS_SINGULAR    = 2'd1,
-    DS_ROLLED_BACK = 2'd2
-  } done_e;
 
   typedef struct packed {
-    logic from_const;
-    const_e konst;
     addr_mode_e mode;
     index_sel_e row_sel;
     logic [WS_ROW_W-1:0] row;
     index_sel_e col_sel;
     logic [WS_COL_W-1:0] col;
+  } operand_addr_t;
+
+  typedef struct packed {
+    logic from_const;
+    const_e konst;
+    operand_addr_t addr;
   } operand_t;
 
   typedef struct packed {
@@ -133,7 +134,6 @@ package hdp_solve_pkg;
     logic [UPC_W-1:0] target;  // branch and loop target
     logic flag;  // JSET and JNEXT: count down; PASS: EP lane; TABLE: replica
     logic basis_on_x;
-    done_e done;
   } uinstr_t;
 
 endpackage

@@ -4,7 +4,8 @@ module hdp_solve_store
 #(
     parameter int unsigned NUM_CHANNELS = 4,
     parameter int unsigned NUM_COEFS = 15,
-    parameter int unsigned LUT_NODES = 32
+    parameter int unsigned LUT_NODES = 32,
+    localparam int unsigned CH_W = NUM_CHANNELS > 1 ? $clog2(NUM_CHANNELS) : 1
 ) (
     input logic clk,
     input logic rst_n,
@@ -14,34 +15,32 @@ module hdp_solve_store
     input logic                    job_busy,
 
     // engine access, active copy read and shadow copy write
-    input  logic                    rd_en,
-    input  logic [   CHANNEL_W-1:0] rd_channel,
-    input  logic [COEF_INDEX_W-1:0] rd_index,
-    output hdp_cfloat_t             rd_data,
-    output logic                    rd_identity,  // with rd_data
-    input  logic                    wr_en,
-    input  logic [   CHANNEL_W-1:0] wr_channel,
-    input  logic [COEF_INDEX_W-1:0] wr_index,
-    input  hdp_cfloat_t             wr_data,
+    input  logic                           rd_en,
+    input  logic        [        CH_W-1:0] rd_channel,
+    input  logic        [COEF_INDEX_W-1:0] rd_index,
+    output hdp_cfloat_t                    rd_data,
+    output logic                           rd_identity,  // with rd_data
+    input  logic                           wr_en,
+    input  logic        [        CH_W-1:0] wr_channel,
+    input  logic        [COEF_INDEX_W-1:0] wr_index,
+    input  hdp_cfloat_t                    wr_data,
 
     hdp_win_if.slave win
 );
 
-  localparam int unsigned CH_W = NUM_CHANNELS > 1 ? $clog2(NUM_CHANNELS) : 1;
   localparam int unsigned ENTRY_W = 6;
-  localparam int unsigned ADDR_W = CH_W + 2 + ENTRY_W;
   localparam int unsigned DEPTH = NUM_CHANNELS * 4 * (1 << ENTRY_W);
-  localparam logic [9:0] WIN_POLY_ACTIVE = 10'h000;
+  localparam int unsigned ADDR_W = $clog2(DEPTH);
   localparam logic [9:0] WIN_POLY_SHADOW = 10'h040;
   localparam logic [9:0] WIN_LUT_ACTIVE = 10'h080;
   localparam logic [9:0] WIN_LUT_SHADOW = 10'h100;
   localparam logic [9:0] WIN_END = 10'h180;
 
-  // The stage bit is kept in the address so that table copies can join later.
-  function automatic logic [ADDR_W-1:0] store_addr(input logic [CH_W-1:0] channel,
-                                                   input logic copy,
+  // The stage bit is kept in the address so that table copies can join later. The one-channel
+  // build has no channel bits, so the cast drops the always-zero channel.
+  function automatic logic [ADDR_W-1:0] store_addr(input logic [CH_W-1:0] channel, input logic copy,
                                                    input logic [ENTRY_W-1:0] entry);
-    store_addr = {channel, 1'b0, copy, entry};
+    store_addr = ADDR_W'({channel, 1'b0, copy, entry});
   endfunction
 
   // IDENTITY FLAGS
@@ -52,7 +51,7 @@ module hdp_solve_store
     if (!rst_n) begin
       poly_identity <= '1;
     end else begin
-      if (wr_en) poly_identity[wr_channel[CH_W-1:0]][!poly_active[wr_channel[CH_W-1:0]]] <= 1'b0;
+      if (wr_en) poly_identity[wr_channel][!poly_active[wr_channel]] <= 1'b0;
       for (int channel = 0; channel < NUM_CHANNELS; channel++) begin
         if (clear[channel]) poly_identity[channel] <= '1;
       end
@@ -93,18 +92,18 @@ module hdp_solve_store
   hdp_cfloat_t ram_rdata;
 
   always_comb begin
-    ram_en = 1'b0;
-    ram_we = 1'b0;
+    ram_en   = 1'b0;
+    ram_we   = 1'b0;
     ram_addr = '0;
     if (wr_en) begin
-      ram_en = 1'b1;
-      ram_we = 1'b1;
-      ram_addr = store_addr(wr_channel[CH_W-1:0], !poly_active[wr_channel[CH_W-1:0]], ENTRY_W'(wr_index));
+      ram_en   = 1'b1;
+      ram_we   = 1'b1;
+      ram_addr = store_addr(wr_channel, !poly_active[wr_channel], ENTRY_W'(wr_index));
     end else if (rd_en) begin
-      ram_en = 1'b1;
-      ram_addr = store_addr(rd_channel[CH_W-1:0], poly_active[rd_channel[CH_W-1:0]], ENTRY_W'(rd_index));
+      ram_en   = 1'b1;
+      ram_addr = store_addr(rd_channel, poly_active[rd_channel], ENTRY_W'(rd_index));
     end else if (win_accept && !job_busy && win_mapped && !win_identity) begin
-      ram_en = 1'b1;
+      ram_en   = 1'b1;
       ram_addr = store_addr(win_channel[CH_W-1:0], win_copy, win_entry);
     end
   end
@@ -123,7 +122,7 @@ module hdp_solve_store
 
   // ENGINE READ
   always_ff @(posedge clk) begin
-    if (rd_en) rd_identity <= poly_identity[rd_channel[CH_W-1:0]][poly_active[rd_channel[CH_W-1:0]]];
+    if (rd_en) rd_identity <= poly_identity[rd_channel][poly_active[rd_channel]];
   end
 
   assign rd_data = ram_rdata;
@@ -149,7 +148,7 @@ module hdp_solve_store
 
   always_ff @(posedge clk) begin
     if (win_accept) begin
-      win_err <= job_busy;
+      win_err  <= job_busy;
       win_imag <= win_offset[0];
       if (job_busy || !win_mapped) win_reply <= WR_ZERO;
       else if (!win_identity) win_reply <= WR_RAM;
@@ -162,8 +161,8 @@ module hdp_solve_store
     win.ack = win_pending;
     win.err = win_err;
     unique case (win_reply)
-      WR_RAM: win.rdata = win_imag ? ram_rdata.im : ram_rdata.re;
-      WR_ONE: win.rdata = win_imag ? FLOAT_ZERO : FLOAT_ONE;
+      WR_RAM:  win.rdata = win_imag ? ram_rdata.im : ram_rdata.re;
+      WR_ONE:  win.rdata = win_imag ? FLOAT_ZERO : FLOAT_ONE;
       default: win.rdata = '0;
     endcase
   end

@@ -3,7 +3,7 @@ module hdp_solve_tofix
   import hdp_pkg::*;
 (
     input  logic                     clk,
-    input  logic [         FP_W-1:0] value,
+    input  logic        [  FP_W-1:0] value,
     output logic signed [COEF_W-1:0] fixed
 );
 
@@ -51,8 +51,7 @@ module hdp_solve_tofix
     if (saturate) result = sign ? {1'b1, (COEF_W - 1)'(0)} : {1'b0, {(COEF_W - 1) {1'b1}}};
     else if (!sign && magnitude >= (MAG_W + 1)'(1 << (COEF_W - 1)))
       result = {1'b0, {(COEF_W - 1) {1'b1}}};
-    else if (sign && magnitude > (MAG_W + 1)'(1 << (COEF_W - 1)))
-      result = {1'b1, (COEF_W - 1)'(0)};
+    else if (sign && magnitude > (MAG_W + 1)'(1 << (COEF_W - 1))) result = {1'b1, (COEF_W - 1)'(0)};
     else if (sign) result = COEF_W'(-magnitude);
     else result = COEF_W'(magnitude);
   end

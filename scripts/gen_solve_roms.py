@@ -16,10 +16,11 @@ INSTR_FIELDS = [("kind", 4), ("a", OPERAND_W), ("a_conj", 1), ("a_real", 1), ("b
                 ("b_neg", 1), ("b_real", 1), ("c", OPERAND_W), ("c_first_zero", 1),
                 ("d", OPERAND_W), ("write", 1), ("wb", 2), ("cmp", 3), ("k_lo", 4), ("k_hi", 4),
                 ("k_down", 1), ("i_lo", 4), ("i_hi", 4), ("pad", 1), ("branch", 3),
-                ("target", 8), ("flag", 1), ("basis_on_x", 1), ("done", 2)]
+                ("target", 8), ("flag", 1), ("basis_on_x", 1)]
 INSTR_W = sum(width for _, width in INSTR_FIELDS)
 
-KIND = dict(VEC=0, JSET=1, JNEXT=2, BRANCH=3, PASS=4, LOAD=5, TABLE=6, STORE=7, DONE=8)
+KIND = dict(VEC=0, JSET=1, JNEXT=2, BRANCH=3, PASS=4, LOAD=5, TABLE=6, STORE=7, DONE_OK=8,
+            DONE_SINGULAR=9, DONE_ROLLED_BACK=10)
 SEL = dict(FIX=0, I=1, J=2, K=3)
 MODE = dict(RC=0, NODE_TAP=1, KM=2)
 CONST = dict(ZERO=0, ONE=1, HALF=2, NEG_ONE=3, LAMBDA=4, SINGULAR=5, MIN_NORM=6, EP_BASE=7,
@@ -28,7 +29,6 @@ BOUND = dict(ZERO=0, J=1, J_INC=2, J_DEC=3, K_INC=4, N_DEC=5, KO_DEC=6, KO_SUB2=
 WB = dict(NONE=0, RSQRT=1, RECIP=2)
 CMP = dict(NONE=0, SING_GE=1, DEN=2, ROSE=3, CLOSE=4)
 BRANCH = dict(ALWAYS=0, SINGULAR=1, ROSE=2, NOT_VERIFY=3, ILA=4)
-DONE = dict(OK=0, SINGULAR=1, ROLLED_BACK=2)
 
 ROW_P, ROW_INV, ROW_D, ROW_T = 28, 29, 30, 31
 
@@ -229,7 +229,7 @@ def build():
     rose_check(prog)
     prog.label("ep_close")
     close_check(prog)
-    prog.emit("done ok", kind=KIND["DONE"], done=DONE["OK"])
+    prog.emit("done ok", kind=KIND["DONE_OK"])
 
     # JOB_SOLVE
     prog.label("solve")
@@ -254,11 +254,11 @@ def build():
     close_check(prog)
     convert(prog, replica=0)
     prog.emit("store coefficients", kind=KIND["STORE"])
-    prog.emit("done ok", kind=KIND["DONE"], done=DONE["OK"])
+    prog.emit("done ok", kind=KIND["DONE_OK"])
     prog.label("singular")
-    prog.emit("done singular", kind=KIND["DONE"], done=DONE["SINGULAR"])
+    prog.emit("done singular", kind=KIND["DONE_SINGULAR"])
     prog.label("rolled_back")
-    prog.emit("done rolled back", kind=KIND["DONE"], done=DONE["ROLLED_BACK"])
+    prog.emit("done rolled back", kind=KIND["DONE_ROLLED_BACK"])
     return prog
 
 

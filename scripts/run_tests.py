@@ -83,7 +83,8 @@ def run(bench, module, sim, coverage, out, test_filter):
             failed = case.find("failure") is not None or case.find("error") is not None
             skipped = case.find("skipped") is not None
             outcome = "skipped" if skipped else ("failed" if failed else "passed")
-            cases.append((f"{case.get('classname')}.{case.get('name')}", outcome))
+            # The module that ran names the case, because a bench may reuse another bench's tests.
+            cases.append((f"{module}.{case.get('name')}", outcome))
     # A simulator that ends with an error (a failed concurrent assertion, a time-out, a crash) fails
     # the module even where every cocotb test passed.
     exit_file = run_out / "exit_code"

@@ -12,7 +12,8 @@ Arithmetic
 
 ``hdp_fma`` computes ``a * b + c`` with one rounding to nearest even. Subnormal inputs and outputs,
 signed zeros, infinities and NaN follow IEEE-754, an exact cancellation gives +0 and overflow gives
-infinity. Every NaN result is the quiet NaN ``0x7FC00000``. The latency is ``LAT_FMA`` = 6 cycles.
+infinity. Every NaN result is the quiet NaN ``0x7FC00000``. The latency is ``LAT_FMA`` = 7 cycles, and
+one operation can start every cycle.
 
 .. list-table::
    :header-rows: 1
@@ -24,12 +25,16 @@ infinity. Every NaN result is the quiet NaN ``0x7FC00000``. The latency is ``LAT
    * - 2
      - two 24 x 12 partial products, addend shifted right into a 76-bit window with sticky
    * - 3
-     - product sum and signed addition of the aligned addend
+     - sum of the partial products
    * - 4
-     - magnitude and leading-zero count
+     - addition of the aligned addend, with both differences formed side by side so that the
+       magnitude needs no negation
    * - 5
-     - normalising shift, limited at exponent 1, or right shift for results below the normal range
+     - choice of the magnitude by the sign of the sum, leading-zero count and the shift distance,
+       limited at exponent 1, or a right shift for results below the normal range
    * - 6
+     - normalising shift
+   * - 7
      - round at a fixed window position, pack, special cases
 
 When the addend is 27 or more binades above the product, the product stays where it is and only
@@ -37,7 +42,7 @@ acts as a sticky term. It then lies wholly below the guard bits, so the rounding
 
 ``hdp_cfma`` chains two pairs of ``hdp_fma``:
 ``re = fma(-ai, bi, fma(ar, br, cr))`` and ``im = fma(ai, br, fma(ar, bi, ci))``. With ``conj_a`` the
-sign of ``ai`` flips in both. The latency is ``LAT_CFMA`` = 12 cycles.
+sign of ``ai`` flips in both. The latency is ``LAT_CFMA`` = 14 cycles.
 
 Microcode
 ---------
@@ -58,13 +63,18 @@ optional modifiers:
 
 Other instructions set or step the column counter ``j``, branch on a flag, the job mode or
 ``job.verify``, run correlation passes, load the active coefficients, write tables, store the
-coefficients and finish the job.
+coefficients and finish the job. The three finishing kinds give OK, SINGULAR and ROLLED_BACK.
 
 Working store
 -------------
 
-The working store holds 1,024 complex words in three copies of ``hdp_ram_1r1w``, one per operand,
-written together. The address is ``{row, column}`` with five bits each.
+The working store is three copies of ``hdp_ram_1r1w``, one per operand, written together, so that
+every cycle reads three operands. The microcode addresses it as ``{row, column}`` with five bits
+each. Only the matrix rows that the build needs are built: rows 0 to ``max(K M, 8) - 1`` (the node
+values of the conversion need 8), followed by the four vector rows 28 to 31, which the write and
+read ports move down to sit right after them. The default build (K M = 15) has 19 rows of 32 words,
+608 words of 64 bits in five 128-word register-file tiles per copy, and the largest build (K M = 28)
+has 1,024 words in eight.
 
 .. list-table::
    :header-rows: 1
@@ -86,12 +96,15 @@ written together. The address is ``{row, column}`` with five bits each.
 Hazards
 -------
 
-An operation issued in cycle t reads its operands in t, enters the complex FMA in t + 2 and is
-written in t + 14, so a read of that address is safe from t + 15. The schedule guarantees this in
-two ways, and no interlock is needed:
+An operation issued in cycle t reads its operands in t, enters the complex FMA in t + 2 and leaves
+it in t + 16. The write port is registered, because it drives every tile of the three copies, so
+the result is written at the end of t + 17 (``WRITE_AFTER_ISSUE`` = ``LAT_CFMA`` + 3) and a read of
+that address is safe from t + 18. Pass results and loaded coefficients go through the same register.
+The schedule guarantees this in two ways, and no interlock is needed:
 
-* every instruction starts only when no operation is outstanding, so instructions never overlap,
-* an accumulating loop (flag ``pad``) stretches every ``k`` pass to at least 15 cycles, so the same
+* every instruction starts only when no operation is outstanding (an operation counts until its
+  result is written), so instructions never overlap,
+* an accumulating loop (flag ``pad``) stretches every ``k`` pass to at least 18 cycles, so the same
   accumulator is never read before its previous update is written.
 
 The bound checker ``hdp_solve_chk`` asserts that no issued read hits a write still in flight.
@@ -166,30 +179,98 @@ at or above LUT_NODES read 0. While a job runs the window answers with ``err`` a
 Cycle counts
 ------------
 
-Measured in the unit bench with a 19-cycle stand-in for each correlation pass, lambda = 2^-20:
+Measured in the unit bench, from the job request to ``done``, with lambda = 2^-20 and 1,024
+samples. The bench correlator answers each pass ``count + 30`` cycles after accepting it.
 
 .. list-table::
    :header-rows: 1
 
-   * - K M
+   * - Job
      - Passes
+     - Cycles in passes
      - Cycles outside passes
-     - Relative error against lstsq
-   * - 15
+     - Total
+   * - ILA, K M = 15
      - 34
-     - 9,915
-     - 1.4e-7
-   * - 28
+     - 35,870
+     - 11,044
+     - 46,914
+   * - two_pass, K M = 15
+     - 68
+     - 71,740
+     - 20,548
+     - 92,288
+   * - ILA, K M = 28
      - 109
-     - 22,582
-     - 6.8e-7
+     - 114,995
+     - 25,000
+     - 139,995
 
-The cycles outside passes include the replica conversion, EP, equilibration, Cholesky, both solves,
-the final conversion and the store. The architecture budget for those steps at 15 coefficients is
-about 11,000 cycles plus the replica load.
+The cycles outside passes hold the replica conversion, EP, equilibration, Cholesky, both solves,
+the final conversion and the store. The budget for an ILA job at K M = 15 is 48,000 cycles (replica
+load and 34 passes 37,000, solving 8,000, conversion 3,000), and the bench holds the job to it.
+
+Synthesis
+---------
+
+Each block was synthesized alone at the slow corner (ASAP7 WC libraries) against the 2,713 ps clock,
+with inputs and outputs at 150 ps, because inside the top they meet registers on both sides. The
+solver was taken with its flat-port bench harness at NUM_CHANNELS = 4 and the default order and
+depth. The layout estimate of synthesis includes the buffers that placement adds on high-fanout
+nets. The worst slack of the written netlist does not, so it is negative on the unbuffered shift
+selects inside the FMA (about 100 loads each). No layout of the solver has been run yet to settle
+which of the two figures holds.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Block
+     - Cells
+     - Area (um2)
+     - Slack by the layout estimate (ps)
+     - Worst slack of the netlist (ps)
+   * - ``hdp_fma``
+     - 5,028
+     - 621
+     - +39
+     - -107
+   * - ``hdp_cfma``
+     - 20,358
+     - 2,644
+     - +23
+     - -310
+   * - ``hdp_solve``
+     - 27,756
+     - 14,345
+     - +12
+     - -327
+
+Of the solver area, 4,128 um2 are the fifteen 128 x 64 register-file tiles of the working store and
+6,708 um2 the two 2048 x 39 macros of the coefficient store.
 
 Abort
 -----
 
 ``job.abort`` while a job runs ends it in the next cycle with FAULT. Table and store writes stop at
-once, and a pass that hdp_corr has accepted is finished there and its result dropped.
+once, so nothing is written after the cycle in which the abort is seen. A pass that hdp_corr has
+accepted is finished there, and its ``done`` is swallowed before the next job may request a pass.
+The shadow copy keeps its contents and its identity flag, because the store is written only by the
+last instruction of a job.
+
+Verification
+------------
+
+``dv/unit/fma`` checks ``hdp_fma`` and ``hdp_cfma`` bit for bit against softfloat's ``f32_mulAdd``,
+one operation per clock: 48 directed corner cases, 40,000 random operands drawn by class (zeros of
+both signs, subnormals in and out, overflow, infinities, NaNs, exact cancellation and ties), 10,000
+with idle gaps, and 10,000 complex operations with and without ``conj_a``.
+
+``dv/unit/solve`` drives ``hdp_solve`` with a NumPy correlator and replica on the pass interface.
+The correlator builds R and p from a synthetic capture with the same orthogonal basis, and takes the
+target of p from the replica tables that the solver last wrote, so the second fit of two_pass sees
+``P(x)`` through the 18-bit tables. The tests compare the staged coefficients with an equilibrated
+``numpy.linalg.lstsq`` with the same lambda (relative error at most 1e-3 where the equilibrated R
+has a condition number of at most 1e3), the tables with the coefficients (2 LSB), zero and
+single-tone captures with SINGULAR and no write, EP, rise and close, the rolled-back SOLVE, aborts in
+a pass and in the table writes, the window, and every FMA of a solve against softfloat.
+``dv/unit/solve_km28`` runs the same tests at order 7 and depth 4.

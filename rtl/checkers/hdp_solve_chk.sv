@@ -24,7 +24,7 @@ module hdp_solve_chk
     input logic                 ws_we
 );
 
-  localparam int unsigned WRITE_DELAY = LAT_CFMA + 2;
+  localparam int unsigned WRITE_DELAY = WRITE_AFTER_ISSUE;
 
   // Writes issued and not yet in the working store
   logic [WRITE_DELAY-1:0] pending_valid;
@@ -35,7 +35,7 @@ module hdp_solve_chk
       pending_valid <= '0;
     end else begin
       pending_valid <= {pending_valid[WRITE_DELAY-2:0], issue && write_d};
-      pending_addr <= {pending_addr[WRITE_DELAY-2:0], addr_d};
+      pending_addr  <= {pending_addr[WRITE_DELAY-2:0], addr_d};
     end
   end
 
@@ -50,16 +50,19 @@ module hdp_solve_chk
 
   // SCHEDULE HAZARDS
   read_a_after_write :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      issue && read_a |-> !hits_pending(addr_a, pending_valid, pending_addr));
+  assert property (@(posedge clk) disable iff (!rst_n) issue && read_a |-> !hits_pending(
+      addr_a, pending_valid, pending_addr
+  ));
 
   read_b_after_write :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      issue && read_b |-> !hits_pending(addr_b, pending_valid, pending_addr));
+  assert property (@(posedge clk) disable iff (!rst_n) issue && read_b |-> !hits_pending(
+      addr_b, pending_valid, pending_addr
+  ));
 
   read_c_after_write :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      issue && read_c |-> !hits_pending(addr_c, pending_valid, pending_addr));
+  assert property (@(posedge clk) disable iff (!rst_n) issue && read_c |-> !hits_pending(
+      addr_c, pending_valid, pending_addr
+  ));
 
   // JOB HANDSHAKE
   ready_only_when_idle :
@@ -76,8 +79,9 @@ module hdp_solve_chk
   assert property (@(posedge clk) disable iff (!rst_n) pass_req && !pass_ready |=> pass_req);
 
   pass_request_stable :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      pass_req && !pass_ready |=> $stable(pass_basis_on_x));
+  assert property (@(posedge clk) disable iff (!rst_n) pass_req && !pass_ready |=> $stable(
+      pass_basis_on_x
+  ));
 
   passes_only_in_jobs :
   assert property (@(posedge clk) disable iff (!rst_n) pass_req |-> job_busy);
@@ -106,5 +110,5 @@ bind hdp_solve hdp_solve_chk u_solve_chk (
     .addr_c(addr_c),
     .write_d(ui.write),
     .addr_d(addr_d),
-    .ws_we(ws_we)
+    .ws_we(ws_write)
 );

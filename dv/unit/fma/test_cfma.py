@@ -11,7 +11,7 @@ from fp_vectors import VectorSource, neg, ref_fma, same_result
 
 RANDOM_VECTORS = int(os.environ.get("CFMA_VECTORS", "10000"))
 SEED = int(os.environ.get("FMA_SEED", "20240611"))
-LAT_CFMA = 12
+LAT_CFMA = 14
 
 
 def ref_cfma(a, b, c, conj):
@@ -34,13 +34,14 @@ def pack(value):
 
 @cocotb.test()
 async def random_complex(dut):
-    cocotb.start_soon(Clock(dut.clk, 2, unit="ns").start())
+    cocotb.start_soon(Clock(dut.clk, 2713, period_high=1357, unit="ps").start())
     dut.rst_n.value = 0
-    dut.in_valid.value = 0
-    dut.conj_a.value = 0
-    dut.a.value = 0
-    dut.b.value = 0
-    dut.c.value = 0
+    dut.cfma_in_valid.value = 0
+    dut.fma_in_valid.value = 0
+    dut.cfma_conj_a.value = 0
+    dut.cfma_a.value = 0
+    dut.cfma_b.value = 0
+    dut.cfma_c.value = 0
     await ClockCycles(dut.clk, 3)
     await FallingEdge(dut.clk)
     dut.rst_n.value = 1
@@ -54,10 +55,10 @@ async def random_complex(dut):
     while sent < RANDOM_VECTORS or expected:
         await FallingEdge(dut.clk)
         cycle += 1
-        if int(dut.out_valid.value):
+        if int(dut.cfma_out_valid.value):
             operands, want, issued = expected.popleft()
             assert cycle - issued == LAT_CFMA, f"latency {cycle - issued}, expected {LAT_CFMA}"
-            word = int(dut.y.value)
+            word = int(dut.cfma_y.value)
             got = (word & 0xFFFF_FFFF, word >> 32)
             checked += 1
             if not (same_result(got[0], want[0]) and same_result(got[1], want[1])):
@@ -69,15 +70,15 @@ async def random_complex(dut):
             b = (first[1], second[1])
             c = (first[2], second[2])
             conj = source.rng.getrandbits(1)
-            dut.a.value = pack(a)
-            dut.b.value = pack(b)
-            dut.c.value = pack(c)
-            dut.conj_a.value = conj
-            dut.in_valid.value = 1
+            dut.cfma_a.value = pack(a)
+            dut.cfma_b.value = pack(b)
+            dut.cfma_c.value = pack(c)
+            dut.cfma_conj_a.value = conj
+            dut.cfma_in_valid.value = 1
             expected.append(((a, b, c, conj), ref_cfma(a, b, c, conj), cycle))
             sent += 1
         else:
-            dut.in_valid.value = 0
+            dut.cfma_in_valid.value = 0
 
     for operands, got, want in mismatches[:20]:
         dut._log.error(f"{operands} got={got} want={want}")

@@ -11,16 +11,17 @@ from fp_vectors import VectorSource, directed_vectors, ref_fma, same_result
 
 RANDOM_VECTORS = int(os.environ.get("FMA_VECTORS", "40000"))
 SEED = int(os.environ.get("FMA_SEED", "20240611"))
-LAT_FMA = 6
+LAT_FMA = 7
 
 
 async def start(dut):
-    cocotb.start_soon(Clock(dut.clk, 2, unit="ns").start())
+    cocotb.start_soon(Clock(dut.clk, 2713, period_high=1357, unit="ps").start())
     dut.rst_n.value = 0
-    dut.in_valid.value = 0
-    dut.a.value = 0
-    dut.b.value = 0
-    dut.c.value = 0
+    dut.fma_in_valid.value = 0
+    dut.cfma_in_valid.value = 0
+    dut.fma_a.value = 0
+    dut.fma_b.value = 0
+    dut.fma_c.value = 0
     await ClockCycles(dut.clk, 3)
     await FallingEdge(dut.clk)
     dut.rst_n.value = 1
@@ -38,10 +39,10 @@ async def stream(dut, vectors, gap_every=0):
         await FallingEdge(dut.clk)
         cycle += 1
 
-        if int(dut.out_valid.value):
+        if int(dut.fma_out_valid.value):
             a, b, c, want, sent = expected.popleft()
             assert cycle - sent == LAT_FMA, f"latency {cycle - sent}, expected {LAT_FMA}"
-            got = int(dut.y.value)
+            got = int(dut.fma_y.value)
             checked += 1
             if not same_result(got, want):
                 mismatches.append((a, b, c, got, want))
@@ -50,13 +51,13 @@ async def stream(dut, vectors, gap_every=0):
         if index < len(pending) and not idle:
             a, b, c = pending[index]
             index += 1
-            dut.a.value = a
-            dut.b.value = b
-            dut.c.value = c
-            dut.in_valid.value = 1
+            dut.fma_a.value = a
+            dut.fma_b.value = b
+            dut.fma_c.value = c
+            dut.fma_in_valid.value = 1
             expected.append((a, b, c, ref_fma(a, b, c), cycle))
         else:
-            dut.in_valid.value = 0
+            dut.fma_in_valid.value = 0
     return checked, mismatches
 
 
@@ -121,15 +122,15 @@ async def reset_flushes_valid(dut):
     for _ in range(3):
         await FallingEdge(dut.clk)
         a, b, c = source.draw()
-        dut.a.value = a
-        dut.b.value = b
-        dut.c.value = c
-        dut.in_valid.value = 1
+        dut.fma_a.value = a
+        dut.fma_b.value = b
+        dut.fma_c.value = c
+        dut.fma_in_valid.value = 1
     await FallingEdge(dut.clk)
-    dut.in_valid.value = 0
+    dut.fma_in_valid.value = 0
     dut.rst_n.value = 0
     await FallingEdge(dut.clk)
     dut.rst_n.value = 1
     for _ in range(LAT_FMA + 2):
         await FallingEdge(dut.clk)
-        assert int(dut.out_valid.value) == 0, "a result survived the reset"
+        assert int(dut.fma_out_valid.value) == 0, "a result survived the reset"

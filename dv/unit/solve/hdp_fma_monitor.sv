@@ -1,4 +1,4 @@
-// Logs every operation of every hdp_fma as hex a b c y when +fma_log=FILE is given.
+// Presents every finished operation of one hdp_fma with its operands, for the bench to check.
 module hdp_fma_monitor
   import hdp_pkg::*;
 (
@@ -12,25 +12,22 @@ module hdp_fma_monitor
     input logic [FP_W-1:0] y
 );
 
-  int log_file;
-  string log_name;
   logic [3*FP_W-1:0] operands[$];
-
-  initial begin
-    log_file = 0;
-    if ($value$plusargs("fma_log=%s", log_name)) log_file = $fopen(log_name, "a");
-  end
+  logic logged;  // the next four hold one operation
+  logic [FP_W-1:0] logged_a;
+  logic [FP_W-1:0] logged_b;
+  logic [FP_W-1:0] logged_c;
+  logic [FP_W-1:0] logged_y;
 
   always @(posedge clk) begin
+    logged <= 1'b0;
     if (!rst_n) begin
       operands.delete();
     end else begin
       if (out_valid && operands.size() > 0) begin
-        if (log_file != 0) begin
-          $fdisplay(log_file, "%h %h %h %h", operands[0][3*FP_W-1-:FP_W],
-                    operands[0][2*FP_W-1-:FP_W], operands[0][FP_W-1:0], y);
-          $fflush(log_file);
-        end
+        logged <= 1'b1;
+        {logged_a, logged_b, logged_c} <= operands[0];
+        logged_y <= y;
         void'(operands.pop_front());
       end
       if (in_valid) operands.push_back({a, b, c});

@@ -29,13 +29,13 @@ module hdp_solve_tb
     output logic                 job_ep_close,
     output logic                 job_busy,
 
-    output logic                                       pass_req,
-    input  logic                                       pass_ready,
-    output logic                                       pass_basis_on_x,
-    output logic [                      CAP_LEN_W-1:0] pass_count,
-    output logic [CORR_LANES*(2+2*COEF_INDEX_W)-1:0]   pass_lane,
-    input  logic                                       pass_done,
-    input  logic [             CORR_LANES*2*FP_W-1:0]  pass_result,
+    output logic                                     pass_req,
+    input  logic                                     pass_ready,
+    output logic                                     pass_basis_on_x,
+    output logic [                    CAP_LEN_W-1:0] pass_count,
+    output logic [CORR_LANES*(2+2*COEF_INDEX_W)-1:0] pass_lane,
+    input  logic                                     pass_done,
+    input  logic [            CORR_LANES*2*FP_W-1:0] pass_result,
 
     output logic                 tbl_valid,
     output logic                 tbl_replica,
@@ -136,11 +136,11 @@ module hdp_solve_tb
   end
 
   // WINDOW
-  assign win.req = win_req;
-  assign win.addr = win_addr;
-  assign win_ack = win.ack;
+  assign win.req   = win_req;
+  assign win.addr  = win_addr;
+  assign win_ack   = win.ack;
   assign win_rdata = win.rdata;
-  assign win_err = win.err;
+  assign win_err   = win.err;
 
   hdp_solve #(
       .NUM_CHANNELS(NUM_CHANNELS),

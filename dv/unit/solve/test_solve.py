@@ -1,28 +1,37 @@
-"""hdp_solve against numpy.linalg.lstsq, with a NumPy stand-in for the correlator on the pass interface."""
+"""hdp_solve against NumPy least squares, with a NumPy stand-in for the correlator and the replica."""
 
 import math
 import os
+import sys
 
 import numpy as np
 
 import cocotb
 from cocotb.clock import Clock
-from cocotb.triggers import ClockCycles, FallingEdge, RisingEdge
+from cocotb.simtime import get_sim_time
+from cocotb.triggers import ClockCycles, FallingEdge
+
+sys.path.insert(0, os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", "fma"))
+from fp_vectors import ref_fma, same_result  # noqa: E402
 
 POLY_ORDER = int(os.environ.get("SOLVE_POLY_ORDER", "5"))
 MEMORY_DEPTH = int(os.environ.get("SOLVE_MEMORY_DEPTH", "3"))
 NUM_COEFS = POLY_ORDER * MEMORY_DEPTH
+NODES = 64
 CAPTURE_LEN = 1024
 LANES = 4
 LANE_BITS = 2 + 2 * 5
-PASS_DELAY = 16  # cycles the stand-in correlator takes per pass
-JOB_SOLVE = 2
-JOB_EP = 4
-JOB_LMS = 3
+PASS_OVERHEAD = 30  # the correlator takes count + 30 cycles per pass
+CLOCK_PS = 2713
+JOB_SOLVE, JOB_LMS, JOB_EP = 2, 3, 4
+MODE_ILA, MODE_TWO_PASS = 0, 1
 ST_OK, ST_ROLLED_BACK, ST_BAD_COMMAND, ST_SINGULAR, ST_FAULT = 0, 1, 2, 11, 15
 LAMBDA_EXP = 20
 SINGULAR_THRESHOLD = 2.0**-14
-BUDGET_SOLVE_AND_CONVERT = 8000 + 3000
+COEF_ONE = 2**15
+COEF_MAX = 2**17 - 1
+# replica load, 34 passes, then 8,000 cycles of solving and 3,000 of conversion
+JOB_BUDGET_KM15 = 48_000
 
 
 def f32_bits(value):
@@ -33,6 +42,11 @@ def bits_f32(bits):
     return float(np.array(bits, dtype=np.uint32).view(np.float32))
 
 
+def signed18(value):
+    return value - ((value >> 17) << 18)
+
+
+# BASIS AND REFERENCE FITS
 def qcoef(order, power):
     sign = -1 if (power + order) % 2 else 1
     return sign * math.factorial(order + power) / (
@@ -54,6 +68,48 @@ def basis(signal):
     return columns
 
 
+def equilibrated_lstsq(psi, target, lam):
+    gram = psi.conj().T @ psi
+    scale = 1 / np.sqrt(np.real(np.diag(gram)))
+    scaled = psi * scale
+    augmented = np.vstack([scaled, math.sqrt(lam) * np.eye(NUM_COEFS)])
+    rhs = np.concatenate([target, np.zeros(NUM_COEFS)])
+    z = np.linalg.lstsq(augmented, rhs, rcond=None)[0]
+    equilibrated = scaled.conj().T @ scaled
+    return scale * z, np.linalg.cond(equilibrated)
+
+
+def table_model(coefficients):
+    """Node gains of every tap, unrounded, with one = 2^15."""
+    nodes = np.arange(NODES) / (NODES - 1)
+    tables = np.zeros((MEMORY_DEPTH, NODES), dtype=complex)
+    for order in range(1, POLY_ORDER + 1):
+        for delay in range(MEMORY_DEPTH):
+            tables[delay] += coefficients[(order - 1) * MEMORY_DEPTH + delay] * qpoly(order, nodes)
+    return tables * COEF_ONE
+
+
+def to_fixed(tables):
+    """18-bit table gains, rounded to nearest even and saturated."""
+    def part(values):
+        return np.clip(np.round(values), -COEF_MAX - 1, COEF_MAX)
+    return part(tables.real) + 1j * part(tables.imag)
+
+
+def replica(signal, tables):
+    """Output of the replica actuator with fixed-point tables, rows n >= M - 1."""
+    scale = (NODES - 1) * np.minimum(np.abs(signal), 1.0)
+    index = np.minimum(np.floor(scale).astype(int), NODES - 2)
+    frac = scale - index
+    out = np.zeros(len(signal) - (MEMORY_DEPTH - 1), dtype=complex)
+    for delay in range(MEMORY_DEPTH):
+        gain = (tables[delay, index] * (1 - frac) + tables[delay, index + 1] * frac) / COEF_ONE
+        term = signal * gain
+        out += term[MEMORY_DEPTH - 1 - delay:len(signal) - delay]
+    return out
+
+
+# CAPTURES
 def postdistort(y):
     """A smooth inverse of a compressing amplifier, with a little memory."""
     r = np.abs(y)
@@ -73,58 +129,54 @@ def capture(kind, seed):
         return x, x.copy()
     # The basis is orthogonal for a uniform envelope, so the observation gets one.
     y = rng.uniform(0, 0.95, CAPTURE_LEN) * np.exp(2j * np.pi * rng.uniform(0, 1, CAPTURE_LEN))
-    x = postdistort(y)
-    return x, y
+    return postdistort(y), y
 
 
 class Correlator:
-    """Sums R, p and the EP sums of one capture in float64 and hands them out as binary32."""
+    """Sums R, p and the EP sums of one capture in float64 and hands them out as binary32.
+
+    The target of p is the replica output from the tables that the solver last loaded.
+    """
 
     def __init__(self, x, y):
         self.x = x
         self.y = y
-        target = x[MEMORY_DEPTH - 1:]
-        self.psi_y = basis(y)
-        self.psi_x = basis(x)
-        self.target = target
+        self.psi = {0: basis(y), 1: basis(x)}
+        self.gram = {key: psi.conj().T @ psi for key, psi in self.psi.items()}
         self.ep_sums = (np.sum(np.abs(x - y) ** 2), np.sum(np.abs(x) ** 2))
-        self.r_y = self.psi_y.conj().T @ self.psi_y
-        self.p_y = self.psi_y.conj().T @ target
+        self.cache = {}
         self.passes = 0
         self.pass_cycles = 0
 
-    def lane_result(self, op, a, b):
-        r, p = self.r_y, self.p_y
+    def p_vector(self, basis_on_x, tables):
+        key = (basis_on_x, tables.tobytes())
+        if key not in self.cache:
+            self.cache[key] = self.psi[basis_on_x].conj().T @ replica(self.x, tables)
+        return self.cache[key]
+
+    def lane_result(self, op, a, b, basis_on_x, tables):
         if op == 1:
-            return complex(r[a, b])
+            return complex(self.gram[basis_on_x][a, b])
         if op == 2:
-            return complex(p[a])
+            return complex(self.p_vector(basis_on_x, tables)[a])
         if op == 3:
             return complex(self.ep_sums[0], self.ep_sums[1])
         return 0j
-
-
-def equilibrated_lstsq(psi, target, lam):
-    gram = psi.conj().T @ psi
-    scale = 1 / np.sqrt(np.real(np.diag(gram)))
-    scaled = psi * scale
-    augmented = np.vstack([scaled, math.sqrt(lam) * np.eye(NUM_COEFS)])
-    rhs = np.concatenate([target, np.zeros(NUM_COEFS)])
-    z = np.linalg.lstsq(augmented, rhs, rcond=None)[0]
-    equilibrated = scaled.conj().T @ scaled
-    return scale * z, np.linalg.cond(equilibrated)
 
 
 class Bench:
     def __init__(self, dut):
         self.dut = dut
         self.correlator = None
+        self.pass_busy = False
         self.table_writes = []
-        self.fma_log = []
+        self.replica_tables = np.zeros((MEMORY_DEPTH, NODES), dtype=complex)
+        self.fma_checked = 0
+        self.fma_bad = []
 
     async def start(self):
         dut = self.dut
-        cocotb.start_soon(Clock(dut.clk, 2, unit="ns").start())
+        cocotb.start_soon(Clock(dut.clk, CLOCK_PS, period_high=1357, unit="ps").start())
         for name in ("job_req", "job_kind", "job_channel", "job_len", "job_mode", "job_exponent",
                      "job_verify", "job_ep_base", "job_ep_prev", "job_ep_prev_valid",
                      "job_abort", "pass_ready", "pass_done", "pass_result", "bank_clear",
@@ -140,7 +192,12 @@ class Bench:
         cocotb.start_soon(self.serve_passes())
         cocotb.start_soon(self.watch_tables())
 
+    @property
+    def cycle(self):
+        return int(get_sim_time(unit="ps")) // CLOCK_PS
+
     async def serve_passes(self):
+        """Accepts a pass, answers it count + 30 cycles later, and finishes it even after an abort."""
         dut = self.dut
         while True:
             await FallingEdge(dut.clk)
@@ -148,41 +205,65 @@ class Bench:
                 continue
             dut.pass_ready.value = 1
             lanes = int(dut.pass_lane.value)
+            count = int(dut.pass_count.value)
+            basis_on_x = int(dut.pass_basis_on_x.value)
+            tables = self.replica_tables.copy()
+            accepted = self.cycle
+            self.pass_busy = True
             await FallingEdge(dut.clk)
             dut.pass_ready.value = 0
             word = 0
             for lane in range(LANES):
                 field = (lanes >> (lane * LANE_BITS)) & ((1 << LANE_BITS) - 1)
                 op, a, b = field >> 10, (field >> 5) & 31, field & 31
-                value = self.correlator.lane_result(op, a, b)
+                value = self.correlator.lane_result(op, a, b, basis_on_x, tables)
                 pair = (f32_bits(value.imag) << 32) | f32_bits(value.real)
                 word |= pair << (lane * 64)
-            self.correlator.passes += 1
-            await ClockCycles(dut.clk, PASS_DELAY)
-            await FallingEdge(dut.clk)
+            while self.cycle < accepted + count + PASS_OVERHEAD:
+                await FallingEdge(dut.clk)
             dut.pass_result.value = word
             dut.pass_done.value = 1
             await FallingEdge(dut.clk)
             dut.pass_done.value = 0
-            self.correlator.pass_cycles += PASS_DELAY + 3
+            self.pass_busy = False
+            self.correlator.passes += 1
+            self.correlator.pass_cycles += count + PASS_OVERHEAD + 1
 
     async def watch_tables(self):
         dut = self.dut
-        cycle = 0
         while True:
-            await RisingEdge(dut.clk)
-            cycle += 1
-            if int(dut.tbl_valid.value):
-                data = int(dut.tbl_data.value)
-                re = data & 0x3FFFF
-                im = data >> 18
-                re -= (re >> 17) << 18
-                im -= (im >> 17) << 18
-                self.table_writes.append((int(dut.tbl_replica.value), int(dut.tbl_tap.value),
-                                          int(dut.tbl_node.value), complex(re, im), cycle))
+            await FallingEdge(dut.clk)
+            if not int(dut.tbl_valid.value):
+                continue
+            data = int(dut.tbl_data.value)
+            value = complex(signed18(data & 0x3FFFF), signed18(data >> 18))
+            replica_write = int(dut.tbl_replica.value)
+            tap, node = int(dut.tbl_tap.value), int(dut.tbl_node.value)
+            assert int(dut.tbl_stage.value) == 0, "table write outside the polynomial stage"
+            self.table_writes.append((replica_write, tap, node, value, self.cycle,
+                                      int(dut.tbl_channel.value)))
+            if replica_write:
+                self.replica_tables[tap, node] = value
 
-    async def run_job(self, kind, channel=0, mode=0, verify=0, ep_base=0.0, ep_prev=0.0,
-                      ep_prev_valid=0):
+    async def check_fmas(self):
+        """Checks every operation of the four FMAs against softfloat as it finishes."""
+        units = [getattr(self.dut.u_dut.u_cfma, name).u_fma_monitor
+                 for name in ("u_fma_re_first", "u_fma_im_first", "u_fma_re_second",
+                              "u_fma_im_second")]
+        while True:
+            await FallingEdge(self.dut.clk)
+            for unit in units:
+                if not int(unit.logged.value):
+                    continue
+                a, b, c, y = (int(unit.logged_a.value), int(unit.logged_b.value),
+                              int(unit.logged_c.value), int(unit.logged_y.value))
+                self.fma_checked += 1
+                if not same_result(y, ref_fma(a, b, c)):
+                    self.fma_bad.append(f"{a:08x} {b:08x} {c:08x} -> {y:08x}")
+
+    async def request_job(self, kind, channel=0, mode=MODE_ILA, verify=0, ep_base=0.0,
+                          ep_prev=0.0, ep_prev_valid=0):
+        """Presents a job until it is accepted and returns the cycle of the request."""
         dut = self.dut
         await FallingEdge(dut.clk)
         dut.job_kind.value = kind
@@ -195,17 +276,24 @@ class Bench:
         dut.job_ep_prev.value = f32_bits(ep_prev)
         dut.job_ep_prev_valid.value = ep_prev_valid
         dut.job_req.value = 1
+        requested = self.cycle
         while not int(dut.job_ready.value):
             await FallingEdge(dut.clk)
         await FallingEdge(dut.clk)
         dut.job_req.value = 0
-        cycles = 1
+        return requested
+
+    async def wait_done(self, requested, limit=400_000):
+        dut = self.dut
         while not int(dut.job_done.value):
             await FallingEdge(dut.clk)
-            cycles += 1
-            assert cycles < 200_000, "job never finished"
+            assert self.cycle - requested < limit, "job never finished"
         return (int(dut.job_status.value), bits_f32(int(dut.job_ep.value)),
-                int(dut.job_ep_rose.value), int(dut.job_ep_close.value), cycles)
+                int(dut.job_ep_rose.value), int(dut.job_ep_close.value), self.cycle - requested)
+
+    async def run_job(self, kind, **job):
+        requested = await self.request_job(kind, **job)
+        return await self.wait_done(requested)
 
     async def window_read(self, address):
         dut = self.dut
@@ -228,17 +316,22 @@ class Bench:
             values.append(complex(bits_f32(re), bits_f32(im)))
         return np.array(values)
 
-
-def table_model(coefficients):
-    """Node gains of every tap from the coefficients, as 18-bit values with one = 2^15."""
-    nodes = np.arange(64) / 63
-    tables = np.zeros((MEMORY_DEPTH, 64), dtype=complex)
-    for order in range(1, POLY_ORDER + 1):
-        for delay in range(MEMORY_DEPTH):
-            tables[delay] += coefficients[(order - 1) * MEMORY_DEPTH + delay] * qpoly(order, nodes)
-    return tables * 2**15
+    def writes(self, replica_write, since=0):
+        return [w for w in self.table_writes if w[0] == replica_write and w[4] >= since]
 
 
+def written_tables(writes):
+    tables = np.full((MEMORY_DEPTH, NODES), np.nan, dtype=complex)
+    for _, tap, node, value, _, _ in writes:
+        tables[tap, node] = value
+    return tables
+
+
+def relative_error(got, want):
+    return np.linalg.norm(got - want) / np.linalg.norm(want)
+
+
+# TESTS
 @cocotb.test()
 async def ila_matches_lstsq(dut):
     bench = Bench(dut)
@@ -248,39 +341,130 @@ async def ila_matches_lstsq(dut):
     status, ep, rose, close, cycles = await bench.run_job(JOB_SOLVE, channel=1)
     assert status == ST_OK, f"status {status}"
 
-    expected, condition = equilibrated_lstsq(bench.correlator.psi_y, bench.correlator.target,
-                                             2.0**-LAMBDA_EXP)
+    psi_y = bench.correlator.psi[0]
+    expected, condition = equilibrated_lstsq(psi_y, x[MEMORY_DEPTH - 1:], 2.0**-LAMBDA_EXP)
     got = await bench.read_coefficients(channel=1, shadow=True)
-    error = np.linalg.norm(got - expected) / np.linalg.norm(expected)
+    error = relative_error(got, expected)
+    passes = bench.correlator.passes
+    pass_cycles = bench.correlator.pass_cycles
     dut._log.info(f"K M = {NUM_COEFS}: condition {condition:.1f}, relative error {error:.2e}")
-    dut._log.info(f"passes {bench.correlator.passes}, job cycles {cycles}, "
-                  f"outside passes {cycles - bench.correlator.pass_cycles}")
+    dut._log.info(f"job {cycles} cycles from request to done: {passes} passes in {pass_cycles}, "
+                  f"{cycles - pass_cycles} outside passes")
     assert condition <= 1e3, f"capture not well conditioned ({condition:.1f})"
     assert error <= 1e-3, f"relative error {error:.2e} above 1e-3"
 
     want_ep = bench.correlator.ep_sums[0] / bench.correlator.ep_sums[1]
     assert abs(ep - want_ep) <= 1e-5 * want_ep, f"ep {ep} expected {want_ep}"
-    assert rose == 0
+    assert rose == 0 and close == 0
 
     expected_passes = math.ceil((NUM_COEFS * (NUM_COEFS + 1) // 2 + NUM_COEFS + 1) / LANES)
-    assert bench.correlator.passes == expected_passes
+    assert passes == expected_passes, f"{passes} passes, expected {expected_passes}"
 
     # tables: replica load of the identity, then the shadow bank
-    replica = [w for w in bench.table_writes if w[0] == 1]
-    shadow = [w for w in bench.table_writes if w[0] == 0]
-    assert len(replica) == 64 * MEMORY_DEPTH and len(shadow) == 64 * MEMORY_DEPTH
-    for _, tap, node, value, _ in replica:
-        want = 2**15 if tap == 0 else 0
-        assert abs(value - want) <= 1, f"replica tap {tap} node {node}: {value}"
-    model = table_model(got)
-    worst = max(abs(value - model[tap, node]) for _, tap, node, value, _ in shadow)
+    replica_writes = bench.writes(1)
+    shadow_writes = bench.writes(0)
+    assert len(replica_writes) == NODES * MEMORY_DEPTH
+    assert len(shadow_writes) == NODES * MEMORY_DEPTH
+    assert all(w[5] == 1 for w in bench.table_writes), "a table write names another channel"
+    identity = np.zeros((MEMORY_DEPTH, NODES), dtype=complex)
+    identity[0] = COEF_ONE
+    assert np.array_equal(written_tables(replica_writes), identity), "replica is not identity"
+    worst = np.max(np.abs(written_tables(shadow_writes) - table_model(got)))
     dut._log.info(f"largest table difference {worst:.2f} LSB")
     assert worst <= 2, f"table differs by {worst:.2f} LSB"
 
-    # The budget is stated for 15 coefficients; the replica load adds one conversion.
-    outside = cycles - bench.correlator.pass_cycles
     if NUM_COEFS == 15:
-        assert outside <= BUDGET_SOLVE_AND_CONVERT + 2000, f"{outside} cycles outside passes"
+        assert cycles <= JOB_BUDGET_KM15, f"{cycles} cycles, budget {JOB_BUDGET_KM15}"
+
+
+@cocotb.test()
+async def two_pass_matches_numpy(dut):
+    """The second fit takes its target from the replica tables that the first fit wrote."""
+    bench = Bench(dut)
+    await bench.start()
+    x, y = capture("pa", seed=6)
+    bench.correlator = Correlator(x, y)
+    status, _, _, _, cycles = await bench.run_job(JOB_SOLVE, channel=2, mode=MODE_TWO_PASS)
+    assert status == ST_OK, f"status {status}"
+
+    lam = 2.0**-LAMBDA_EXP
+    first, condition_first = equilibrated_lstsq(bench.correlator.psi[0], x[MEMORY_DEPTH - 1:], lam)
+    first_tables = to_fixed(table_model(first))
+    target = replica(x, first_tables)
+    second, condition_second = equilibrated_lstsq(bench.correlator.psi[1], target, lam)
+    got = await bench.read_coefficients(channel=2, shadow=True)
+    error = relative_error(got, second)
+    dut._log.info(f"two_pass: conditions {condition_first:.1f} and {condition_second:.1f}, "
+                  f"relative error of F {error:.2e}, {cycles} cycles, "
+                  f"{bench.correlator.passes} passes")
+    assert condition_first <= 1e3 and condition_second <= 1e3, "capture not well conditioned"
+    assert error <= 1e-3, f"relative error of F {error:.2e} above 1e-3"
+    # F differs from P only through the table rounding and interpolation
+    assert relative_error(second, first) > 5e-3, "this capture does not tell F from P"
+
+    replica_writes = bench.writes(1)
+    assert len(replica_writes) == 2 * NODES * MEMORY_DEPTH, "expected identity, then P"
+    loaded = written_tables(replica_writes[NODES * MEMORY_DEPTH:])
+    worst = np.max(np.abs(loaded - first_tables))
+    dut._log.info(f"replica tables of P differ from NumPy by at most {worst:.0f} LSB")
+    assert worst <= 2, f"replica table of P differs by {worst:.0f} LSB"
+
+    shadow = written_tables(bench.writes(0))
+    worst = np.max(np.abs(shadow - table_model(got)))
+    assert worst <= 2, f"shadow table of F differs by {worst:.2f} LSB"
+
+
+@cocotb.test()
+async def abort_stops_at_once(dut):
+    """Aborts in a pass and in the shadow table writes, each followed by a normal job."""
+    bench = Bench(dut)
+    await bench.start()
+    x, y = capture("pa", seed=7)
+    bench.correlator = Correlator(x, y)
+    expected, _ = equilibrated_lstsq(bench.correlator.psi[0], x[MEMORY_DEPTH - 1:],
+                                     2.0**-LAMBDA_EXP)
+
+    async def abort_when(condition):
+        while not condition():
+            await FallingEdge(dut.clk)
+        dut.job_abort.value = 1
+        aborted = bench.cycle
+        await FallingEdge(dut.clk)
+        dut.job_abort.value = 0
+        return aborted
+
+    # in the fifth correlation pass
+    requested = await bench.request_job(JOB_SOLVE, channel=3)
+    aborted = await abort_when(lambda: bench.correlator.passes >= 4 and bench.pass_busy)
+    status, _, _, _, _ = await bench.wait_done(requested)
+    assert status == ST_FAULT, f"status {status} after an abort in a pass"
+    assert bench.cycle - aborted <= 2, "done came late after the abort"
+    assert not bench.writes(0), "a shadow table was written"
+    got = await bench.read_coefficients(channel=3, shadow=True)
+    assert got[0] == 1 and not np.any(got[1:]), "the shadow copy changed"
+
+    # the next job runs normally, through the pass still owed by the correlator
+    bench.correlator.passes = 0
+    status, _, _, _, _ = await bench.run_job(JOB_SOLVE, channel=3)
+    assert status == ST_OK, f"status {status} after the abort"
+    first = await bench.read_coefficients(channel=3, shadow=True)
+    assert relative_error(first, expected) <= 1e-3
+
+    # in the shadow table writes of the final conversion
+    start = bench.cycle
+    requested = await bench.request_job(JOB_SOLVE, channel=3)
+    aborted = await abort_when(lambda: len(bench.writes(0, since=start)) >= 10)
+    status, _, _, _, _ = await bench.wait_done(requested)
+    assert status == ST_FAULT, f"status {status} after an abort in the table writes"
+    late = [w for w in bench.table_writes if w[4] > aborted]
+    assert not late, f"{len(late)} table writes after the abort"
+    kept = await bench.read_coefficients(channel=3, shadow=True)
+    assert np.array_equal(kept, first), "the aborted job wrote the coefficient store"
+
+    status, _, _, _, _ = await bench.run_job(JOB_SOLVE, channel=3)
+    assert status == ST_OK
+    again = await bench.read_coefficients(channel=3, shadow=True)
+    assert relative_error(again, expected) <= 1e-3
 
 
 @cocotb.test()
@@ -291,7 +475,7 @@ async def zero_capture_is_singular(dut):
     bench.correlator = Correlator(x, y)
     status, _, _, _, _ = await bench.run_job(JOB_SOLVE, channel=2)
     assert status == ST_SINGULAR, f"status {status}"
-    assert not [w for w in bench.table_writes if w[0] == 0], "a shadow table was written"
+    assert not bench.writes(0), "a shadow table was written"
     got = await bench.read_coefficients(channel=2, shadow=True)
     assert got[0] == 1 and not np.any(got[1:]), "shadow copy is not identity"
 
@@ -304,7 +488,7 @@ async def single_tone_is_singular(dut):
     bench.correlator = Correlator(x, y)
     status, _, _, _, _ = await bench.run_job(JOB_SOLVE, channel=0)
     assert status == ST_SINGULAR, f"status {status}"
-    assert not [w for w in bench.table_writes if w[0] == 0], "a shadow table was written"
+    assert not bench.writes(0), "a shadow table was written"
 
 
 @cocotb.test()
@@ -327,7 +511,8 @@ async def ep_job_and_verify(dut):
 
     status, _, rose, _, _ = await bench.run_job(JOB_SOLVE, verify=1, ep_base=want * 0.5)
     assert status == ST_ROLLED_BACK and rose == 1
-    assert not [w for w in bench.table_writes if w[0] == 0], "a rolled-back solve wrote a table"
+    assert not bench.writes(0), "a rolled-back solve wrote a table"
+    assert not bench.writes(1), "a rolled-back solve loaded the replica"
 
 
 @cocotb.test()
@@ -342,43 +527,33 @@ async def lms_is_refused(dut):
 async def window_identity_and_busy(dut):
     bench = Bench(dut)
     await bench.start()
-    re, err = await bench.window_read(3 * 1024 + 0x000)
-    assert (re, err) == (f32_bits(1.0), 0)
-    re, err = await bench.window_read(3 * 1024 + 0x002)
-    assert (re, err) == (0, 0)
-    re, err = await bench.window_read(3 * 1024 + 0x080 + 2 * 5)
-    assert (re, err) == (f32_bits(1.0), 0)
-    re, err = await bench.window_read(3 * 1024 + 0x200)
-    assert (re, err) == (0, 0)
+    assert await bench.window_read(3 * 1024 + 0x000) == (f32_bits(1.0), 0)
+    assert await bench.window_read(3 * 1024 + 0x001) == (0, 0)
+    assert await bench.window_read(3 * 1024 + 0x002) == (0, 0)
+    assert await bench.window_read(3 * 1024 + 0x040) == (f32_bits(1.0), 0)
+    assert await bench.window_read(3 * 1024 + 0x080 + 2 * 5) == (f32_bits(1.0), 0)
+    assert await bench.window_read(3 * 1024 + 0x100 + 2 * 5 + 1) == (0, 0)
+    assert await bench.window_read(3 * 1024 + 0x200) == (0, 0)
+
+    x, y = capture("pa", seed=8)
+    bench.correlator = Correlator(x, y)
+    requested = await bench.request_job(JOB_SOLVE, channel=0)
+    assert await bench.window_read(3 * 1024 + 0x000) == (0, 1), "no error while a job runs"
+    await bench.wait_done(requested)
+    assert await bench.window_read(3 * 1024 + 0x000) == (f32_bits(1.0), 0)
 
 
 @cocotb.test()
 async def every_fma_matches_softfloat(dut):
-    """Runs a solve with the FMA monitor on and checks each logged operation with softfloat."""
-    import sys
-
-    sys.path.insert(0, os.path.join(os.path.dirname(__file__), "..", "fma"))
-    from fp_vectors import ref_fma, same_result
-
-    log_name = os.environ.get("SOLVE_FMA_LOG", "")
-    if not log_name:
-        assert False, "SOLVE_FMA_LOG names no log, so the monitor cannot be checked"
-    open(log_name, "w").close()
+    """Checks each operation that the solver issues during a solve against softfloat."""
     bench = Bench(dut)
     await bench.start()
+    cocotb.start_soon(bench.check_fmas())
     x, y = capture("pa", seed=5)
     bench.correlator = Correlator(x, y)
     status, _, _, _, _ = await bench.run_job(JOB_SOLVE, channel=0)
     assert status == ST_OK
     await ClockCycles(dut.clk, 4)
-    checked = 0
-    bad = []
-    with open(log_name) as log:
-        for line in log:
-            a, b, c, result = (int(field, 16) for field in line.split())
-            checked += 1
-            if not same_result(result, ref_fma(a, b, c)):
-                bad.append(line.strip())
-    dut._log.info(f"{checked} solver FMAs checked against softfloat")
-    assert checked > 1000, "the monitor logged too few operations"
-    assert not bad, f"{len(bad)} FMAs differ, first {bad[:5]}"
+    dut._log.info(f"{bench.fma_checked} solver FMAs checked against softfloat")
+    assert bench.fma_checked > 1000, "the monitor saw too few operations"
+    assert not bench.fma_bad, f"{len(bench.fma_bad)} FMAs differ, first {bench.fma_bad[:5]}"

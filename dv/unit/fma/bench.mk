@@ -1,0 +1,2 @@
+TOPLEVEL := hdp_fma_tb
+SOURCES := rtl/hdp_solve.f
