@@ -142,7 +142,8 @@ were running or queued.
 * CFR is disabled (thresholds at full scale), the power limit is disabled and the output gain is one.
 * The command queue and the completion FIFO are empty, the capture buffer holds no valid capture and
   no lease is held.
-* The sample index of every channel is zero and every pipeline register holds an invalid zero sample.
+* The sample index of every channel is zero. Samples that were in flight leave as invalid zero samples,
+  and every channel behaves as if zero gaps had preceded the first sample after reset.
 * Every register takes its reset value from the register map.
 
 Commands

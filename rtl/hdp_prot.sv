@@ -16,6 +16,10 @@ module hdp_prot
     output logic tx_out_valid
 );
 
+  if (CHANNEL >= NUM_CHANNELS) begin : g_channel_check
+    $error("hdp_prot CHANNEL out of range");
+  end
+
   localparam int unsigned GAIN_W = 5;
   localparam int unsigned GAIN_SHIFT = 4;
   localparam logic [GAIN_W-1:0] GAIN_ONE = GAIN_W'(1 << GAIN_SHIFT);
@@ -68,8 +72,10 @@ module hdp_prot
   end
 
   // EGRESS REGISTER
+  // Reset and gated by valid, because samples in flight at a reset leave with valid low.
   always_ff @(posedge clk) begin
-    tx_out_data <= delayed_q;
+    if (!rst_n) tx_out_data <= '0;
+    else tx_out_data <= side_q[STAGES-2].valid ? delayed_q : '0;
   end
 
   assign tx_out_valid = side_q[STAGES-1].valid;

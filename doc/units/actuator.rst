@@ -209,7 +209,9 @@ the output gain level G (0 .. 16, reset to 16) of that cycle:
 ``y = (x * G + 8) >> 4``
 
 for I and Q separately, which is exact pass-through at G = 16. The fifth register drives
-``tx_out_data`` and ``tx_out_valid``, which is the valid bit of the sample.
+``tx_out_data`` and ``tx_out_valid``, which is the valid bit of the sample. It is reset to zero and
+takes zero for a sample with its valid bit low, so the samples in flight at a reset leave as invalid
+zero samples.
 
 Power limit
 ~~~~~~~~~~~

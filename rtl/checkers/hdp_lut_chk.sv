@@ -33,7 +33,7 @@ module hdp_lut_chk
 
   // BANK SELECT
   select_only_on_tag :
-  assert property (@(posedge clk) disable iff (!rst_n) $changed(select_q) |-> $past(swap_tag))
+  assert property (@(posedge clk) disable iff (!rst_n) $changed(select_q) && $past(rst_n) |-> $past(swap_tag))
   else $error("gain-table bank select changed without a tagged sample");
 
   read_follows_tag :

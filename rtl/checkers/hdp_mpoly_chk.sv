@@ -37,7 +37,7 @@ module hdp_mpoly_chk
 
   // BANK SELECT
   select_only_on_tag :
-  assert property (@(posedge clk) disable iff (!rst_n) $changed(select_q) |-> $past(swap_tag))
+  assert property (@(posedge clk) disable iff (!rst_n) $changed(select_q) && $past(rst_n) |-> $past(swap_tag))
   else $error("polynomial bank select changed without a tagged sample");
 
   swapped_marks_change :
