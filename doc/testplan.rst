@@ -1,0 +1,298 @@
+Test plan
+=========
+
+The block is verified at the top level with cocotb against a transaction-level Python model written
+from the specification (``dv/model/``, imported as the package ``model``). Expected values come from
+that model or from an independent calculation in the test itself, never from the design. Every test
+runs on the simulator and under Verilator with a fixed seed, assertions on and the design starting
+from a random state.
+
+Sample path
+-----------
+
+Testbench
+~~~~~~~~~
+
+The sample-path tests use the top ``hdp_tb_sample`` (``dv/tb/hdp_tb_sample.sv``). It contains
+``hdp_top`` unchanged and has the same ports, plus inputs that stand in for three units:
+
+* the solver, whose shadow-table writes on ``tbl_wr`` are forced from the test,
+* the sequencer, whose commit arming on ``bank`` (``arm``, ``arm_at``, ``arm_sample``, ``arm_lut``,
+  ``arm_poly``, ``disarm``, ``clear``) is forced from the test,
+* the registers, whose per-channel configuration ``cfg.chan`` and pulse writes ``pulse_wr`` can be
+  forced instead of written over APB.
+
+The stand-ins use SystemVerilog ``force`` and ``release`` on the interface instances of ``hdp_top``.
+The solver and sequencer stand-ins are active only while the input ``tb_standin`` holds the key
+``0x53544E44``, so other tests on the same top, which leave it undriven, see the real units. The
+register stand-in is chosen for a whole run by the plusarg ``+hdp_cfg_force`` (environment variable
+``HDP_CFG_ROUTE=force`` for the test). Without it, CFR thresholds, windows and pulse taps go through
+``CFR_THRESHOLD``, ``CFR_WINDOW``, ``PULSE_ADDR`` and ``PULSE_DATA`` with cocotbext-apb, which is the
+default once the registers are in place. Both routes must pass.
+
+The bench drives inputs at the falling edge of ``clk`` and reads the outputs after they have settled,
+so every record is indexed by the cycle in which a sample is presented. A stimulus is a set of
+per-cycle arrays (``rst_n``, and per channel ``tvalid``, I, Q and ``tdd_tx_on``) with events at given
+cycles (table writes of a whole bank, one node per cycle, arms, disarms and CFR settings). The same
+stimulus goes to the bench and to the model.
+
+Model
+~~~~~
+
+The model follows the interface specification and the unit notes for CFR and the actuator, bit for
+bit. It processes the stream between reset edges, so that every sample in flight at a reset edge is
+lost and the samples after it see zero history, identity banks with bank select 0, a restarted
+sample index and (with the register route) CFR disabled. For every cycle it predicts ``tready``,
+``tx_out_valid`` and ``tx_out_data`` of every channel, the cycles of ``tag_issued``, ``lut_swapped``
+and ``poly_swapped``, and the saturation and skipped-peak counts.
+
+Checks made by every test
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+* ``tready``, ``tx_out_valid`` and ``tx_out_data`` of every channel equal the model in every cycle
+  from the first reset on, including gaps, which must leave as zero. Mismatches are counted by kind
+  (ready, valid, sample data, gap data) in the log.
+* No output bit is unknown.
+* Where the test has no reset, the output valid pattern equals the accepted input pattern shifted by
+  exactly 125 cycles and by no other shift from 105 to 145.
+* Where the test swaps, the swap pulses are in the cycles the model gives, the bank that every valid
+  sample reads in each stage (the select monitor XOR its tag, in its read cycle) equals the model, and
+  the first output that departs from a run of the model without that swap is the tagged sample.
+* Each test module writes the cover points it reached to ``coverage_sample.xml`` beside its results,
+  and each test fails when its own cover points are not all reached.
+
+Tests
+~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 48 30
+
+   * - Test
+     - What it checks
+     - Cover points
+   * - ``test_sample_path.random_traffic_identity``
+     - Identity tables and CFR disabled: every accepted sample, each with a unique value, leaves
+       unchanged exactly 125 cycles later on all channels, under five gap patterns.
+     - gap patterns none, random 20 %, bursts, alternate, sparse 70 %
+   * - ``test_sample_path.random_traffic``
+     - Both CFR stages (sinc pulse in stage 1, identity pulse in stage 2), random gain and polynomial
+       tables committed at a sample index, then one stage swapped back, under gaps on every channel.
+       Saturation and skipped-peak counters equal the model.
+     - swap of both stages, of the table alone, of the polynomial alone; saturated samples; skipped
+       peaks; gaps inside pulses
+   * - ``test_sample_path.full_scale_last_node``
+     - Samples at and above full scale, including (−32768, 0), (0, −32768) and (−32768, −32768),
+       give exactly x times node N−1 of the gain table, then of polynomial tap 0, checked without
+       the model to within one LSB, and equal the model.
+     - fraction 4096 in the gain table and in the polynomial stage
+   * - ``test_sample_path.tdd_gating``
+     - Samples that entered with ``tdd_tx_on`` low leave as zero with their valid bit, at the same
+       latency, for off periods of one cycle upwards.
+     - one-cycle off period; off period over gaps
+   * - ``test_sample_path.reset_handshake``
+     - ``tready`` is low in every reset cycle and in the cycle after the last one, and no sample
+       presented while it is low comes out. Resets of four, one and two cycles under full traffic.
+     - reset of one cycle; reset of several cycles
+   * - ``test_sample_path.reset_mid_traffic``
+     - A one-cycle and a three-cycle reset with CFR and committed tables active, a sample offered in
+       the cycle that must refuse it and a transfer in the first cycle that accepts one, new tables
+       committed at a sample index counted from the reset.
+       After each reset the outputs are invalid zeros, the tables pass through and both bank selects
+       read 0.
+     - transfer in the first accepting cycle; index restart
+   * - ``test_sample_swap.swap_at_sample``
+     - Commits at a valid-sample index for both stages, the table alone, the polynomial alone into a
+       rewritten bank, and both again. Every output sample comes from one bank per stage, with the
+       polynomial boundary rule (the tagged output uses the new tables on older samples), and the
+       latency does not change.
+     - all three stage combinations; first write into a previously active bank
+   * - ``test_sample_swap.swap_next_tdd``
+     - The tag goes on the first cycle with ``tdd_tx_on`` high after a low one, counted from the arm:
+       armed while on, armed in a low cycle followed by a high one, a rising edge on a gap, and a low
+       period only before the arm.
+     - next_tdd with the arm cycle as the low cycle; tag on a gap
+   * - ``test_sample_swap.swap_now_and_disarm``
+     - ``now`` tags the next cycle, valid or not. A disarm drops a pending arm, and an arm after it
+       counts. An arm while armed is left to the unit bench, because the sequencer never issues one.
+     - now on a gap; disarm
+   * - ``test_sample_swap.reset_during_swap``
+     - Reset in the arm cycle, in the tagged cycle, with the tag in the CFR, at the gain-table read,
+       between the stages, at the polynomial read, at the output, and after the swap. Afterwards the
+       output passes through, both selects read 0 and no late swap pulse appears.
+     - eight reset positions relative to the tag
+   * - ``test_sample_swap.clear_restores_identity``
+     - ``clear`` puts both stages of a channel with committed tables back to pass-through and keeps
+       the bank select, and a later write and commit take effect. The outputs of samples that read
+       their tables within about 20 cycles of the clear are not compared, because the cycle in which
+       it acts is not specified at the ports.
+     - clear with tables active
+   * - ``test_sample_cfr.cfr_isolated_peaks``
+     - With the identity pulse, a lone peak leaves stage 1 with magnitude T ± 3 LSB and its phase,
+       checked without the model, and all other samples are unchanged. Peaks just above T, at full
+       scale and beyond it.
+     - peak one LSB above T; peak at (−32768, −32768)
+   * - ``test_sample_cfr.cfr_clustered_peaks``
+     - Clusters of five to nine peaks within one pulse length, spaced 4 to 63 samples: peaks beyond
+       four generators are skipped in stage 1, treated by stage 2 and counted.
+     - generator free again after 63 samples; skip in stage 1
+   * - ``test_sample_cfr.cfr_window_edges``
+     - Neighbours W − 1, W, W + 1 and W + 2 apart for W of 1, 4 and 8 and the codes 0 (reads as 1) and
+       9 and 15 (read as 8), equal maxima, peaks on the first and last sample of a burst.
+     - every window code class; equal maxima
+   * - ``test_sample_cfr.cfr_disabled_stages``
+     - Thresholds 0x8000 and above disable a stage. Both disabled gives exact pass-through; each stage
+       alone equals the model.
+     - T = 0x8000, 0x8001, 0xFFFF
+   * - ``test_sample_cfr.cfr_papr_target``
+     - The crest-factor target, below.
+     - 
+   * - builds
+     - ``random_traffic`` and ``full_scale_last_node`` with 2,000 random cycles on the builds
+       (NUM_CHANNELS, MEMORY_DEPTH, LUT_NODES) = (1, 3, 16), (8, 3, 32), (4, 1, 64), (4, 4, 16) and
+       (1, 4, 64).
+     - 1 and 8 channels, depth 1 and 4, 16 and 64 nodes
+
+Crest-factor target
+~~~~~~~~~~~~~~~~~~~
+
+The signal has 16 carriers of 16-QAM, each at 1/96 of the sample rate with raised-cosine roll-off
+0.22, spaced by 0.012 of the sample rate (71 MHz occupied at 368.64 MHz), 16,384 samples at −12 dBFS
+rms (seed 0 of the test). The pulse is a sinc with cut-off 0.12 of the sample rate under a Kaiser
+window (beta 6), so that its pass band covers the occupied band, scaled to one at tap 31, and both
+stages use it with W = 4. The thresholds were chosen with the model before the run: 7.7 dB (stage 1)
+and 7.8 dB (stage 2) above the input rms. Lower thresholds reach a lower PAPR but, for this signal,
+push the EVM past 2.5 %. PAPR is read at 0.1 % of the CCDF of ``|y|²`` and the added EVM is
+``sqrt(Σ|y − x|² / Σ|x|²)``, both on ``tx_out`` with identity tables.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Result
+     - Target
+     - Measured
+   * - Input PAPR at 0.1 % CCDF
+     -
+     - 8.63 dB
+   * - Output PAPR at 0.1 % CCDF
+     - 8.0 dB or less
+     - 7.73 dB
+   * - Added EVM
+     - 2.5 % or less
+     - 2.09 %
+
+The output equals the model sample by sample, on every channel.
+
+Points the specification leaves open
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+* Invalid samples after reset. The interface specification has every pipeline register hold an
+  invalid zero sample after reset, and gaps leave with ``tx_out_data`` zero. The actuator note leaves
+  the sample registers unreset, so the samples in flight can show on ``tx_out_data`` with
+  ``tx_out_valid`` low for a few cycles after a reset edge. The model follows the interface
+  specification.
+* The actuator note lets the polynomial taps of the first M − 1 samples after a reset reach back to
+  whatever the pipeline held. Because reset also sets the identity flags, this shows only when a
+  polynomial is committed within M − 1 samples of a reset, which no test does.
+
+Commands, registers and the observation loop
+--------------------------------------------
+
+These tests drive ``hdp_top`` only through its ports: APB (cocotbext-apb), the transmit streams and
+the observation input. Expected results come from the transaction-level model in
+``dv/model/control.py`` (dispatch checks, channel states, staged flags, version numbers, EP rules, the
+lease and the register map with its reset values) and from the floating-point model of the adaptation
+in ``dv/model/lsq.py``. The control model does not count cycles. It is told what the stimulus makes
+the engines do (a trigger that never comes, an injected gap, a worse PA) and takes EP values from the
+channel's EP register, so that the rollback and convergence rules are checked against the values the
+block itself measured.
+
+Closed loop
+~~~~~~~~~~~
+
+The testbench closes the loop from ``tx_out`` to ``s_axis_obs`` with the models of ``dv/model/pa.py``.
+
+=======================  ==========================================================================
+Model                    Behaviour
+=======================  ==========================================================================
+PA                       TWT AM/AM 2r/(1+r^2), AM/PM 2r^2/(1+r^2) times pi/6, then the memory
+                         filter 1, 0.12-0.06j, 0.04+0.03j
+Backoff                  drive set so that the peak output power (0.1% CCDF) without
+                         predistortion is 2 dB below saturation (mean backoff 6.3 dB)
+Loop delay               160 cycles from ``tx_out`` plus a windowed-sinc fractional delay of
+                         8 cycles plus the fraction, so LOOP_DELAY = 36 + 168 = 204 for lag 0
+RF switch                samples tagged with ``orx_sel`` while ``orx_en`` is high, noise for
+                         96 cycles after every switch (SETTLE is programmed to 128)
+ADC                      14 bits, full scale 2^13, PA output scaled by 0.7 (8.0 for the linear
+                         loop of the alignment tests)
+Signal                   16-QAM, raised cosine with roll-off 0.5, 8 samples per symbol, RMS 0.2
+                         of full scale, its own seed on every channel
+=======================  ==========================================================================
+
+We take the backoff at the peak because at a mean backoff of 2 dB the 16-QAM peaks (PAPR 5.4 dB)
+would sit beyond saturation, where no predistorter can reach. ACLR is the worse of the two adjacent
+channels (width and spacing 0.1875 of the sample rate, Welch with 1,024-point Hann segments) measured
+on the floating-point PA output over 8,192 samples.
+
+Tests
+~~~~~
+
+========================================  ======================================================================
+Test                                      Checks
+========================================  ======================================================================
+test_regs: id_build_and_reset_values      ID, BUILD and the reset value of every register of eight channel
+                                          blocks (absent channels read zero), an empty COMPLETION
+test_regs: read_write_behaviour           RW fields read back, RO and W1C ignore writes, unmapped addresses
+                                          read zero without PSLVERR and disturb nothing
+test_regs: pulse_indirect_port            PULSE_DATA advances the tap, 62 wraps to 0, the stage bit is kept
+test_regs: interrupt                      IRQ_STATUS set with the enable clear, ``irq`` follows
+                                          IRQ_STATUS and IRQ_ENABLE, W1C with zero and one
+test_regs: access_in_and_after_reset      no ready and no register change in reset, a write and a read in
+                                          the first cycle after reset complete with no wait state
+test_regs: reset_in_traffic               reset with a capture waiting and commands queued leaves empty
+                                          queues, reset registers, the switch off and no late record
+test_commands: dispatch_errors            BAD_COMMAND for every opcode and field range, BAD_CHANNEL with the
+                                          low channel bits, STATE, NOT_CONVERGED, NO_CAPTURE,
+                                          NOTHING_STAGED, STATUS snapshots, CLEAR
+test_commands: queue_overflow             sixteen queued, the seventeenth gets PSLVERR, the sticky flag and
+                                          IRQ_OVERFLOW, one record per accepted command
+test_commands: completion_fifo_full       sixteen records, IRQ_COMPL_FULL, slots hold their results and
+                                          complete in slot order after the pops
+test_commands: busy_channel_does_not_...  a capture waiting for TDD blocks only its own channel, TIMEOUT
+                                          after WAIT_TIMEOUT, per-channel order
+test_commands: capture_states             NOT_ALIGNED, STATUS and its snapshot with a valid capture, CLEAR
+test_commands: fault                      power-limit trip, IRQ_FAULT, FAULT for every command but STATUS
+                                          and CLEAR, BAD_CHANNEL and BAD_COMMAND checked first
+test_commands: commit_late_and_timeout    LATE behind and beyond 2^24, TIMEOUT keeps the candidate,
+                                          next_tdd without an edge times out, a commit that lands
+test_capture: capture_each_channel        both memories of every channel read back word for word against
+                                          the reference tap and the observation input at LOOP_DELAY
+test_capture: capture_tdd_trigger         the window starts at the first TDD-high reference sample
+test_capture: capture_aborts              TDD off, a gap, a wrong tag (also on the last word) and a gap on
+                                          the first word abort, a gap just before the window does not
+test_capture: window_access_during_jobs   PSLVERR and zero during a capture and an ALIGN, normal reads with
+                                          only the lease held, PSLVERR on window writes
+test_capture: alignment_lags              lags 0, +-64 and inside align (EP below 1e-3 after SOLVE),
+                                          +-65 and beyond give ALIGN_RANGE, also with win 8 and 1
+test_capture: alignment_fraction_gain...  fractions 0.1 to 0.5 with complex loop gains align to EP below 1e-3
+test_capture: alignment_zero_capture      a zero capture gives ALIGN_RANGE and SOLVE then NOT_ALIGNED
+test_adapt: three_rounds                  three bring-up rounds with the model's status after every command,
+                                          CAPTURE to commit-ready under 60,000 cycles, ACLR at least 20 dB
+                                          better than without predistortion and within 1.5 dB of the model
+test_adapt: four_channels_interleaved     sixteen commands of four channels in one queue all complete OK in
+                                          channel order and each channel's ACLR improves on its own PA
+test_adapt: lease_timeout                 the waiting channel gets the buffer after LEASE_TIMEOUT, the old
+                                          owner then sees NO_CAPTURE
+test_adapt: longest_capture               3960 with the delay at +64 and -64 aligns and solves, 3961 gives
+                                          BAD_COMMAND
+test_adapt: rollback_rules                VERIFY rolls back on a worse PA, SOLVE then gives STALE_CAPTURE,
+                                          two later VERIFYs leave the active bank alone, no convergence from a
+                                          rolled-back round, SOLVE after COMMIT rolls back or keeps the commit
+test_adapt: commit_tag_in_flight...       a tag that enters before WAIT_TIMEOUT completes OK after it, a later
+                                          one times out
+test_adapt: fault_during_solve            a trip ends the SOLVE with FAULT and the waiting CAPTURE of another
+                                          channel then runs
+========================================  ======================================================================
+
+The ACLR target of the requirements includes table adaptation, which is not built (LMS completes
+with BAD_COMMAND), so three polynomial rounds are measured against the model of the same three rounds.

@@ -1,0 +1,218 @@
+import cocotb
+import numpy as np
+
+from model.build import LAT_TOTAL
+from tb_sample import (
+    TAIL,
+    Stimulus,
+    assert_latency,
+    check_channels,
+    configure_cfr,
+    counters,
+    prepared,
+)
+from tb_cover_sample import cover_disabled, cover_window_code, covered
+from tb_stimulus import gaussian_iq, multicarrier_qam, sinc_pulse
+
+SEED = 4242
+DISABLED = 0x8000
+FULL_SCALE = 32768
+
+
+def background(rng, stim, rms=1500):
+    for channel in range(stim.channels):
+        stim.valid[: stim.cycles - TAIL, channel] = 1
+        stim.i[:, channel], stim.q[:, channel] = gaussian_iq(rng, stim.cycles, rms)
+
+
+def place(stim, cycle, amplitude, phase):
+    stim.i[cycle, :] = int(round(amplitude * np.cos(phase)))
+    stim.q[cycle, :] = int(round(amplitude * np.sin(phase)))
+
+
+async def run_checked(dut, bench, models, stim):
+    rec = await bench.run(stim)
+    assert check_channels(models, stim, rec, dut._log) == 0
+    return rec
+
+
+def papr_db(z, probability=1e-3):
+    power = np.abs(z) ** 2
+    return 10 * np.log10(np.quantile(power, 1 - probability) / power.mean())
+
+
+# ISOLATED PEAKS
+@cocotb.test()
+async def cfr_isolated_peaks(dut):
+    """A lone peak leaves stage 1 at the threshold when the pulse is the unit impulse.
+
+    Stage 1 keeps its identity pulse (never written) and stage 2 is disabled, so the magnitude of
+    each peak can be checked against T directly, without the model.
+    """
+    bench, models = await prepared(dut)
+    rng = np.random.default_rng(SEED)
+    threshold = 16000
+    for channel in range(bench.channels):
+        await configure_cfr(bench, models, channel, (threshold, DISABLED), (4, 4))
+
+    n = 3000
+    stim = Stimulus(n, bench.channels)
+    background(rng, stim)
+    peaks = list(range(100, n - TAIL - 100, 97))
+    amplitudes = rng.uniform(threshold + 50, 32767, len(peaks))
+    amplitudes[:3] = (threshold + 1, 32767, 46340)  # just above, full scale, beyond full scale
+    for cycle, amplitude in zip(peaks, amplitudes):
+        place(stim, cycle, min(amplitude, 46340), rng.uniform(0, 2 * np.pi))
+    stim.i[peaks[2], :] = -32768
+    stim.q[peaks[2], :] = -32768
+    rec = await run_checked(dut, bench, models, stim)
+
+    for channel in range(bench.channels):
+        for cycle in peaks:
+            x = complex(stim.i[cycle, channel], stim.q[cycle, channel])
+            y = complex(rec.i[cycle + LAT_TOTAL, channel], rec.q[cycle + LAT_TOTAL, channel])
+            assert abs(abs(y) - threshold) <= 3, f"peak at {cycle}: |y| = {abs(y):.1f}"
+            assert abs(np.angle(y / x)) < 1e-3 * 4
+        others = np.setdiff1d(np.arange(n - TAIL), peaks)
+        same = (rec.i[others + LAT_TOTAL, channel] == stim.i[others, channel]) & (
+            rec.q[others + LAT_TOTAL, channel] == stim.q[others, channel])
+        assert same.all(), "samples without a peak changed"
+
+
+# CLUSTERS BEYOND FOUR GENERATORS
+@cocotb.test()
+async def cfr_clustered_peaks(dut):
+    """Six peaks within one pulse length: four take generators, two are skipped in stage 1 and
+    treated by stage 2, and the skipped count says so."""
+    bench, models = await prepared(dut)
+    rng = np.random.default_rng(SEED + 1)
+    pulse = sinc_pulse(0.1)
+    for channel in range(bench.channels):
+        await configure_cfr(bench, models, channel, (15000, 15000), (3, 3), (pulse, pulse))
+
+    n = 2500
+    stim = Stimulus(n, bench.channels)
+    background(rng, stim)
+    clusters = [(200, 10, 6), (600, 9, 8), (1000, 62, 5), (1400, 63, 5), (1800, 4, 9)]
+    for start, spacing, count in clusters:
+        for k in range(count):
+            place(stim, start + k * spacing, rng.uniform(20000, 30000), rng.uniform(0, 2 * np.pi))
+    rec = await run_checked(dut, bench, models, stim)
+
+    _, skipped = counters(dut, bench.channels)
+    for channel, model in enumerate(models):
+        dut._log.info("ch%d: skipped %d, model %d", channel, skipped[channel], model.last.skipped)
+        assert model.last.skipped > 0
+        assert skipped[channel] == model.last.skipped
+
+
+# WINDOW EDGES
+@cocotb.test()
+async def cfr_window_edges(dut):
+    """Neighbours exactly W and W + 1 away, equal maxima, and the half-window codes 0 and 9 to 15."""
+    bench, models = await prepared(dut)
+    rng = np.random.default_rng(SEED + 2)
+    pulse = sinc_pulse(0.15)
+    for window in (1, 4, 8, 0, 15, 9):
+        cover_window_code(window)
+        for channel in range(bench.channels):
+            await configure_cfr(bench, models, channel, (12000, 14000), (window, max(window - 1, 0)),
+                                (pulse, None))
+        reach = min(max(window, 1), 8)
+        n = 2400
+        stim = Stimulus(n, bench.channels)
+        background(rng, stim, rms=800)
+        base = 100
+        for gap in (reach - 1, reach, reach + 1, reach + 2):
+            if gap < 1:
+                continue
+            # a larger peak gap samples after a smaller one, then the mirror case
+            place(stim, base, 20000, 0.3)
+            place(stim, base + gap, 22000, 1.1)
+            place(stim, base + 150, 22000, 2.0)
+            place(stim, base + 150 + gap, 20000, -0.4)
+            # equal maxima gap apart
+            place(stim, base + 300, 21000, 0.0)
+            place(stim, base + 300 + gap, 21000, 0.0)
+            base += 450
+        # a peak on the first and on the last sample of the run
+        place(stim, 0, 25000, 0.5)
+        place(stim, n - TAIL - 1, 25000, 0.5)
+        await run_checked(dut, bench, models, stim)
+    assert covered("sample.cfr.window_code")
+
+
+# DISABLED STAGES
+@cocotb.test()
+async def cfr_disabled_stages(dut):
+    """A threshold at or above full scale disables a stage, so the other works alone or not at all."""
+    bench, models = await prepared(dut)
+    rng = np.random.default_rng(SEED + 3)
+    pulse = sinc_pulse(0.1)
+    settings = [
+        ((DISABLED, DISABLED), "both disabled"),
+        ((0xFFFF, 0x8001), "both above full scale"),
+        ((14000, DISABLED), "stage 2 disabled"),
+        ((DISABLED, 14000), "stage 1 disabled"),
+    ]
+    for thresholds, name in settings:
+        for threshold in thresholds:
+            if threshold >= DISABLED:
+                cover_disabled(threshold)
+        for channel in range(bench.channels):
+            await configure_cfr(bench, models, channel, thresholds, (4, 4), (pulse, pulse))
+        n = 1500
+        stim = Stimulus(n, bench.channels)
+        for channel in range(bench.channels):
+            stim.valid[: n - TAIL, channel] = 1
+            stim.i[:, channel], stim.q[:, channel] = gaussian_iq(rng, n, 9000)
+        dut._log.info("%s", name)
+        rec = await run_checked(dut, bench, models, stim)
+        if thresholds[0] >= DISABLED and thresholds[1] >= DISABLED:
+            out = slice(LAT_TOTAL, n - TAIL + LAT_TOTAL)
+            assert np.array_equal(rec.i[out], stim.i[: n - TAIL])
+            assert np.array_equal(rec.q[out], stim.q[: n - TAIL])
+    assert covered("sample.cfr.disabled")
+
+
+# CREST-FACTOR TARGET
+PAPR_SAMPLES = 16384
+PAPR_RMS = FULL_SCALE * 10 ** (-12 / 20)
+PAPR_STAGE_DB = (7.7, 7.8)
+PAPR_CUTOFF = 0.12
+
+
+@cocotb.test()
+async def cfr_papr_target(dut):
+    """PAPR at 0.1 % CCDF of a 16,384-sample multicarrier QAM signal to 8.0 dB with at most 2.5 %
+    added EVM, measured on tx_out with identity tables."""
+    bench, models = await prepared(dut)
+    rng = np.random.default_rng(0)
+    z = multicarrier_qam(rng, PAPR_SAMPLES, carriers=16, spacing=0.012, symbol_rate=1 / 96,
+                         rolloff=0.22, rms=PAPR_RMS)
+    x_i = np.round(z.real).astype(np.int64)
+    x_q = np.round(z.imag).astype(np.int64)
+    rms = np.sqrt(np.mean(x_i**2 + x_q**2))
+    thresholds = tuple(int(rms * 10 ** (db / 20)) for db in PAPR_STAGE_DB)
+    pulse = sinc_pulse(PAPR_CUTOFF)
+    for channel in range(bench.channels):
+        await configure_cfr(bench, models, channel, thresholds, (4, 4), (pulse, pulse))
+
+    n = PAPR_SAMPLES + TAIL
+    stim = Stimulus(n, bench.channels)
+    stim.valid[:PAPR_SAMPLES, :] = 1
+    for channel in range(bench.channels):
+        stim.i[:PAPR_SAMPLES, channel] = x_i
+        stim.q[:PAPR_SAMPLES, channel] = x_q
+    rec = await run_checked(dut, bench, models, stim)
+    assert_latency(stim, rec, dut._log)
+
+    x = x_i + 1j * x_q
+    for channel in range(bench.channels):
+        out = slice(LAT_TOTAL, LAT_TOTAL + PAPR_SAMPLES)
+        y = rec.i[out, channel] + 1j * rec.q[out, channel]
+        evm = np.sqrt(np.sum(np.abs(y - x) ** 2) / np.sum(np.abs(x) ** 2))
+        dut._log.info("ch%d: thresholds %s, PAPR in %.2f dB, out %.2f dB, added EVM %.2f %%", channel,
+                      thresholds, papr_db(x), papr_db(y), 100 * evm)
+        assert papr_db(y) <= 8.0
+        assert evm <= 0.025
