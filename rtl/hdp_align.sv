@@ -19,8 +19,7 @@ module hdp_align
 
   typedef enum logic [3:0] {
     AL_IDLE,
-    AL_SEARCH_READ,
-    AL_SEARCH_WAIT,
+    AL_SEARCH,
     AL_FINISH,
     AL_VERDICT,
     AL_FRACTION,
@@ -44,6 +43,7 @@ module hdp_align
   localparam longint THIRD_Q16 = 10923;  // 2^16 / 6 rounded
   localparam int unsigned READ_LATENCY = 2;  // capture memory read port, req to rvalid
   localparam int unsigned STREAM_W = 18;
+  localparam int unsigned DRAIN = 8;
 
   typedef logic signed [CAP_ADDR_W+1:0] address_t;
 
@@ -71,10 +71,15 @@ module hdp_align
   logic [READ_LATENCY-1:0] flag_first_q;
   logic [READ_LATENCY-1:0] flag_last_q;
   logic read_last;
+  logic [DRAIN-1:0] drain_q;  // reads still in the memory and search pipelines
 
   // search
-  logic signed [7:0] pass_lag_q;
+  logic signed [7:0] pass_lag_q;  // first lag of the next bank the peak takes
   logic [7:0] lags_left_q;
+  logic signed [7:0] read_lag_q;  // first lag of the next pass to read
+  logic [7:0] read_left_q;
+  logic [1:0] outstanding_q;  // passes read or being read, not yet taken by the peak
+  logic issue_pass;
   logic sums_pending_q;
   logic search_sums_valid;
   logic [27:0] sum_x;
@@ -135,7 +140,8 @@ module hdp_align
   logic signed [31:0] u_wide;
 
   // JOB ACCEPTANCE
-  assign job.ready = (state_q == AL_IDLE) && !stream.req;
+  // A job waits until the reads of an aborted job have left the search pipeline.
+  assign job.ready = (state_q == AL_IDLE) && !stream.req && (drain_q == '0);
   assign accept = job.req && job.ready;
   assign job.busy = (state_q != AL_IDLE) && (state_q != AL_STREAM);
   assign job.ep = FLOAT_ZERO;
@@ -160,7 +166,9 @@ module hdp_align
       flag_output_q <= '0;
       flag_first_q  <= '0;
       flag_last_q   <= '0;
+      drain_q       <= '0;
     end else begin
+      drain_q       <= {drain_q[DRAIN-2:0], reading_q};
       flag_search_q <= {flag_search_q[0], reading_q && search_reads_q};
       flag_gain_q   <= {flag_gain_q[0], reading_q && gain_reads_q};
       flag_output_q <= {flag_output_q[0], reading_q && read_index_q >= output_from_q};
@@ -217,7 +225,14 @@ module hdp_align
       .cov_plus(cov_plus)
   );
 
-  assign peak_load = (state_q == AL_SEARCH_WAIT) && sums_pending_q && peak_ready;
+  assign peak_load = (state_q == AL_SEARCH) && sums_pending_q && peak_ready;
+
+  // A pass may start right behind the previous one only while the peak is idle, because the
+  // peak then takes the previous sums before the new pass overwrites them.
+  assign issue_pass = (state_q == AL_SEARCH) && (read_left_q != '0) &&
+                      ((outstanding_q == 2'd0) ||
+                       (outstanding_q == 2'd1 && read_last && search_reads_q && peak_ready &&
+                        !sums_pending_q));
   assign peak_finish = (state_q == AL_FINISH) && peak_ready;
 
   // DIVIDER
@@ -279,6 +294,7 @@ module hdp_align
       search_reads_q <= 1'b0;
       gain_reads_q <= 1'b0;
       sums_pending_q <= 1'b0;
+      outstanding_q <= '0;
       div_busy_q <= 1'b0;
       aligned_q <= 1'b0;
       seq_q <= '0;
@@ -288,6 +304,8 @@ module hdp_align
       if (div_done) div_busy_q <= 1'b0;
       if (search_sums_valid) sums_pending_q <= 1'b1;
       if (peak_load) sums_pending_q <= 1'b0;
+      if (issue_pass && !peak_load) outstanding_q <= outstanding_q + 1'b1;
+      if (peak_load && !issue_pass) outstanding_q <= outstanding_q - 1'b1;
       if (capmem.buf_seq != seq_q) aligned_q <= 1'b0;
       seq_q <= capmem.buf_seq;
 
@@ -309,7 +327,11 @@ module hdp_align
             end else begin
               pass_lag_q <= -$signed({1'b0, job.job.win}) - 8'sd1;
               lags_left_q <= 8'(2 * job.job.win + 3);
-              state_q <= AL_SEARCH_READ;
+              read_lag_q <= -$signed({1'b0, job.job.win}) - 8'sd1;
+              read_left_q <= 8'(2 * job.job.win + 3);
+              outstanding_q <= '0;
+              sums_pending_q <= 1'b0;
+              state_q <= AL_SEARCH;
             end
           end else if (stream.req) begin
             // n0 = start - STREAM_LEAD, newest filter tap x(n0 - k0 + 1)
@@ -329,24 +351,23 @@ module hdp_align
 
         AL_STREAM: if (!reading_q) state_q <= AL_IDLE;
 
-        AL_SEARCH_READ: begin
-          reading_q <= 1'b1;
-          search_reads_q <= 1'b1;
-          gain_reads_q <= 1'b0;
-          read_index_q <= '0;
-          read_total_q <= COUNT_W'(corr_len_q) + COUNT_W'(LAGS - 1);
-          output_from_q <= COUNT_W'(LAGS - 1);
-          ref_base_q <= address_t'(A0) - address_t'(LAGS - 1);
-          obs_base_q <= address_t'(A0) + address_t'(pass_lag_q);
-          state_q <= AL_SEARCH_WAIT;
-        end
-
-        AL_SEARCH_WAIT: begin
+        AL_SEARCH: begin
+          if (issue_pass) begin
+            reading_q <= 1'b1;
+            search_reads_q <= 1'b1;
+            gain_reads_q <= 1'b0;
+            read_index_q <= '0;
+            read_total_q <= COUNT_W'(corr_len_q) + COUNT_W'(LAGS - 1);
+            output_from_q <= COUNT_W'(LAGS - 1);
+            ref_base_q <= address_t'(A0) - address_t'(LAGS - 1);
+            obs_base_q <= address_t'(A0) + address_t'(read_lag_q);
+            read_lag_q <= read_lag_q + 8'(LAGS);
+            read_left_q <= (read_left_q > 8'(LAGS)) ? read_left_q - 8'(LAGS) : '0;
+          end
           if (peak_load) begin
             pass_lag_q <= pass_lag_q + 8'(LAGS);
             if (lags_left_q > 8'(LAGS)) begin
               lags_left_q <= lags_left_q - 8'(LAGS);
-              state_q <= AL_SEARCH_READ;
             end else begin
               lags_left_q <= '0;
               state_q <= AL_FINISH;

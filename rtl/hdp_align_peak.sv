@@ -363,6 +363,9 @@ module hdp_align_peak
 
         default: state_q <= PK_IDLE;
       endcase
+
+      // An aborted job may leave a bank half done.
+      if (clear) state_q <= PK_IDLE;
     end
   end
 

@@ -64,6 +64,7 @@ module hdp_cap
   logic [CAP_WORD_W-1:0] obs_rdata;
 
   logic capmem_port_q;
+  logic ready_q;
   win_state_e win_state_q;
   logic win_blocked;
   logic win_issue;
@@ -132,16 +133,19 @@ module hdp_cap
   assign obs_q = s_axis_obs_tdata[2*OBS_W-1:OBS_W];
   assign obs_word = {{EXT_W{obs_q[OBS_W-1]}}, obs_q, {EXT_W{obs_i[OBS_W-1]}}, obs_i};
 
+  // The flop alone would stay high in the first cycle of a reset, so rst_n gates it as well.
   always_ff @(posedge clk) begin
-    if (!rst_n) s_axis_obs_tready <= 1'b0;
-    else s_axis_obs_tready <= 1'b1;
+    if (!rst_n) ready_q <= 1'b0;
+    else ready_q <= 1'b1;
   end
+
+  assign s_axis_obs_tready = ready_q && rst_n;
 
   // WINDOW ARBITRATION
   // A window read takes the port for one cycle only, so it is refused only when a job owns the
   // memories or the alignment read asks for the port in the same cycle.
   assign win_blocked = capturing || buffer_in_use || capmem.req;
-  assign win_issue   = (win_state_q == WIN_IDLE) && win.req && !win_blocked;
+  assign win_issue = (win_state_q == WIN_IDLE) && win.req && !win_blocked;
 
   // MEMORY PORTS
   always_ff @(posedge clk) begin

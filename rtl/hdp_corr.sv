@@ -119,7 +119,9 @@ module hdp_corr
       if (streaming_q && !stream.req && stream.valid) begin
         index_q <= index_q + 1'b1;
         flags_q[F_VALID] <= 1'b1;
+        /* verilator lint_off UNSIGNED */  // always true at MEMORY_DEPTH 1, where no sample warms up
         flags_q[F_ACCUMULATE] <= (index_q >= CAP_LEN_W'(WARM));
+        /* verilator lint_on UNSIGNED */
         flags_q[F_FIRST] <= (index_q == CAP_LEN_W'(WARM));
         flags_q[F_LAST] <= stream.last;
         flags_q[F_SLOT] <= stream_slot_q;

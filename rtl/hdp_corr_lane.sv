@@ -36,6 +36,7 @@ module hdp_corr_lane
   localparam int unsigned OPERAND_W = VALUE_W + 1;
   localparam int unsigned PRODUCT_W = 2 * OPERAND_W;
   localparam int unsigned EP_SHIFT = 2;
+  localparam int unsigned SLOTS = 1 << COEF_INDEX_W;
 
   typedef struct packed {
     logic signed [VALUE_W-1:0] q;
@@ -45,6 +46,7 @@ module hdp_corr_lane
   typedef logic signed [OPERAND_W-1:0] operand_t;
   typedef logic signed [PRODUCT_W-1:0] product_t;
 
+  logic [SLOTS-1:0][2*VALUE_W-1:0] psi_slots;  // zero above the last basis function
   logic [1:0] op;
   cvalue_t a_value;
   cvalue_t b_value;
@@ -69,9 +71,14 @@ module hdp_corr_lane
   logic signed [ACC_W-1:0] next_im;
 
   // OPERAND SELECT
+  always_comb begin
+    psi_slots = '0;
+    psi_slots[BASIS-1:0] = psi;
+  end
+
   assign op = slot_op[in_slot];
-  assign a_value = cvalue_t'(psi[slot_a[in_slot]]);
-  assign b_value = (op == OP_P) ? cvalue_t'(in_r) : cvalue_t'(psi[slot_b[in_slot]]);
+  assign a_value = cvalue_t'(psi_slots[slot_a[in_slot]]);
+  assign b_value = (op == OP_P) ? cvalue_t'(in_r) : cvalue_t'(psi_slots[slot_b[in_slot]]);
   assign x_value = cvalue_t'(in_x);
   assign y_value = cvalue_t'(in_y);
   assign error_i = operand_t'(x_value.i) - operand_t'(y_value.i);

@@ -44,8 +44,12 @@ following is seen between the acceptance of the job and its completion:
 * a reference sample of the window (c0 to c0 + W - 1) with ``tdd`` low,
 * ``plim_trip`` of ``ch`` high in any cycle.
 
+A trip also puts the channel in FAULT, so the sequencer completes that command with FAULT, whatever
+status hdp_cap gives.
+
 An ``abort`` from the sequencer ends the job at once with FAULT. Observation samples outside the
-window are dropped. ``s_axis_obs_tready`` is high in every cycle out of reset and low in reset.
+window are dropped. ``s_axis_obs_tready`` is low in every cycle with ``rst_n`` low and high from the cycle after the
+first clock edge that samples ``rst_n`` high.
 The buffer is invalid from the acceptance of any CAPTURE job until that job completes with OK.
 
 Memory layout
@@ -99,7 +103,7 @@ or win+1, or when the peak is below ALIGN_MIN_PEAK (p, binary32). The peak test 
 negative, zero or below 2^-63 (biased exponent under 64). Otherwise mp = 2^15 + floor(fraction / 2^8)
 and ep = biased exponent - 142, and the test passes when
 
-  ``sq(ma) 2^(2 ea) >= sq(mp) floor(mv mb / 2^16) 2^(2 ep + ev + eb + 32)``
+  ``sq(ma) 2^(2 ea + 16) >= sq(mp) floor(mv mb / 2^16) 2^(2 ep + ev + eb + 32)``
 
 with (mv, ev) = nf(V) and ma, mb of the best lag. The reset value of ALIGN_MIN_PEAK is 0.5.
 
@@ -139,9 +143,9 @@ in ADC units and x_al in stream units,
 * ``E = sum yi^2 + yq^2``.
 
 The job completes with ALIGN_RANGE when E = 0. Otherwise each part of the gain is
-``g = sign(C) min(floor(|C| 2^10 / E), 2^17 - 1)``, an 18-bit signed value with one = 2^12 in
-stream-per-ADC units, so g = 4 x 2^12 when the observation equals the reference. The aligned
-observation is
+``g = sign(C) min(floor(|C| 2^10 / E), 2^17 - 1)``, an 18-bit signed value with one = 2^10 in
+stream-per-ADC units. Because the ADC full scale is a quarter of the stream full scale, g = 4 x 2^10
+when the observation equals the reference in full-scale units. The aligned observation is
 
   ``y~(n) = sat18(round((g y(n + d)) / 2^10))`` with re = gr yi - gi yq and im = gr yq + gi yi.
 
@@ -225,9 +229,34 @@ with the four results, in the order the passes were accepted.
 Throughput
 ~~~~~~~~~~
 
-A pass takes count + M - 1 stream samples plus about 30 cycles of pipeline. A new pass is accepted
-as soon as the last stream sample of the previous one has arrived, while that pass is still in the
-basis and lane pipeline, so passes follow each other with only the stream start-up between them.
+A pass needs count + M - 1 stream samples. The stream of each pass starts with 25 warm-up reads
+(eight samples of history and the replica latency), so a pass occupies count + M + 32 cycles. A new
+pass is accepted as soon as the last stream sample of the previous one has arrived, while that pass is
+still in the basis and lane pipeline, so only the stream start-up lies between passes.
+
+The delay search reads the capture once per group of eight lags. Each group needs Nc + 7 reads, and
+the peak logic evaluates the finished group while the next one is read. A group starts right behind
+the previous one when the peak logic is idle at the last read of that group. Otherwise it waits until
+the peak logic has taken the previous sums, so that no sums are overwritten for a short Nc.
+
+After an abort, ALIGN is not ready again until the reads of the aborted job have left the pipeline
+(eight cycles).
+
+Measured cycle counts
+~~~~~~~~~~~~~~~~~~~~~
+
+The unit bench measures these figures, from acceptance to ``done``, at the default build.
+
+==========================================================  ==============  ==========
+Job                                                         Measured        Budget
+==========================================================  ==============  ==========
+ALIGN, win 64 (131 lags), Nc 256                            4,915           5,000
+34 passes of count 1024, back to back                       36,001          37,000
+One pass of count 1024 (mean over the 34)                   1,059           about 1,050
+==========================================================  ==============  ==========
+
+The ALIGN figure varies by a few cycles with the data, because the search multiplier skips zero
+16-bit chunks of its operands.
 
 Checkers
 --------
@@ -239,8 +268,39 @@ The bound checkers hold these properties in simulation:
   granted channel,
 * an alignment job reads only a valid buffer of its own channel,
 * stream and pass requests stay asserted until ``ready`` and their fields are stable meanwhile,
-* ``done`` of a pass follows an accepted pass, one for one.
+* ``done`` of a pass follows an accepted pass, one for one,
+* ``s_axis_obs_tready`` is low in every cycle with ``rst_n`` low and high otherwise, but for the
+  first cycle after a reset.
 
 The grant and write properties are also proved by SymbiYosys (``formal/obs_grant.sby``) on the capture
 controller with two channels and captures shorter than eight words. The ``prove`` task (PDR) proves
 them for every depth and the ``bmc`` task checks them to depth 40.
+
+Unit bench
+----------
+
+``dv/unit/obs`` runs hdp_cap, hdp_align, hdp_corr and the replica in a flat harness, with the job,
+window, table-write and pass interfaces driven from Python. Its model (``obs_model.py``) follows this
+note and takes the envelope and the table interpolation from the project's reference model. Every
+stream sample and every pass result is compared bit for bit, and the pass results are also compared
+with double-precision NumPy sums of the same basis. ``dv/unit/obs_k7m4`` repeats the alignment and
+correlation tests at order 7 and depth 4.
+
+=============================  ===============================================================
+Test                           Checks
+=============================  ===============================================================
+test_capture_tdd_trigger       trigger on the first tdd sample, both memories word for word,
+                               window refused during the capture
+test_capture_aborts            observation gap, foreign tag and power-limit trip abort,
+                               ALIGN after an aborted capture gives NO_CAPTURE
+test_align_integer_edges       delays 0 and +-win align, delay win + 1 gives ALIGN_RANGE
+test_align_far_outside         delay 40 with win 4 gives ALIGN_RANGE, also with a high peak limit
+test_align_fraction_and_gain   fractional delays, complex gain and phase against the true values
+test_align_zero_capture        zero observation and zero reference give ALIGN_RANGE
+test_align_abort               abort in the search, and the next ALIGN is not disturbed
+test_reset_mid_capture         tready in and after reset, empty buffer, capture in the first
+                               cycle out of reset
+test_corr_passes               every lane operation, basis on y~ and on x_al, loaded replica
+test_cycle_counts              the cycle counts of the table above
+=============================  ===============================================================
+

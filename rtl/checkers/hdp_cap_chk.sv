@@ -57,8 +57,11 @@ module hdp_cap_chk
   assert property (@(posedge clk) disable iff (!rst_n) win_ack && win_err |-> win_rdata == '0);
 
   // READY
-  not_ready_after_reset :
-  assert property (@(posedge clk) !rst_n |=> !obs_tready);
+  not_ready_in_reset :
+  assert property (@(posedge clk) !rst_n |-> !obs_tready);
+
+  ready_out_of_reset :
+  assert property (@(posedge clk) rst_n && $past(rst_n) |-> obs_tready);
 
 endmodule
 

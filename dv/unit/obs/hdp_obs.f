@@ -1,0 +1,31 @@
+rtl/hdp_pkg.sv
+rtl/hdp_sample_if.sv
+rtl/hdp_env_if.sv
+rtl/hdp_cfg_if.sv
+rtl/hdp_job_if.sv
+rtl/hdp_tap_if.sv
+rtl/hdp_capmem_if.sv
+rtl/hdp_win_if.sv
+rtl/hdp_tbl_wr_if.sv
+rtl/hdp_stream_if.sv
+rtl/hdp_pass_if.sv
+rtl/hdp_ram_sp.sv
+rtl/hdp_cap_ctrl.sv
+rtl/hdp_cap.sv
+rtl/hdp_mag.sv
+rtl/hdp_lut_table.sv
+rtl/hdp_lut_cmul.sv
+rtl/hdp_lut_saturate.sv
+rtl/hdp_mpoly_core.sv
+rtl/hdp_replica.sv
+rtl/hdp_align_mul.sv
+rtl/hdp_align_div.sv
+rtl/hdp_align_search.sv
+rtl/hdp_align_peak.sv
+rtl/hdp_align_farrow.sv
+rtl/hdp_align_stream.sv
+rtl/hdp_align.sv
+rtl/hdp_corr_basis.sv
+rtl/hdp_corr_lane.sv
+rtl/hdp_corr_float.sv
+rtl/hdp_corr.sv

@@ -1,0 +1,369 @@
+"""Observation path arithmetic as the observation note defines it: search, fraction, Farrow, gain,
+stream, basis, lanes and the binary32 results."""
+
+import math
+import struct
+
+import numpy as np
+
+from model.mag import envelope
+from model.lut import interpolate, round_saturate
+
+A0 = 68
+STREAM_LEAD = 3
+CAP_MARGIN = 136
+POLY_NODES = 64
+RECIP_63 = 266305
+THIRD_Q16 = 10923
+GAIN_LIMIT = (1 << 17) - 1
+
+ST_OK = 0
+ST_NO_CAPTURE = 6
+ST_ALIGN_RANGE = 9
+
+LANE_OFF, LANE_R, LANE_P, LANE_EP = range(4)
+
+
+def signed(value, bits):
+    value &= (1 << bits) - 1
+    return value - (1 << bits) if value >> (bits - 1) else value
+
+
+def unpack_word(word):
+    """{q, i} of a 32-bit memory word."""
+    return signed(word, 16), signed(word >> 16, 16)
+
+
+def sat(value, bits):
+    top = (1 << (bits - 1)) - 1
+    return max(-top - 1, min(top, value))
+
+
+# SHORT FLOAT FORM
+
+
+def nf(value):
+    """(m, e) with 2^15 <= m < 2^16 and m 2^e the value truncated."""
+    e = value.bit_length() - 16
+    m = value >> e if e >= 0 else value << -e
+    return m, e
+
+
+def sq(m):
+    """Square of a mantissa, with its exponent raised by 16 (the caller adds 16)."""
+    return (m * m) >> 16
+
+
+def scaled_ge(left, left_exp, right, right_exp):
+    """left 2^left_exp >= right 2^right_exp for non-negative integers."""
+    shift = min(left_exp, right_exp)
+    return (left << (left_exp - shift)) >= (right << (right_exp - shift))
+
+
+def scaled_gt(left, left_exp, right, right_exp):
+    shift = min(left_exp, right_exp)
+    return (left << (left_exp - shift)) > (right << (right_exp - shift))
+
+
+# CAPTURE
+
+
+def capture_memories(ref_words, obs_words):
+    """Memory images from the words of the window, a = 0 .. W-1."""
+    ref = [unpack_word(w) for w in ref_words]
+    obs = [unpack_word(w) for w in obs_words]
+    return ref, obs
+
+
+# DELAY SEARCH
+
+
+class Alignment:
+    def __init__(self):
+        self.status = None
+        self.lag = None
+        self.mu = None
+        self.weights = None
+        self.base_shift = None
+        self.gain = None
+        self.correlation = {}
+
+
+def correlation_length(corr_len_register, length):
+    if corr_len_register == 0 or corr_len_register > length:
+        return length
+    return corr_len_register
+
+
+def peak_passes(min_peak_bits, a_best, v, b_best):
+    sign = min_peak_bits >> 31
+    biased = (min_peak_bits >> 23) & 0xFF
+    fraction = min_peak_bits & 0x7FFFFF
+    if sign or min_peak_bits & 0x7FFFFFFF == 0 or biased < 64:
+        return True
+    mp = (1 << 15) + (fraction >> 8)
+    ep = biased - 142
+    ma, ea = nf(a_best)
+    mv, ev = nf(v)
+    mb, eb = nf(b_best)
+    left = sq(ma)
+    right = sq(mp) * ((mv * mb) >> 16)
+    return scaled_ge(left, 2 * ea + 16, right, 2 * ep + ev + eb + 32)
+
+
+def search(ref, obs, length, corr_len_register, win, min_peak_bits):
+    """Integer lag and the three covariances around it; status OK or ALIGN_RANGE."""
+    result = Alignment()
+    nc = correlation_length(corr_len_register, length)
+    ex = [((ref[A0 + n][0] ** 2 + ref[A0 + n][1] ** 2) >> 16) for n in range(nc)]
+
+    def ey(index):
+        i, q = obs[A0 + index]
+        return (i * i + q * q) >> 12
+
+    sx = sum(ex)
+    sxx = sum(e * e for e in ex)
+    v = nc * sxx - sx * sx
+    lags = list(range(-(win + 1), win + 2))
+    a_values = {}
+    b_values = {}
+    for d in lags:
+        eys = [ey(n + d) for n in range(nc)]
+        sy = sum(eys)
+        syy = sum(e * e for e in eys)
+        sxy = sum(p * q for p, q in zip(ex, eys))
+        a_values[d] = nc * sxy - sx * sy
+        b_values[d] = nc * syy - sy * sy
+    result.correlation = a_values
+
+    best = None
+    for d in lags:
+        a, b = a_values[d], b_values[d]
+        if a <= 0 or b <= 0:
+            continue
+        if best is None:
+            best = d
+            continue
+        ma_i, ea_i = nf(a)
+        mb_i, eb_i = nf(b)
+        ma_j, ea_j = nf(a_values[best])
+        mb_j, eb_j = nf(b_values[best])
+        if scaled_gt(sq(ma_i) * mb_j, 2 * ea_i + eb_j, sq(ma_j) * mb_i, 2 * ea_j + eb_i):
+            best = d
+    result.lag = best
+    if v == 0 or best is None or abs(best) == win + 1:
+        result.status = ST_ALIGN_RANGE
+        return result
+    if not peak_passes(min_peak_bits, a_values[best], v, b_values[best]):
+        result.status = ST_ALIGN_RANGE
+        return result
+    result.status = ST_OK
+    return result
+
+
+# FRACTIONAL DELAY
+
+
+def fraction(c_minus, c_zero, c_plus):
+    num = c_plus - c_minus
+    den = 2 * (2 * c_zero - c_minus - c_plus)
+    if den <= 0:
+        return 0
+    magnitude = min((abs(num) * 256) // den, 128)
+    return -magnitude if num < 0 else magnitude
+
+
+def farrow_weights(mu):
+    if mu >= 0:
+        base_shift, u = 0, mu
+    else:
+        base_shift, u = 1, mu + 256
+    t_m1 = u * (u - 256) * (u - 512)
+    t_0 = (u + 256) * (u - 256) * (u - 512)
+    t_1 = (u + 256) * u * (u - 512)
+    t_2 = (u + 256) * u * (u - 256)
+    weights = (
+        (-t_m1 * THIRD_Q16) >> 26,
+        t_0 >> 11,
+        (-t_1) >> 11,
+        (t_2 * THIRD_Q16) >> 26,
+    )
+    return base_shift, weights
+
+
+def farrow(samples, k, base_shift, weights):
+    """Filtered sample n = k from samples(index) -> (i, q), index relative to n = 0."""
+    b = k + base_shift
+    taps = (samples(b + 1), samples(b), samples(b - 1), samples(b - 2))
+    out = []
+    for part in range(2):
+        total = sum(w * t[part] for w, t in zip(weights, taps))
+        out.append(sat((total + (1 << 13)) >> 14, 18))
+    return tuple(out)
+
+
+# REPLICA
+
+
+def replica_output(ref, tables, depth):
+    """Replica output r(a) for every memory word a, or the reference itself when tables is None."""
+    if tables is None:
+        return list(ref)
+    x_i = np.array([s[0] for s in ref], dtype=np.int64)
+    x_q = np.array([s[1] for s in ref], dtype=np.int64)
+    index, frac = envelope(x_i, x_q, POLY_NODES)
+    acc_i = np.zeros(len(ref), dtype=np.int64)
+    acc_q = np.zeros(len(ref), dtype=np.int64)
+    for tap in range(depth):
+        g_i, g_q = interpolate(np.asarray(tables[tap], dtype=np.int64), index, frac)
+        d_i = np.concatenate([np.zeros(tap, dtype=np.int64), x_i[:len(ref) - tap]])
+        d_q = np.concatenate([np.zeros(tap, dtype=np.int64), x_q[:len(ref) - tap]])
+        dg_i = np.concatenate([np.zeros(tap, dtype=np.int64), g_i[:len(ref) - tap]])
+        dg_q = np.concatenate([np.zeros(tap, dtype=np.int64), g_q[:len(ref) - tap]])
+        acc_i += d_i * dg_i - d_q * dg_q
+        acc_q += d_i * dg_q + d_q * dg_i
+    u_i, u_q, _ = round_saturate(acc_i, acc_q)
+    return list(zip(u_i.tolist(), u_q.tolist()))
+
+
+# GAIN
+
+
+def gain_sums(ref, obs, nc, lag, base_shift, weights):
+    c_re = c_im = e = 0
+    for n in range(nc):
+        xi, xq = farrow(lambda k: ref[A0 + k], n, base_shift, weights)
+        yi, yq = obs[A0 + n + lag]
+        c_re += xi * yi + xq * yq
+        c_im += xq * yi - xi * yq
+        e += yi * yi + yq * yq
+    return c_re, c_im, e
+
+
+def gain_part(c, e):
+    magnitude = min((abs(c) << 10) // e, GAIN_LIMIT)
+    return -magnitude if c < 0 else magnitude
+
+
+def align(ref, obs, length, corr_len_register, win, min_peak_bits):
+    result = search(ref, obs, length, corr_len_register, win, min_peak_bits)
+    if result.status != ST_OK:
+        return result
+    d = result.lag
+    c = result.correlation
+    result.mu = fraction(c[d - 1], c[d], c[d + 1])
+    result.base_shift, result.weights = farrow_weights(result.mu)
+    nc = correlation_length(corr_len_register, length)
+    c_re, c_im, e = gain_sums(ref, obs, nc, d, result.base_shift, result.weights)
+    result.gain_sums = (c_re, c_im, e)
+    if e == 0:
+        result.status = ST_ALIGN_RANGE
+        return result
+    result.gain = (gain_part(c_re, e), gain_part(c_im, e))
+    return result
+
+
+# STREAM
+
+
+def stream(ref, obs, replica, alignment, start, count):
+    """(x_al, r_al, y~) of n = start - 3 .. start - 3 + count - 1."""
+    d = alignment.lag
+    g_re, g_im = alignment.gain
+    out = []
+    for position in range(count):
+        n = start - STREAM_LEAD + position
+        x = farrow(lambda k: ref[A0 + k], n, alignment.base_shift, alignment.weights)
+        r = farrow(lambda k: replica[A0 + k], n, alignment.base_shift, alignment.weights)
+        yi, yq = obs[A0 + n + d]
+        y_re = sat((g_re * yi - g_im * yq + (1 << 9)) >> 10, 18)
+        y_im = sat((g_re * yq + g_im * yi + (1 << 9)) >> 10, 18)
+        out.append((x, r, (y_re, y_im)))
+    return out
+
+
+# BASIS
+
+
+def coefficient(k, l):
+    magnitude = math.factorial(k + l) // (
+        math.factorial(l - 1) * math.factorial(l + 1) * math.factorial(k - l))
+    return -magnitude if (l + k) % 2 else magnitude
+
+
+def envelope_q15(s_i, s_q):
+    index, frac = envelope(np.array([sat(s_i, 16)]), np.array([sat(s_q, 16)]), POLY_NODES)
+    position = 4096 * int(index[0]) + int(frac[0])
+    return (position * RECIP_63 + (1 << 20)) >> 21
+
+
+def horner(k, r15):
+    h = coefficient(k, k) << 16
+    for l in range(k - 1, 0, -1):
+        h = ((h * r15) >> 15) + (coefficient(k, l) << 16)
+        assert -(1 << 31) <= h < (1 << 31), "Horner value leaves 32 bits"
+    return h
+
+
+def basis_row(s, order):
+    """psi_k of one sample for k = 1 .. order."""
+    r15 = envelope_q15(*s)
+    row = []
+    for k in range(1, order + 1):
+        q = horner(k, r15)
+        row.append(tuple(sat((part * q + (1 << 15)) >> 16, 18) for part in s))
+    return row
+
+
+# LANES
+
+
+def pass_sums(samples, count, depth, order, lanes, basis_on_x):
+    """Exact 48-bit sums of the four lanes over n = 0 .. count-1.
+
+    samples holds n = 1 - depth .. count - 1, each (x_al, r_al, y~)."""
+    rows = [basis_row(sample[0] if basis_on_x else sample[2], order) for sample in samples]
+
+    def psi(j, n):
+        k, m = divmod(j, depth)
+        return rows[n - m + depth - 1][k]
+
+    sums = []
+    for op, a, b in lanes:
+        re = im = 0
+        if op == LANE_OFF:
+            sums.append((0, 0, 0))
+            continue
+        for n in range(count):
+            x, r, y = samples[n + depth - 1]
+            if op == LANE_R:
+                ar, ai = psi(a, n)
+                br, bi = psi(b, n)
+                re += ar * br + ai * bi
+                im += ar * bi - ai * br
+            elif op == LANE_P:
+                ar, ai = psi(a, n)
+                ti, tq = r
+                re += ar * ti + ai * tq
+                im += ar * tq - ai * ti
+            else:
+                ei, eq = x[0] - y[0], x[1] - y[1]
+                re += (ei * ei + eq * eq) >> 2
+                im += x[0] * x[0] + x[1] * x[1]
+        assert abs(re) < 1 << 47 and abs(im) < 1 << 47
+        sums.append((re, im, 2 if op == LANE_EP else 0))
+    return sums
+
+
+def to_binary32(accumulator, shift):
+    value = np.float32(float(accumulator) * 2.0 ** (shift - 30))
+    return struct.unpack("<I", struct.pack("<f", value))[0]
+
+
+def pass_results(samples, count, depth, order, lanes, basis_on_x):
+    return [(to_binary32(re, s), to_binary32(im, 0))
+            for re, im, s in pass_sums(samples, count, depth, order, lanes, basis_on_x)]
+
+
+def binary32_value(bits):
+    return struct.unpack("<f", struct.pack("<I", bits))[0]
