@@ -11,6 +11,7 @@ module hdp_prot
     input logic clear,  // pulse, drops the trip and restarts the limiter
     hdp_sample_if.dst in,
     input logic in_sat,  // the input sample was clipped upstream
+    hdp_sample_if.dst source,  // channel input, for the input meter
     output logic plim_trip,
     output logic [2*SAMPLE_W-1:0] tx_out_data,  // {q, i}
     output logic tx_out_valid
@@ -88,8 +89,8 @@ module hdp_prot
   hdp_prot_square u_square_in (
       .clk(clk),
       .rst_n(rst_n),
-      .sample(in.data),
-      .valid(in.side.valid),
+      .sample(source.data),
+      .valid(source.side.valid),
       .power(power_in)
   );
 
@@ -112,9 +113,11 @@ module hdp_prot
       .over(over)
   );
 
+  // A trip in the cycle of a CLEAR wins, as the sequencer keeps the channel in FAULT then.
   always_ff @(posedge clk) begin
-    if (!rst_n || clear) tripped_q <= 1'b0;
+    if (!rst_n) tripped_q <= 1'b0;
     else if (over) tripped_q <= 1'b1;
+    else if (clear) tripped_q <= 1'b0;
   end
 
   assign plim_trip = tripped_q;

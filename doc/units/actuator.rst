@@ -228,7 +228,8 @@ that is, the mean power per sample over a full window above T. With ``plim_enabl
 the limiter five cycles after the last power of the block reached it. ``plim_trip`` then goes high and
 stays high until ``clear``. While tripped, G falls by one per cycle, so the output is zero within 16
 samples. While not tripped and below 16, G rises by one per cycle, so after a ``clear`` the gain
-ramps back to one in 16 cycles. ``clear`` also empties the window and restarts the block count.
+ramps back to one in 16 cycles. ``clear`` also empties the window and restarts the block count. A
+trip decided in the cycle of a ``clear`` wins, and ``plim_trip`` stays high.
 Changes to b take effect at the next block boundary and should be followed by a clear.
 
 Meters and saturation counter
@@ -237,7 +238,7 @@ Meters and saturation counter
 ======================  =========================================================================
 Output                  Content
 ======================  =========================================================================
-``cfg.meter_in[c]``     mean power of the samples entering hdp_prot (before gating)
+``cfg.meter_in[c]``     mean power of the channel input, the samples on the ingress output
 ``cfg.meter_out[c]``    mean power of the samples on ``tx_out``
 ``cfg.sat_count[c]``    valid samples clipped in hdp_lut or hdp_mpoly, counted once per sample
 ======================  =========================================================================
