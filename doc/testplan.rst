@@ -296,3 +296,59 @@ test_adapt: fault_during_solve            a trip ends the SOLVE with FAULT and t
 
 The ACLR target of the requirements includes table adaptation, which is not built (LMS completes
 with BAD_COMMAND), so three polynomial rounds are measured against the model of the same three rounds.
+
+Protection and review cases
+---------------------------
+
+These tests run on ``hdp_tb_sample`` with the registers, the sequencer and the solver of the design.
+The stand-ins are used only to write and commit tables where a test needs them. Firmware runs as a
+coroutine beside the cycle-by-cycle stimulus, so that register reads and commands fall at known
+cycles of the record. Expected outputs come from the sample-path model, with the power limiter of
+``dv/model/prot.py`` on top of it for the limited channel.
+
+The limiter model follows the actuator note: a power reaches the limiter two cycles after its sample
+is on ``tx_out``, ``plim_trip`` rises five cycles after the last power of a block, and the output of
+cycle s is scaled by the gain level of cycle s − 4. Two instants are not visible at the ports, the
+cycle in which a CLEAR command reaches the limiter and the phase of the blocks once b > 0. The test
+tries every candidate in a short range and requires one of them to give every output sample of the
+record.
+
+The meters are checked with stimuli that repeat a pattern of exactly one window, so that the latched
+value of any window is known whatever the phase of the windows.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Test
+     - What it checks
+   * - ``test_protection.power_limit_trip_and_clear``
+     - With b = 0 and the limit at T, a signal whose every sample has power exactly T never trips,
+       and one sample of power T + 1 trips. The output equals the model sample by sample, reaches
+       zero 16 samples after the first reduced one and stays there when the limiter is disabled.
+       STATUS, the STATUS snapshot, IRQ_STATUS bit 2 and ``irq`` show FAULT. CAPTURE, ALIGN, SOLVE,
+       LMS, COMMIT and VERIFY complete with FAULT. CLEAR ramps the gain back up exactly as the model
+       says, leaves FAULT and keeps the interrupt bit until it is written.
+   * - ``test_protection.power_limit_block_size``
+     - With b = 3 on a noisy signal with gaps, a TDD-off period and a burst, the trip and the ramp
+       equal the model for one block phase.
+   * - ``test_protection.saturation_count``
+     - Gain and polynomial tables well above unity clip loud samples in either stage or both, also
+       with TDD off. SAT_COUNT equals the model on every channel, and CLEAR of one channel zeroes
+       its count alone.
+   * - ``test_protection.meters``
+     - METER_IN and METER_OUT for p = 2, 0 and 1 on every channel, with gaps, a TDD-off period and
+       a committed polynomial whose delayed taps give gaps a tail. METER_IN counts TDD-off samples
+       and METER_OUT does not.
+   * - ``test_protection.cfr_skipped_register``
+     - CFR_SKIPPED over APB equals the model for clusters of five to ten peaks within one pulse.
+   * - ``test_review_cases.verify_after_pa_drift``
+     - Review case R2-1. Two rounds are kept at a low EP, then the PA drive rises by 1.3 and a third
+       round is fitted and committed. Its VERIFY measures more than the last kept EP plus the margin
+       and must still complete with OK, because its baseline is the EP of its own capture. The
+       SOLVE of the second round must also measure the first version within a factor of four of
+       what its VERIFY measured.
+   * - ``test_review_cases.poly_commit_after_reset``
+     - A polynomial with strong delayed taps committed on the first or the second valid sample
+       after a one-cycle reset, under full traffic. Every output equals the model, whose tap
+       history after a reset is zero, so no sample lost in the reset shows in the delayed taps.

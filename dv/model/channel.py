@@ -35,6 +35,10 @@ class Expected:
     swaps: list = field(default_factory=list)
     lut_last_node: int = 0  # valid samples that read node N-1 exactly
     poly_last_node: int = 0
+    prot_i: np.ndarray = None  # hdp_prot input of each presented sample, before gating
+    prot_q: np.ndarray = None
+    prot_valid: np.ndarray = None
+    prot_tdd: np.ndarray = None
 
 
 @dataclass
@@ -99,6 +103,10 @@ class ChannelModel:
         lut_bank = np.full(n, -1, dtype=np.int64)
         poly_bank = np.full(n, -1, dtype=np.int64)
         result = Expected(tready, out_valid, out_i, out_q, checked, lut_bank, poly_bank)
+        result.prot_i = np.zeros(n, dtype=np.int64)
+        result.prot_q = np.zeros(n, dtype=np.int64)
+        result.prot_valid = np.zeros(n, dtype=np.int64)
+        result.prot_tdd = np.zeros(n, dtype=np.int64)
 
         # A stimulus that starts out of reset follows a reset and at least LAT_TOTAL idle cycles, and
         # keeps the settings configured since; otherwise outputs are known from its first reset on.
@@ -168,6 +176,11 @@ class ChannelModel:
                 last = c + sum(len(nodes) for nodes in table) - 1
                 read = POLY_READ_OFFSET if stage == 0 else LUT_READ_OFFSET
                 (poly_ops if stage == 0 else lut_ops).append((last + 2 - read - start, "write", table))
+            elif kind == "rewrite":
+                # first word of a bank that already holds this table, so the bank is live from it
+                stage, table = payload
+                read = POLY_READ_OFFSET if stage == 0 else LUT_READ_OFFSET
+                (poly_ops if stage == 0 else lut_ops).append((c + 2 - read - start, "write", table))
             elif kind == "clear":
                 lut_ops.append((c + 1 - LUT_READ_OFFSET - start, "clear", None))
                 poly_ops.append((c + 1 - POLY_READ_OFFSET - start, "clear", None))
@@ -177,6 +190,10 @@ class ChannelModel:
             v_i, v_q, entries.valid, entries.swap_poly, poly_ops
         )
         o_i, o_q, saturated = self.prot.run(u_i, u_q, entries.valid, entries.tdd, lut_clip | poly_clip)
+        result.prot_i[start:end] = u_i
+        result.prot_q[start:end] = u_q
+        result.prot_valid[start:end] = entries.valid
+        result.prot_tdd[start:end] = entries.tdd
         result.saturated += saturated
         result.lut_last_node += self.lut.last_node_hits
         result.poly_last_node += self.poly.last_node_hits
