@@ -17,30 +17,36 @@ module hdp_regs_apb
 );
 
   logic waiting_q;
+  logic ready_q;
+  logic error_q;
 
   // TRANSFER START
   // The address phase already decodes, so a register access completes in its access phase.
   // pready stays low in the cycle after a completion, which is the next transfer's address phase.
-  assign access = psel && !waiting_q && !pready;
+  assign access = psel && !waiting_q && !ready_q;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       waiting_q <= 1'b0;
-      pready    <= 1'b0;
-      pslverr   <= 1'b0;
+      ready_q   <= 1'b0;
+      error_q   <= 1'b0;
       prdata    <= '0;
     end else begin
-      pready  <= 1'b0;
-      pslverr <= 1'b0;
+      ready_q <= 1'b0;
+      error_q <= 1'b0;
       if ((access || waiting_q) && resp_valid) begin
         waiting_q <= 1'b0;
-        pready    <= 1'b1;
-        pslverr   <= resp_err;
+        ready_q   <= 1'b1;
+        error_q   <= resp_err;
         prdata    <= resp_err ? '0 : resp_rdata;
       end else if (access) begin
         waiting_q <= 1'b1;
       end
     end
   end
+
+  // A reset that falls in a completion cycle must not complete the transfer.
+  assign pready  = ready_q && rst_n;
+  assign pslverr = error_q && rst_n;
 
 endmodule

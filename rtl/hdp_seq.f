@@ -10,5 +10,6 @@ rtl/hdp_seq_queue.sv
 rtl/hdp_seq_engine.sv
 rtl/hdp_seq_lease.sv
 rtl/hdp_seq_compl.sv
+rtl/hdp_seq_check.sv
 rtl/hdp_seq_slot.sv
 rtl/hdp_seq.sv

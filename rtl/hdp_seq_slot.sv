@@ -88,10 +88,6 @@ module hdp_seq_slot
     SHADOW_PREVIOUS
   } shadow_e;
 
-  localparam logic [CAP_LEN_W-1:0] LEN_MIN = CAP_LEN_W'(CAP_LEN_MIN);
-  localparam logic [CAP_LEN_W-1:0] LEN_MAX = CAP_LEN_W'(CAP_LEN_MAX);
-  localparam logic [6:0] WIN_MAX = 7'(ALIGN_WIN_MAX);
-  localparam logic [5:0] MU_EXPONENT_MAX = 6'd31;
   localparam logic [SAMPLE_INDEX_W-1:0] AHEAD_MAX = SAMPLE_INDEX_W'(COMMIT_AHEAD_MAX);
 
   // SLOT REGISTERS
@@ -134,27 +130,24 @@ module hdp_seq_slot
   hdp_opcode_e opcode;
   logic [CAP_LEN_W-1:0] arg_len;
   logic [6:0] arg_win;
-  hdp_stage_e arg_stage;
-  logic [5:0] arg_exponent;
-  logic [7:0] arg_sweeps;
   logic [1:0] arg_at;
   logic in_fault;
+  logic trip_rise;
+  logic fault_now;  // in FAULT or entering it in this cycle
   logic stale;
   logic buffer_opcode;
 
   assign opcode = cmd_q.opcode;
   assign arg_len = cmd_q.arg[CAP_LEN_W-1:0];
   assign arg_win = cmd_q.arg[6:0];
-  assign arg_stage = hdp_stage_e'(cmd_q.arg[1:0]);
-  assign arg_exponent = cmd_q.arg[13:8];
-  assign arg_sweeps = cmd_q.param[7:0];
   assign arg_at = cmd_q.arg[1:0];
   assign in_fault = (state_q == CH_FAULT);
+  assign trip_rise = plim_trip && !trip_q;
+  assign fault_now = in_fault || trip_rise;
   assign stale = (capture_versions != versions_q);
   assign buffer_opcode = opcode inside {OP_CAPTURE, OP_ALIGN, OP_SOLVE, OP_LMS, OP_VERIFY};
 
   // DISPATCH CHECKS
-  logic field_bad;
   logic check_finish;
   hdp_status_e check_status;
   logic check_lease;
@@ -162,115 +155,29 @@ module hdp_seq_slot
   logic check_arm;
   hdp_job_t check_job_fields;
 
-  always_comb begin
-    unique case (opcode)
-      OP_CAPTURE: field_bad = (arg_len < LEN_MIN) || (arg_len > LEN_MAX);
-      OP_ALIGN: field_bad = (arg_win == '0) || (arg_win > WIN_MAX);
-      OP_SOLVE: field_bad = (arg_stage != STAGE_POLY) || (arg_exponent == '0);
-      OP_LMS:
-      field_bad = (arg_stage != STAGE_LUT) || (arg_exponent == '0) ||
-          (arg_exponent > MU_EXPONENT_MAX) || (arg_sweeps == '0);
-      OP_COMMIT: field_bad = (arg_at == 2'd3);
-      OP_VERIFY, OP_STATUS, OP_CLEAR: field_bad = 1'b0;
-      default: field_bad = 1'b1;
-    endcase
-  end
-
-  always_comb begin
-    check_finish = 1'b1;
-    check_status = ST_OK;
-    check_lease = 1'b0;
-    check_job = 1'b0;
-    check_arm = 1'b0;
-    check_job_fields = '{
-        kind: JOB_CAPTURE,
-        channel: CHANNEL_W'(CHANNEL),
-        len: arg_len,
-        trig: hdp_trig_e'(cmd_q.param[0]),
-        win: arg_win,
-        mode: hdp_solve_mode_e'(cmd_q.arg[4]),
-        exponent: arg_exponent,
-        sweeps: '0
-    };
-
-    if (field_bad) begin
-      check_status = ST_BAD_COMMAND;
-    end else if (in_fault && !(opcode inside {OP_STATUS, OP_CLEAR})) begin
-      check_status = ST_FAULT;
-    end else begin
-      unique case (opcode)
-        OP_CAPTURE: begin
-          check_finish = 1'b0;
-          check_lease  = 1'b1;
-        end
-        OP_ALIGN: begin
-          check_job_fields.kind = JOB_ALIGN;
-          if (!capture_valid) begin
-            check_status = ST_NO_CAPTURE;
-          end else begin
-            check_finish = 1'b0;
-            check_lease = !lease_held;
-            check_job = lease_held;
-          end
-        end
-        OP_SOLVE: begin
-          check_job_fields.kind = JOB_SOLVE;
-          if (!(state_q inside {CH_IDLE, CH_POLY}) || shadow_lut_q == SHADOW_STAGED) begin
-            check_status = ST_STATE;
-          end else if (!capture_valid) begin
-            check_status = ST_NO_CAPTURE;
-          end else if (!capture_aligned) begin
-            check_status = ST_NOT_ALIGNED;
-          end else if (stale) begin
-            check_status = ST_STALE_CAPTURE;
-          end else begin
-            check_finish = 1'b0;
-            check_lease = !lease_held;
-            check_job = lease_held;
-          end
-        end
-        OP_LMS: begin
-          // Table adaptation is not built, so an LMS that passes every check is refused.
-          if (state_q == CH_IDLE || (state_q == CH_POLY && !converged_q)) begin
-            check_status = ST_NOT_CONVERGED;
-          end else if (shadow_poly_q == SHADOW_STAGED) begin
-            check_status = ST_STATE;
-          end else if (!capture_valid) begin
-            check_status = ST_NO_CAPTURE;
-          end else if (!capture_aligned) begin
-            check_status = ST_NOT_ALIGNED;
-          end else if (stale) begin
-            check_status = ST_STALE_CAPTURE;
-          end else begin
-            check_status = ST_BAD_COMMAND;
-          end
-        end
-        OP_COMMIT: begin
-          if (shadow_poly_q != SHADOW_STAGED && shadow_lut_q != SHADOW_STAGED) begin
-            check_status = ST_NOTHING_STAGED;
-          end else begin
-            check_finish = 1'b0;
-            check_arm = 1'b1;
-          end
-        end
-        OP_VERIFY: begin
-          check_job_fields.len  = capture_len_q;
-          check_job_fields.trig = capture_trig_q;
-          if (!(state_q inside {CH_POLY, CH_TABLE, CH_TRACKING})) begin
-            check_status = ST_STATE;
-          end else if (!capture_known_q) begin
-            check_status = ST_NO_CAPTURE;
-          end else if (!align_known_q) begin
-            check_status = ST_NOT_ALIGNED;
-          end else begin
-            check_finish = 1'b0;
-            check_lease  = 1'b1;
-          end
-        end
-        default: ;  // STATUS and CLEAR complete at once
-      endcase
-    end
-  end
+  hdp_seq_check #(
+      .CHANNEL(CHANNEL)
+  ) u_check (
+      .cmd(cmd_q),
+      .state(state_q),
+      .converged(converged_q),
+      .poly_staged(shadow_poly_q == SHADOW_STAGED),
+      .lut_staged(shadow_lut_q == SHADOW_STAGED),
+      .capture_valid(capture_valid),
+      .capture_aligned(capture_aligned),
+      .stale(stale),
+      .lease_held(lease_held),
+      .capture_known(capture_known_q),
+      .capture_trig(capture_trig_q),
+      .capture_len(capture_len_q),
+      .align_known(align_known_q),
+      .finish(check_finish),
+      .status(check_status),
+      .lease(check_lease),
+      .job(check_job),
+      .arm(check_arm),
+      .job_fields(check_job_fields)
+  );
 
   // COMMIT TIMING
   logic [SAMPLE_INDEX_W-1:0] distance;
@@ -297,12 +204,12 @@ module hdp_seq_slot
 
   assign checking = (phase_q == PH_CHECK);
   assign lease_lost = (phase_q == PH_LEASE) && !lease_capture && !capture_valid;
-  assign job_abandon = (phase_q == PH_JOB) && in_fault && !engine_owned;
-  assign job_finished = (phase_q == PH_JOB) && job_done && !in_fault;
+  assign job_abandon = (phase_q == PH_JOB) && fault_now && !engine_owned;
+  assign job_finished = (phase_q == PH_JOB) && job_done && !fault_now;
   assign measured = (job_q.kind inside {JOB_SOLVE, JOB_EP}) && (job_status != ST_FAULT);
   assign rose = measured && verify && job_ep_rose;
   assign tag_drop = (phase_q == PH_TAG) && !tag_issued &&
-      (in_fault || (!rollback_q && timer_q == '0));
+      (fault_now || (!rollback_q && timer_q == '0));
   assign flips_done = (phase_q == PH_FLIP) && !(lut_wait_q && !lut_swapped) &&
       !(poly_wait_q && !poly_swapped);
 
@@ -320,11 +227,17 @@ module hdp_seq_slot
 
     unique case (phase_q)
       PH_CHECK: begin
-        finish = check_finish;
-        finish_status = check_status;
+        // A trip in this cycle ends every command but STATUS, so a CLEAR then changes nothing.
+        if (trip_rise && opcode != OP_STATUS) begin
+          finish = 1'b1;
+          finish_status = ST_FAULT;
+        end else begin
+          finish = check_finish;
+          finish_status = check_status;
+        end
       end
       PH_LEASE: begin
-        if (in_fault) begin
+        if (fault_now) begin
           finish = 1'b1;
           finish_status = ST_FAULT;
         end else if (lease_lost) begin
@@ -333,7 +246,9 @@ module hdp_seq_slot
         end
       end
       PH_JOB: begin
-        if (job_abandon || (job_done && in_fault)) begin
+        // The engine's own status is dropped once the channel trips, also when it reports the
+        // trip itself (a capture returns CAPTURE_ABORT a cycle before it sees the abort).
+        if (job_abandon || (job_done && fault_now)) begin
           finish = 1'b1;
           finish_status = ST_FAULT;
         end else if (job_finished) begin
@@ -371,7 +286,7 @@ module hdp_seq_slot
         end
       end
       PH_ARM: begin
-        if (in_fault) begin
+        if (fault_now) begin
           finish = 1'b1;
           finish_status = ST_FAULT;
         end else if (late) begin
@@ -382,7 +297,7 @@ module hdp_seq_slot
       PH_TAG: begin
         if (tag_drop) begin
           finish = 1'b1;
-          finish_status = in_fault ? ST_FAULT : ST_TIMEOUT;
+          finish_status = fault_now ? ST_FAULT : ST_TIMEOUT;
         end
       end
       PH_FLIP: begin
@@ -477,7 +392,8 @@ module hdp_seq_slot
   assign commit_applied = flips_done && !rollback_q;
   assign rollback_applied = flips_done && rollback_q;
   assign verified = job_finished && measured && verify && !rose;
-  assign clearing = checking && check_finish && (check_status == ST_OK) && (opcode == OP_CLEAR);
+  assign clearing = checking && check_finish && (check_status == ST_OK) && (opcode == OP_CLEAR) &&
+      !trip_rise;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -579,8 +495,7 @@ module hdp_seq_slot
         live_ep_q <= FLOAT_ZERO;
       end
 
-      // A trip wins over a CLEAR in the same cycle, because the limit is still tripped.
-      if (plim_trip && !trip_q) state_q <= CH_FAULT;
+      if (trip_rise) state_q <= CH_FAULT;
     end
   end
 
@@ -600,7 +515,7 @@ module hdp_seq_slot
   end
 
   // BANK INTERFACE
-  assign arm = (phase_q == PH_ARM) && !in_fault && !late;
+  assign arm = (phase_q == PH_ARM) && !fault_now && !late;
   assign arm_at = rollback_q ? AT_NOW : hdp_commit_at_e'(arg_at);
   assign arm_sample = cmd_q.param;
   assign arm_lut = swap_lut_q;
@@ -610,11 +525,11 @@ module hdp_seq_slot
 
   // LEASE AND JOBS
   assign lease_capture = opcode inside {OP_CAPTURE, OP_VERIFY};
-  assign lease_request = (phase_q == PH_LEASE) && !in_fault && !lease_lost;
+  assign lease_request = (phase_q == PH_LEASE) && !fault_now && !lease_lost;
   assign buffer_running = (phase_q != PH_IDLE) && buffer_opcode;
   assign versions = versions_q;
 
-  assign job_request = (phase_q == PH_JOB) && !in_fault;
+  assign job_request = (phase_q == PH_JOB) && !fault_now;
   assign job = job_q;
   assign verify = unverified_q;
   assign ep_base = unverified_base_q;

@@ -15,6 +15,7 @@ Module            Function
 ================  ===================================================================================
 hdp_seq_queue     16-entry command queue, kept packed with the oldest entry at index 0
 hdp_seq_slot      one per channel: the running command and the adaptation state of the channel
+hdp_seq_check     dispatch checks of a slot's command, in the order of the specification
 hdp_seq_lease     capture buffer lease, its round-robin grant and timeout, and the buffer tag
 hdp_seq_engine    one per engine (capture, alignment, solver): round-robin grant from request to done
 hdp_seq_compl     completion FIFO and the order in which finished slots write it
@@ -107,8 +108,10 @@ Registers
 ---------
 
 ``hdp_regs_apb`` decodes a transfer in its address phase and registers ``prdata``, ``pready`` and
-``pslverr``, so a register access completes in its access phase with no wait state and ``pready`` is
-low in reset. Side effects (writes, the command push, the completion pop) are taken in the address
+``pslverr``, so a register access completes in its access phase with no wait state. ``pready`` and
+``pslverr`` are gated with ``rst_n``, so a reset that falls in a completion cycle does not complete
+the transfer. A master that still holds the access phase after reset sees it complete with wait
+states. Side effects (writes, the command push, the completion pop) are taken in the address
 phase. The push and the pop reach the sequencer one cycle later, which no following transfer can
 observe. A window read drives ``req`` of the capture or coefficient window until ``ack`` and then
 completes, with PSLVERR and zero data when ``err`` is set. A window write completes at once with
@@ -140,10 +143,15 @@ We made these choices and ask for them to be folded into the interface specifica
   the result of their job. CLEAR keeps these settings.
 * An ALIGN_RANGE result keeps the capture and the lease and clears the aligned flag.
 * CLEAR invalidates the capture of its channel, sets both version numbers to zero and sets the live EP
-  to zero. A trip in the same cycle as a CLEAR wins, so the channel is left in FAULT.
-* A trip seen while a command waits for the lease, an engine or a commit tag ends it with FAULT. A trip
-  after a rollback tag entered lets the rollback finish, and the command completes with ROLLED_BACK.
-  A trip seen only in the cycle the command completes does not change its status.
+  to zero.
+* A trip seen while a command runs ends it with FAULT, also in the cycle the command would complete
+  and whatever status the engine returns with its ``done``. The job's result is then dropped (no
+  capture, alignment, EP or staged candidate is recorded). Two commands are exempt. STATUS always
+  completes with OK, and a COMMIT or rollback whose tag has entered completes with its own status
+  (OK or ROLLED_BACK) once the stages have flipped.
+* A CLEAR that meets a rising trip in its own cycle changes nothing, sends no ``clear`` to the sample
+  path and completes with FAULT, so the trip is never released by that CLEAR. A CLEAR of a channel that
+  is already in FAULT clears it as usual.
 * The version that identity commits (version 0 after reset or CLEAR) never gets an EP, so the first
   convergence test compares the second and first kept polynomial versions.
 * A table test that passes moves TABLE to TRACKING and one that fails moves TRACKING back to TABLE. A
@@ -156,17 +164,73 @@ We made these choices and ask for them to be folded into the interface specifica
 Verification
 ------------
 
-The bound checkers ``hdp_seq_chk`` and ``hdp_regs_chk`` assert that the command queue and completion
-FIFO never overflow or underflow, that a slot is loaded only when free and frees only when its record
-is written (one record per dispatched command), that no younger entry of a channel is dispatched
-before an older one, that at most one channel holds the lease and only the owner starts buffer jobs,
-that an engine request holds its fields until accepted, that no solver job of a channel runs while its
-commit is armed, the APB rules (ready and error only in the access phase, stable address and data
-while waiting, ready low in reset), the window request handshake and the interrupt level.
+The bound checkers ``hdp_seq_chk`` and ``hdp_regs_chk`` run in every simulation. They assert:
 
-A unit bench with models of the engines, the ingress and the windows ran seven tests under Verilator
-with these checkers: register reset values and clamps, windows with wait states and errors, a
-bring-up with verification and rollback, three rounds to convergence, every BAD_COMMAND field,
-LATE and TIMEOUT, queue overflow and a full completion FIFO, faults in a capture and in a commit,
-four interleaved channels with the lease timeout, and a reset in mid-capture. All passed. It is not
-part of the project; the top-level tests cover these units.
+* the command queue and completion FIFO never overflow or underflow,
+* a slot is loaded only when free, stays busy until its record is written, and that record carries
+  the tag, opcode and channel of the command it was loaded with (one record per dispatched command),
+* no younger queue entry of a channel is dispatched before an older one,
+* at most one channel holds the lease and only the owner starts buffer jobs,
+* an engine request holds its fields until accepted, and no solver job of a channel runs while its
+  commit is armed,
+* no ``clear`` goes out in the cycle a trip of its channel rises,
+* the APB rules (ready and error only in the access phase and never in reset, stable address and data
+  while waiting), the window request handshake and the interrupt level.
+
+Unit bench
+~~~~~~~~~~
+
+``dv/unit/control`` runs both units in ``hdp_control_tb`` against Python models of the three engines,
+the ingress (one valid sample per cycle, tags and flips a fixed delay later) and the two windows. The
+capture model ends its job with CAPTURE_ABORT when its channel trips, as the capture unit does. The
+channel count is set with ``CONTROL_CHANNELS`` (default 4) and each count builds in its own folder.
+
+.. code-block:: sh
+
+   make test BENCHES=dv/unit/control
+   make test BENCHES=dv/unit/control SIM=verilator CONTROL_CHANNELS=8
+
+=========================  ===========================================================================
+Test                       Checks
+=========================  ===========================================================================
+test_registers             reset values, read-only and unmapped addresses, clamps, pulse port
+test_windows               wait states, window writes and refused accesses with PSLVERR
+test_bringup_and_rollback  lease, check order, VERIFY steps and baseline, rollback, STALE_CAPTURE
+test_convergence           three rounds, EP of the previous kept version, LMS refused
+test_solve_outcomes        SINGULAR, rollback by SOLVE to IDLE, CAPTURE_ABORT, ALIGN_RANGE
+test_errors_and_queue      BAD_CHANNEL, every BAD_COMMAND field, LATE, TIMEOUT, overflow, full FIFO
+test_fault                 trip in a capture and in a commit, FAULT refusals, CLEAR
+test_lease_interleave      every channel interleaved, lease timeout, queued command keeps the lease
+test_same_cycle_records    two commits flipping in one cycle, lower channel first (two or more channels)
+test_reset_midway          reset with commands queued and running, nothing comes back
+test_reset_in_access       reset in the completion cycle of a read
+=========================  ===========================================================================
+
+Proofs
+~~~~~~
+
+``formal/seq.sby`` holds three tasks at two channels. The properties are immediate assertions in
+``formal/seq_wrap.sv`` and ``formal/seq_parts.sv``, and the same rules are concurrent assertions in
+``hdp_seq_chk``. In every task a command's tag holds its slot (two bits) and the slot's push number.
+
+===========  ==========================  ====================================================================
+Task         Method                      Properties
+===========  ==========================  ====================================================================
+``system``   bounded, 12 cycles from     whole sequencer with free engines and sample path: one lease owner,
+             reset                       queue and FIFO bounds, a slot is busy exactly while its command has
+                                         no record (one record per dispatched command), the record is the
+                                         dispatched command's, and each slot's records are written in push
+                                         order with no gap and no repeat
+``queue``    induction, depth 1          queue alone with free slot availability: each slot's commands are
+                                         dispatched in push order with no gap and no repeat, only to a free
+                                         slot, and the count stays within 16
+``compl``    induction, depth 1          completion path alone: the FIFO never overflows, its count and head
+                                         agree with its pointers, and at most one held record is taken a cycle
+===========  ==========================  ====================================================================
+
+The ``queue`` proof states the whole queue content (each entry's number is its slot's dispatch
+number plus the count of older entries of that slot), which makes it 1-inductive. The ``system``
+environment keeps WAIT_TIMEOUT and LEASE_TIMEOUT below 4, the sample index and the EP at zero and
+argument B below 256, because these only steer single commands. The bounded depth is set by the
+solver time, which roughly triples with every further cycle. That the FIFO hands records out in the
+order they were written is checked by the unit bench and not by a proof.

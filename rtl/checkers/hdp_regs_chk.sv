@@ -29,7 +29,7 @@ module hdp_regs_chk
 
   // RESET
   a_ready_low_in_reset :
-  assert property (!rst_n |=> !pready);
+  assert property (!rst_n |-> !pready && !pslverr);
 
   // APB PROTOCOL
   a_ready_in_access :

@@ -3,7 +3,8 @@ module hdp_seq_chk
   import hdp_pkg::*;
 #(
     parameter int unsigned NUM_CHANNELS = 4,
-    localparam int unsigned ENGINES = 3
+    localparam int unsigned ENGINES = 3,
+    localparam int unsigned SLOTS = NUM_CHANNELS + 1
 ) (
     input logic clk,
     input logic rst_n,
@@ -16,20 +17,25 @@ module hdp_seq_chk
     input hdp_cmd_t       queue_entry     [CMD_QUEUE_DEPTH],
     input logic     [3:0] dispatch_index,
 
-    input logic [NUM_CHANNELS-1:0] record_valid,
-    input logic [NUM_CHANNELS-1:0] record_taken,
-    input logic [NUM_CHANNELS-1:0] slot_free,
-    input logic                    reject_busy,
-    input logic                    compl_pop,
-    input logic                    compl_valid,
-    input logic [             4:0] compl_count,
-    input logic                    compl_pushed,
+    input hdp_cmd_t dispatch_cmd,
+
+    input logic       [       SLOTS-1:0] record_valid,
+    input logic       [       SLOTS-1:0] record_taken,
+    input hdp_compl_t [       SLOTS-1:0] record,
+    input logic       [NUM_CHANNELS-1:0] slot_free,
+    input logic                          reject_busy,
+    input logic                          compl_pop,
+    input logic                          compl_valid,
+    input logic       [             4:0] compl_count,
+    input logic                          compl_pushed,
 
     input logic [NUM_CHANNELS-1:0] lease_held,
     input logic [NUM_CHANNELS-1:0] commit_armed,
     input logic [ENGINES-1:0][NUM_CHANNELS-1:0] engine_owned,
     input logic [NUM_CHANNELS-1:0] arm,
     input logic [NUM_CHANNELS-1:0] armed,
+    input logic [NUM_CHANNELS-1:0] clear,
+    input logic [NUM_CHANNELS-1:0] plim_trip,
 
     input logic     [ENGINES-1:0] job_req,
     input logic     [ENGINES-1:0] job_ready,
@@ -73,21 +79,45 @@ module hdp_seq_chk
   a_compl_bound :
   assert property (compl_count <= 5'(COMPL_FIFO_DEPTH));
 
-  // One record for every dispatched command: a slot is loaded only when free and becomes free
-  // again only when its record is taken.
-  for (genvar c = 0; c < NUM_CHANNELS; c++) begin : g_slot
-    a_load_free :
-    assert property (dispatch && dispatch_channel == 4'(c) |-> slot_free[c]);
-    a_free_after_record :
-    assert property (!slot_free[c] ##1 slot_free[c] |-> $past(record_taken[c]));
-    a_record_held :
-    assert property (record_valid[c] && !record_taken[c] |=> record_valid[c]);
-    a_taken_valid :
-    assert property (record_taken[c] |-> record_valid[c]);
-  end
+  // One record for every dispatched command: a slot is loaded only when free, stays busy until
+  // its record is written, and that record is the one of the command it was loaded with.
+  logic [SLOTS-1:0] slot_busy;
+  logic [SLOTS-1:0] loading;
+  logic [SLOTS-1:0] outstanding_q;
+  hdp_cmd_t [SLOTS-1:0] loaded_q;
 
-  a_reject_free :
-  assert property (dispatch && dispatch_channel >= 4'(NUM_CHANNELS) |-> !reject_busy);
+  assign slot_busy = {reject_busy, ~slot_free};
+
+  for (genvar s = 0; s < SLOTS; s++) begin : g_record
+    if (s < NUM_CHANNELS) begin : g_channel
+      assign loading[s] = dispatch && dispatch_channel == 4'(s);
+    end else begin : g_reject
+      assign loading[s] = dispatch && dispatch_channel >= 4'(NUM_CHANNELS);
+    end
+
+    always_ff @(posedge clk) begin
+      if (!rst_n) outstanding_q[s] <= 1'b0;
+      else if (loading[s]) outstanding_q[s] <= 1'b1;
+      else if (record_taken[s]) outstanding_q[s] <= 1'b0;
+    end
+
+    always_ff @(posedge clk) begin
+      if (loading[s]) loaded_q[s] <= dispatch_cmd;
+    end
+
+    a_load_free :
+    assert property (loading[s] |-> !slot_busy[s]);
+    a_busy_outstanding :
+    assert property (slot_busy[s] == outstanding_q[s]);
+    a_record_held :
+    assert property (record_valid[s] && !record_taken[s] |=> record_valid[s]);
+    a_taken_valid :
+    assert property (record_taken[s] |-> record_valid[s] && outstanding_q[s]);
+    a_record_of_command :
+    assert property (record_taken[s] |->
+                     record[s].tag == loaded_q[s].tag && record[s].opcode == loaded_q[s].opcode &&
+                     record[s].channel == loaded_q[s].channel[CHANNEL_W-1:0]);
+  end
 
   // LEASE
   a_one_lease_owner :
@@ -109,6 +139,9 @@ module hdp_seq_chk
     assert property (!(engine_owned[ENGINE_SOLVE][c] && commit_armed[c]));
     a_arm_idle :
     assert property (arm[c] |-> !armed[c]);
+    // a CLEAR never releases a trip that rises in its own cycle
+    a_no_clear_on_trip :
+    assert property (clear[c] |-> !(plim_trip[c] && !$past(plim_trip[c])));
   end
 
 endmodule
@@ -125,8 +158,10 @@ bind hdp_seq hdp_seq_chk #(
     .dispatch_channel(dispatch_cmd.channel),
     .queue_entry(u_queue.entry_q),
     .dispatch_index(u_queue.pick),
-    .record_valid(record_valid[NUM_CHANNELS-1:0]),
-    .record_taken(record_taken[NUM_CHANNELS-1:0]),
+    .dispatch_cmd(dispatch_cmd),
+    .record_valid(record_valid),
+    .record_taken(record_taken),
+    .record(record),
     .slot_free(slot_free),
     .reject_busy(reject_busy_q),
     .compl_pop(cmd.compl_pop),
@@ -138,6 +173,8 @@ bind hdp_seq hdp_seq_chk #(
     .engine_owned(engine_owned),
     .arm(bank.arm),
     .armed(bank.armed),
+    .clear(bank.clear),
+    .plim_trip(plim_trip),
     .job_req({solve_job.req, align_job.req, cap_job.req}),
     .job_ready({solve_job.ready, align_job.ready, cap_job.ready}),
     .job({solve_job.job, align_job.job, cap_job.job})
