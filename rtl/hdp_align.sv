@@ -130,6 +130,7 @@ module hdp_align
   logic [39:0] sum_e;
 
   logic accept;
+  logic job_running;  // an ALIGN job, not a stream
   logic buffer_ok;
   logic [CAP_LEN_W-1:0] corr_len;
   logic signed [COV_W+1:0] cov_difference;
@@ -143,7 +144,10 @@ module hdp_align
   // A job waits until the reads of an aborted job have left the search pipeline.
   assign job.ready = (state_q == AL_IDLE) && !stream.req && (drain_q == '0);
   assign accept = job.req && job.ready;
-  assign job.busy = (state_q != AL_IDLE) && (state_q != AL_STREAM);
+  assign job_running = (state_q != AL_IDLE) && (state_q != AL_STREAM);
+
+  // A stream counts as busy because it reads the capture memories for the solver.
+  assign job.busy = (state_q != AL_IDLE);
   assign job.ep = FLOAT_ZERO;
   assign job.ep_rose = 1'b0;
   assign job.ep_close = 1'b0;
@@ -468,7 +472,7 @@ module hdp_align
         default: state_q <= AL_IDLE;
       endcase
 
-      if (job.abort && job.busy) begin
+      if (job.abort && job_running) begin
         reading_q <= 1'b0;
         job.done <= 1'b1;
         job.status <= ST_FAULT;

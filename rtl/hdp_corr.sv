@@ -35,6 +35,9 @@ module hdp_corr
   logic read_slot_q;
   logic stream_slot_q;
   logic streaming_q;
+  logic [CAP_LEN_W-1:0] remaining_q;  // stream samples still owed to the running pass
+  logic stream_sample;
+  logic stream_end;
   logic accept;
 
   // STREAM INPUT
@@ -61,6 +64,11 @@ module hdp_corr
   assign pass.ready = !slot_busy_q[write_slot_q] && !streaming_q;
   assign accept = pass.req && pass.ready;
 
+  // The pass ends on its own sample count as well as on last, so a stream that ends early or late
+  // cannot hold the correlator.
+  assign stream_sample = streaming_q && !stream.req && stream.valid;
+  assign stream_end = stream_sample && (stream.last || (remaining_q == CAP_LEN_W'(1)));
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       slot_busy_q <= '0;
@@ -68,6 +76,7 @@ module hdp_corr
       read_slot_q <= 1'b0;
       stream_slot_q <= 1'b0;
       streaming_q <= 1'b0;
+      remaining_q <= '0;
       stream.req <= 1'b0;
     end else begin
       if (accept) begin
@@ -75,12 +84,14 @@ module hdp_corr
         write_slot_q <= !write_slot_q;
         stream_slot_q <= write_slot_q;
         streaming_q <= 1'b1;
+        remaining_q <= pass.count + CAP_LEN_W'(WARM);
         stream.req <= 1'b1;
       end else if (stream.req && stream.ready) begin
         stream.req <= 1'b0;
       end
 
-      if (streaming_q && !stream.req && stream.valid && stream.last) streaming_q <= 1'b0;
+      if (stream_sample) remaining_q <= remaining_q - 1'b1;
+      if (stream_end) streaming_q <= 1'b0;
 
       if (sum_valid[0]) begin
         slot_busy_q[read_slot_q] <= 1'b0;
@@ -116,14 +127,14 @@ module hdp_corr
     end else begin
       flags_q <= '0;
       if (accept) index_q <= '0;
-      if (streaming_q && !stream.req && stream.valid) begin
+      if (stream_sample) begin
         index_q <= index_q + 1'b1;
         flags_q[F_VALID] <= 1'b1;
         /* verilator lint_off UNSIGNED */  // always true at MEMORY_DEPTH 1, where no sample warms up
         flags_q[F_ACCUMULATE] <= (index_q >= CAP_LEN_W'(WARM));
         /* verilator lint_on UNSIGNED */
         flags_q[F_FIRST] <= (index_q == CAP_LEN_W'(WARM));
-        flags_q[F_LAST] <= stream.last;
+        flags_q[F_LAST] <= stream_end;
         flags_q[F_SLOT] <= stream_slot_q;
       end
     end

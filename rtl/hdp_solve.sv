@@ -20,7 +20,6 @@ module hdp_solve
 );
 
   localparam int unsigned NUM_COEFS = POLY_ORDER * MEMORY_DEPTH;
-  localparam int unsigned PAD_CYCLES = WRITE_AFTER_ISSUE + 1;  // a read then sees the last write
   localparam int unsigned MATRIX_ROWS = NUM_COEFS > 8 ? NUM_COEFS : 8;  // node values need 8 rows
   localparam int unsigned WS_ROWS = MATRIX_ROWS + VECTOR_ROWS;
   localparam int unsigned WS_DEPTH = WS_ROWS << WS_COL_W;
@@ -35,24 +34,11 @@ module hdp_solve
 
   typedef logic signed [BOUND_W-1:0] bound_t;
 
-  typedef enum logic [3:0] {
-    SS_IDLE,
-    SS_DECODE,
-    SS_LOOP_START,
-    SS_ISSUE,
-    SS_DRAIN,
-    SS_PASS,
-    SS_LOAD,
-    SS_TABLE,
-    SS_STORE,
-    SS_FINISH
-  } state_e;
-
   // JOB REGISTERS
-  state_e state;
-  logic [UPC_W-1:0] upc;
-  uinstr_t rom_instr;
+  solve_state_e state;
+  /* verilator lint_off UNUSEDSIGNAL */  // control fields are read by the sequencer
   uinstr_t ui;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic [CHANNEL_W-1:0] run_channel;
   logic [CAP_LEN_W-1:0] run_len;
   hdp_solve_mode_e run_mode;
@@ -62,60 +48,16 @@ module hdp_solve
   logic run_ep_prev_valid;
   logic [FP_W-1:0] lambda;
 
-  logic [UPC_W-1:0] upc_solve;
-
-  hdp_solve_ucode u_ucode (
-      .upc(upc),
-      .instr(rom_instr),
-      .upc_solve(upc_solve)
-  );
-
-  // LOOP COUNTERS
+  // LOOP NEST
+  /* verilator lint_off UNUSEDSIGNAL */  // the working store takes the low bits
   bound_t loop_j;
-  bound_t loop_k;
   bound_t loop_i;
+  /* verilator lint_on UNUSEDSIGNAL */
+  bound_t loop_k;
+  bound_t k_first;
+  logic i_active;
   logic [5:0] node;  // i_hi, the slow companion of i
   logic [1:0] tap;  // i_lo, i modulo M
-  logic [ITER_W-1:0] slot;
-
-  function automatic bound_t bound_value(input bound_e sel, input bound_t j, input bound_t k);
-    unique case (sel)
-      BD_ZERO: bound_value = '0;
-      BD_J: bound_value = j;
-      BD_J_INC: bound_value = j + 1'b1;
-      BD_J_DEC: bound_value = j - 1'b1;
-      BD_K_INC: bound_value = k + 1'b1;
-      BD_N_DEC: bound_value = bound_t'(NUM_COEFS - 1);
-      BD_KO_DEC: bound_value = bound_t'(POLY_ORDER - 1);
-      BD_KO_SUB2: bound_value = bound_t'(POLY_ORDER - 2);
-      BD_NODES: bound_value = bound_t'(POLY_NODES * MEMORY_DEPTH - 1);
-      default: bound_value = '0;
-    endcase
-  endfunction
-
-  bound_t k_first;
-  bound_t k_last;
-  bound_t k_next;
-  bound_t i_first_now;
-  bound_t i_first_next;
-  bound_t i_last;
-  logic   k_empty;
-  logic   k_final;
-  logic   i_active;
-  logic   pass_over;
-
-  always_comb begin
-    k_first = bound_value(ui.k_down ? ui.k_hi : ui.k_lo, loop_j, loop_k);
-    k_last = bound_value(ui.k_down ? ui.k_lo : ui.k_hi, loop_j, loop_k);
-    k_empty = ui.k_down ? (k_first < k_last) : (k_first > k_last);
-    k_final = loop_k == k_last;
-    k_next = ui.k_down ? loop_k - 1'b1 : loop_k + 1'b1;
-    i_first_now = bound_value(ui.i_lo, loop_j, k_first);
-    i_first_next = bound_value(ui.i_lo, loop_j, k_next);
-    i_last = bound_value(ui.i_hi, loop_j, loop_k);
-    i_active = loop_i <= i_last;
-    pass_over = !i_active && !(ui.pad && (slot < ITER_W'(PAD_CYCLES)));
-  end
 
   // ADDRESS GENERATORS
   typedef logic [WS_ROW_W-1:0] index_t;
@@ -255,7 +197,9 @@ module hdp_solve
   logic ws_write;
   logic [WS_PHYS_W-1:0] ws_write_addr;
   hdp_cfloat_t ws_write_data;
+  /* verilator lint_off UNUSEDSIGNAL */  // the upper bits count table nodes in the sequencer
   logic [ITER_W-1:0] move_index;  // LOAD, TABLE and STORE element counter
+  /* verilator lint_on UNUSEDSIGNAL */
   logic [5:0] move_node;
   logic [1:0] move_tap;
 
@@ -559,6 +503,7 @@ module hdp_solve
   logic pass_we;
   logic [WS_ADDR_W-1:0] pass_addr;
   hdp_cfloat_t pass_data;
+  logic pass_pending;
   logic cancel;
 
   hdp_solve_pass #(
@@ -568,6 +513,7 @@ module hdp_solve
       .rst_n(rst_n),
       .start(pass_start),
       .cancel(cancel),
+      .pending(pass_pending),
       .with_ep(ui.flag),
       .ep_only(ui.pad),
       .basis_on_x(ui.basis_on_x),
@@ -598,7 +544,8 @@ module hdp_solve
   end
 
   // The port is registered because it fans out to every register-file tile of the three copies.
-  // A write in the cycle of an abort is dropped, so the store is idle once the job has ended.
+  // A write in the cycle of an abort is dropped. FMA results still in flight are written before the
+  // aborted job gives its done, so the store is idle once the job has ended.
   always_ff @(posedge clk) begin
     if (!rst_n) ws_write <= 1'b0;
     else ws_write <= ws_we && !cancel;
@@ -658,186 +605,47 @@ module hdp_solve
   assign tbl_wr.data = '{q: fixed_im, i: fixed_re};
 
   // SEQUENCER
-  logic move_last;
-  logic branch_taken;
-
-  assign cancel = job.abort && (state != SS_IDLE);
-  assign store_rd_en = (state == SS_LOAD) && !cancel;
-  assign job_start = job.req && (state == SS_IDLE);
-
-  always_comb begin
-    unique case (state)
-      SS_LOAD, SS_STORE: move_last = move_index == ITER_W'(NUM_COEFS - 1);
-      default: move_last = move_index == ITER_W'(POLY_NODES * MEMORY_DEPTH - 1);
-    endcase
-    unique case (ui.branch)
-      BR_SINGULAR: branch_taken = flag_singular;
-      BR_ROSE: branch_taken = flag_rose;
-      BR_NOT_VERIFY: branch_taken = !run_verify;
-      BR_ILA: branch_taken = run_mode == MODE_ILA;
-      default: branch_taken = 1'b1;
-    endcase
-  end
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      state <= SS_IDLE;
-      upc <= '0;
-      job.done <= 1'b0;
-      job.status <= ST_OK;
-      pass_start <= 1'b0;
-      load_pending <= 1'b0;
-      store_wr_en <= 1'b0;
-    end else begin
-      job.done <= 1'b0;
-      pass_start <= 1'b0;
-      load_pending <= store_rd_en;
-      store_wr_en <= state == SS_STORE;
-
-      if (cancel) begin
-        state <= SS_IDLE;
-        job.done <= 1'b1;
-        job.status <= ST_FAULT;
-        load_pending <= 1'b0;
-        store_wr_en <= 1'b0;
-      end else begin
-        unique case (state)
-          SS_IDLE: begin
-            if (job.req) begin
-              unique case (job.job.kind)
-                JOB_SOLVE: begin
-                  upc   <= upc_solve;
-                  state <= SS_DECODE;
-                end
-                JOB_EP: begin
-                  upc   <= '0;
-                  state <= SS_DECODE;
-                end
-                default: begin
-                  job.status <= ST_BAD_COMMAND;
-                  state <= SS_FINISH;
-                end
-              endcase
-            end
-          end
-
-          SS_DECODE: begin
-            unique case (rom_instr.kind)
-              UK_VEC: state <= SS_LOOP_START;
-              UK_JSET: upc <= upc + 1'b1;
-              UK_JNEXT, UK_BRANCH: ;
-              UK_PASS: begin
-                pass_start <= 1'b1;
-                state <= SS_PASS;
-              end
-              UK_LOAD: state <= SS_LOAD;
-              UK_TABLE: state <= SS_TABLE;
-              UK_STORE: state <= SS_STORE;
-              default: begin
-                unique case (rom_instr.kind)
-                  UK_DONE_SINGULAR: job.status <= ST_SINGULAR;
-                  UK_DONE_ROLLED_BACK: job.status <= ST_ROLLED_BACK;
-                  default: job.status <= ST_OK;
-                endcase
-                state <= SS_FINISH;
-              end
-            endcase
-            if (rom_instr.kind == UK_BRANCH || rom_instr.kind == UK_JNEXT) state <= SS_DRAIN;
-          end
-
-          SS_LOOP_START: state <= k_empty ? SS_DRAIN : SS_ISSUE;
-
-          SS_ISSUE: if (pass_over && k_final) state <= SS_DRAIN;
-
-          SS_DRAIN: begin
-            if (outstanding == '0) begin
-              state <= SS_DECODE;
-              if (ui.kind == UK_BRANCH && branch_taken) upc <= ui.target;
-              else if (ui.kind == UK_JNEXT && ui.flag && (loop_j != 0)) upc <= ui.target;
-              else if (ui.kind == UK_JNEXT && !ui.flag && (loop_j != bound_t'(NUM_COEFS - 1)))
-                upc <= ui.target;
-              else upc <= upc + 1'b1;
-            end
-          end
-
-          SS_PASS: if (pass_finished) state <= SS_DRAIN;
-
-          SS_LOAD: if (move_last) state <= SS_DRAIN;
-
-          SS_TABLE: if (move_last) state <= SS_DRAIN;
-
-          SS_STORE: if (move_last) state <= SS_DRAIN;
-
-          SS_FINISH: begin
-            job.done <= 1'b1;
-            state <= SS_IDLE;
-          end
-
-          default: state <= SS_IDLE;
-        endcase
-      end
-    end
-  end
-
-  // Table writes drain two cycles after the last read, within the drain wait of the next
-  // instruction, which waits on nothing else after TABLE.
-  always_ff @(posedge clk) begin
-    if (state == SS_DECODE) ui <= rom_instr;
-    if (state == SS_DECODE && rom_instr.kind == UK_TABLE) table_replica <= rom_instr.flag;
-    load_index  <= move_index[COEF_INDEX_W-1:0];
-    store_index <= move_index[COEF_INDEX_W-1:0];
-  end
-
-  // LOOP AND ELEMENT COUNTERS
-  always_ff @(posedge clk) begin
-    if (state == SS_DECODE && rom_instr.kind == UK_JSET) begin
-      loop_j <= rom_instr.flag ? bound_t'(NUM_COEFS - 1) : '0;
-    end else if (state == SS_DRAIN && outstanding == '0 && ui.kind == UK_JNEXT) begin
-      if (ui.flag && (loop_j != 0)) loop_j <= loop_j - 1'b1;
-      else if (!ui.flag && (loop_j != bound_t'(NUM_COEFS - 1))) loop_j <= loop_j + 1'b1;
-    end
-
-    if (state == SS_LOOP_START) begin
-      loop_k <= k_first;
-      loop_i <= i_first_now;
-      slot <= '0;
-      node <= '0;
-      tap <= '0;
-    end else if (state == SS_ISSUE) begin
-      if (pass_over) begin
-        loop_k <= k_next;
-        loop_i <= i_first_next;
-        slot <= '0;
-        node <= '0;
-        tap <= '0;
-      end else begin
-        slot <= slot + 1'b1;
-        if (i_active) begin
-          loop_i <= loop_i + 1'b1;
-          if (tap == 2'(MEMORY_DEPTH - 1)) begin
-            tap  <= '0;
-            node <= node + 1'b1;
-          end else begin
-            tap <= tap + 1'b1;
-          end
-        end
-      end
-    end
-
-    if (state == SS_DECODE) begin
-      move_index <= '0;
-      move_node  <= '0;
-      move_tap   <= '0;
-    end else if (state == SS_LOAD || state == SS_TABLE || state == SS_STORE) begin
-      move_index <= move_index + 1'b1;
-      if (move_tap == 2'(MEMORY_DEPTH - 1)) begin
-        move_tap  <= '0;
-        move_node <= move_node + 1'b1;
-      end else begin
-        move_tap <= move_tap + 1'b1;
-      end
-    end
-  end
+  hdp_solve_seq #(
+      .POLY_ORDER(POLY_ORDER),
+      .MEMORY_DEPTH(MEMORY_DEPTH),
+      .ITER_W(ITER_W)
+  ) u_seq (
+      .clk(clk),
+      .rst_n(rst_n),
+      .job_req(job.req),
+      .job_kind(job.job.kind),
+      .job_abort(job.abort),
+      .job_start(job_start),
+      .cancel(cancel),
+      .done(job.done),
+      .status(job.status),
+      .state(state),
+      .ui(ui),
+      .outstanding_zero(outstanding == '0),
+      .pass_finished(pass_finished),
+      .pass_pending(pass_pending),
+      .flag_singular(flag_singular),
+      .flag_rose(flag_rose),
+      .run_verify(run_verify),
+      .run_mode(run_mode),
+      .loop_i(loop_i),
+      .loop_j(loop_j),
+      .loop_k(loop_k),
+      .k_first(k_first),
+      .i_active(i_active),
+      .node(node),
+      .tap(tap),
+      .move_index(move_index),
+      .move_node(move_node),
+      .move_tap(move_tap),
+      .load_index(load_index),
+      .store_index(store_index),
+      .table_replica(table_replica),
+      .pass_start(pass_start),
+      .load_pending(load_pending),
+      .store_rd_en(store_rd_en),
+      .store_wr_en(store_wr_en)
+  );
 
   // JOB INTERFACE
   always_ff @(posedge clk) begin

@@ -10,6 +10,7 @@ module hdp_solve_pass
 
     input  logic                 start,       // pulse
     input  logic                 cancel,      // stop at once
+    output logic                 pending,     // an accepted pass has not returned its done
     input  logic                 with_ep,
     input  logic                 ep_only,
     input  logic                 basis_on_x,
@@ -58,7 +59,7 @@ module hdp_solve_pass
   logic [LANE_W-1:0] lane;
   logic [LANE_W:0] write_lane;
   logic ep_second;  // second word of the EP lane
-  logic swallow;  // a done still owed by an aborted pass
+  logic in_flight;  // accepted by the correlator, done not yet seen
   lane_t [CORR_LANES-1:0] lanes;
   hdp_cfloat_t [CORR_LANES-1:0] results;
   logic run_basis_on_x;
@@ -98,20 +99,22 @@ module hdp_solve_pass
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       state <= PS_IDLE;
-      swallow <= 1'b0;
+      in_flight <= 1'b0;
       finished <= 1'b0;
     end else begin
       finished <= 1'b0;
-      if (pass.done && (state != PS_WAIT)) swallow <= 1'b0;
+
+      // A pass accepted in the cycle of a cancel is tracked as well, so the solver can wait for it.
+      if (pass.req && pass.ready) in_flight <= 1'b1;
+      else if (pass.done) in_flight <= 1'b0;
 
       if (cancel) begin
-        if (state == PS_WAIT) swallow <= 1'b1;
         state <= PS_IDLE;
       end else begin
         unique case (state)
           PS_IDLE: if (start) state <= PS_FILL;
           PS_FILL: if ((32'(lane) == CORR_LANES - 1) || (next_entry == EN_END)) state <= PS_REQUEST;
-          PS_REQUEST: if (pass.ready && !swallow) state <= PS_WAIT;
+          PS_REQUEST: if (pass.ready) state <= PS_WAIT;
           PS_WAIT: if (pass.done) state <= PS_WRITE;
           PS_WRITE: begin
             if (32'(write_lane) == CORR_LANES - 1 && !(lanes[write_lane[LANE_W-1:0]].op ==
@@ -174,7 +177,8 @@ module hdp_solve_pass
   end
 
   // PASS REQUEST
-  assign pass.req = (state == PS_REQUEST) && !swallow;
+  assign pass.req = (state == PS_REQUEST) && !in_flight;
+  assign pending = in_flight;
   assign pass.basis_on_x = run_basis_on_x;
   assign pass.count = len;
   assign pass.lane = lanes;

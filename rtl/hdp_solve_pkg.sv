@@ -136,4 +136,18 @@ package hdp_solve_pkg;
     logic basis_on_x;
   } uinstr_t;
 
+  typedef enum logic [3:0] {
+    SS_IDLE,
+    SS_DECODE,
+    SS_LOOP_START,
+    SS_ISSUE,
+    SS_DRAIN,
+    SS_PASS,
+    SS_LOAD,
+    SS_TABLE,
+    SS_STORE,
+    SS_FINISH,
+    SS_ABORT
+  } solve_state_e;
+
 endpackage

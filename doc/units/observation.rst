@@ -163,11 +163,19 @@ request is accepted (``ready``) once the reads of the previous one have finished
 both follow one another. The replica runs with the tables the solver wrote through ``tbl_wr`` with
 ``replica = 1``.
 
+The alignment engine reports ``busy`` from the acceptance of a stream request until its last read,
+as it does during an ALIGN job, because the stream reads the capture memories. The capture window is
+refused meanwhile. ``abort`` acts only on an ALIGN job. A stream always runs to its end, and the
+solver waits for the pass that started it before it ends an aborted job, so the capture buffer lease
+is never released while a stream reads.
+
 Basis and accumulation
 ----------------------
 
 A pass of ``count`` samples asks the stream for s = 4 - M and c = count + M - 1, so the first M - 1
-samples only fill the memory taps and the sums run over n = 0 .. count-1. The basis signal is
+samples only fill the memory taps and the sums run over n = 0 .. count-1. hdp_corr counts the
+samples it receives and ends the pass on the c-th one, or on ``last`` should that come first, so a
+stream that does not mark its end cannot hold the correlator. The basis signal is
 s = x_al when ``basis_on_x`` is set, else y~.
 
 Envelope and polynomials
@@ -267,6 +275,8 @@ The bound checkers hold these properties in simulation:
 * an observation word is written only under the grant, with a valid sample whose tag equals the
   granted channel,
 * an alignment job reads only a valid buffer of its own channel,
+* every read of the capture memories falls in a cycle with the alignment engine ``busy``,
+* ``last`` comes exactly with the c-th sample of a pass, and no stream sample arrives outside a pass,
 * stream and pass requests stay asserted until ``ready`` and their fields are stable meanwhile,
 * ``done`` of a pass follows an accepted pass, one for one,
 * ``s_axis_obs_tready`` is low in every cycle with ``rst_n`` low and high otherwise, but for the
@@ -301,6 +311,8 @@ test_align_abort               abort in the search, and the next ALIGN is not di
 test_reset_mid_capture         tready in and after reset, empty buffer, capture in the first
                                cycle out of reset
 test_corr_passes               every lane operation, basis on y~ and on x_al, loaded replica
+test_pass_holds_buffer         a pass with no solver job: busy over every stream read, window
+                               refused, then capture, ALIGN and pass of another channel
 test_cycle_counts              the cycle counts of the table above
 =============================  ===============================================================
 

@@ -47,6 +47,10 @@ sign of ``ai`` flips in both. The latency is ``LAT_CFMA`` = 14 cycles.
 Microcode
 ---------
 
+The sequencer ``hdp_solve_seq`` steps through the program, runs the loop nest of each instruction and
+the element counters of LOAD, TABLE and STORE, and waits for passes and for the FMA pipeline to
+drain. The datapath in ``hdp_solve`` turns its indices into working-store addresses.
+
 ``scripts/gen_solve_roms.py`` assembles the programs into ``rtl/hdp_solve_ucode.sv`` and writes the
 seed, basis and node constants into ``rtl/hdp_solve_rom.sv``. Both files are committed. A ``VEC``
 instruction names three operands, a destination, two loop ranges (``k`` outer, ``i`` inner) and
@@ -251,11 +255,20 @@ Of the solver area, 4,128 um2 are the fifteen 128 x 64 register-file tiles of th
 Abort
 -----
 
-``job.abort`` while a job runs ends it in the next cycle with FAULT. Table and store writes stop at
-once, so nothing is written after the cycle in which the abort is seen. A pass that hdp_corr has
-accepted is finished there, and its ``done`` is swallowed before the next job may request a pass.
-The shadow copy keeps its contents and its identity flag, because the store is written only by the
-last instruction of a job.
+``job.abort`` while a job runs stops the job at once. Table and store writes stop in the cycle in
+which the abort is seen, and no further pass is requested. The job keeps ``busy`` and gives its
+``done`` with FAULT only when nothing of it is left running:
+
+* a pass that hdp_corr has accepted, including one accepted in the cycle of the abort, has returned
+  its ``done``,
+* every FMA operation that was issued has written its result.
+
+The stream of an accepted pass still reads the capture memories, so the sequencer keeps the solver,
+and with it the capture buffer lease, until that pass has ended. ``done`` comes two cycles after the
+abort when no pass is outstanding, and two cycles after the pass ``done`` otherwise, so at most one
+pass later. An abort in the cycle of a pass ``done``
+needs no wait, and the next job requests its passes as usual. The shadow copy keeps its contents and
+its identity flag, because the store is written only by the last instruction of a job.
 
 Verification
 ------------
@@ -272,5 +285,6 @@ target of p from the replica tables that the solver last wrote, so the second fi
 ``numpy.linalg.lstsq`` with the same lambda (relative error at most 1e-3 where the equilibrated R
 has a condition number of at most 1e3), the tables with the coefficients (2 LSB), zero and
 single-tone captures with SINGULAR and no write, EP, rise and close, the rolled-back SOLVE, aborts in
-a pass and in the table writes, the window, and every FMA of a solve against softfloat.
+a pass, in the cycle a pass is accepted, in the cycle a pass returns and in the table writes (each
+followed by a full job), the window, and every FMA of a solve against softfloat.
 ``dv/unit/solve_km28`` runs the same tests at order 7 and depth 4.

@@ -5,6 +5,7 @@ module hdp_align_chk
     input logic                 clk,
     input logic                 rst_n,
     input logic                 job_busy,
+    input logic                 job_running,
     input logic                 job_done,
     input logic                 capmem_req,
     input logic                 buf_valid,
@@ -27,7 +28,10 @@ module hdp_align_chk
   // BUFFER OWNERSHIP
   job_reads_own_buffer :
   assert property (@(posedge clk) disable iff (!rst_n)
-      job_busy && capmem_req |-> buf_valid && buf_channel == job_channel);
+      job_running && capmem_req |-> buf_valid && buf_channel == job_channel);
+
+  reads_counted_busy :
+  assert property (@(posedge clk) disable iff (!rst_n) capmem_req |-> job_busy);
 
   // STREAM
   stream_not_during_job :
@@ -45,6 +49,7 @@ bind hdp_align hdp_align_chk u_align_chk (
     .clk(clk),
     .rst_n(rst_n),
     .job_busy(job.busy),
+    .job_running(job_running),
     .job_done(job.done),
     .capmem_req(capmem.req),
     .buf_valid(capmem.buf_valid),

@@ -11,7 +11,11 @@ module hdp_corr_chk
     input logic                  pass_req,
     input logic                  pass_ready,
     input logic [ CAP_LEN_W-1:0] pass_count,
-    input logic                  pass_done
+    input logic                  pass_done,
+    input logic                  stream_valid,
+    input logic                  stream_last,
+    input logic                  stream_sample,
+    input logic [ CAP_LEN_W-1:0] remaining
 );
 
   logic [1:0] in_flight_q;
@@ -31,6 +35,14 @@ module hdp_corr_chk
   ) && $stable(
       stream_count
   ));
+
+  // STREAM LENGTH
+  last_on_final_sample :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      stream_sample |-> stream_last == (remaining == CAP_LEN_W'(1)));
+
+  samples_only_in_pass :
+  assert property (@(posedge clk) disable iff (!rst_n) stream_valid |-> stream_sample);
 
   // PASSES
   pass_request_held :
@@ -62,5 +74,9 @@ bind hdp_corr hdp_corr_chk u_corr_chk (
     .pass_req(pass.req),
     .pass_ready(pass.ready),
     .pass_count(pass.count),
-    .pass_done(pass.done)
+    .pass_done(pass.done),
+    .stream_valid(stream.valid),
+    .stream_last(stream.last),
+    .stream_sample(stream_sample),
+    .remaining(remaining_q)
 );

@@ -7,6 +7,7 @@ import os
 import numpy as np
 
 import cocotb
+from cocotb.triggers import FallingEdge
 
 import obs_model as model
 from obs_bench import ObsBench, float_bits, rng_for
@@ -388,6 +389,54 @@ def check_against_float(samples, count, depth, order, lanes, basis_on_x, results
         got = complex(model.binary32_value(results[lane][0]), model.binary32_value(results[lane][1]))
         tolerance = 0.02 * scale + 0.01 * abs(reference)
         assert abs(got - reference) <= tolerance, f"lane {lane} {op}: {got} vs NumPy {reference}"
+
+
+@cocotb.test()
+async def test_pass_holds_buffer(dut):
+    """A pass left running by an aborted solver job keeps the alignment engine busy for every read
+    of its stream, refuses the window, and the capture, ALIGN and pass of another channel that
+    follow it are bit-exact."""
+    bench = await new_bench(dut)
+    attach(bench, 1, Scenario("hold first", delay=3.3, gain=0.9))
+    attach(bench, 0, Scenario("hold second", delay=-7.6, gain=1.1 * cmath.exp(0.3j), noise=0.0005))
+    ref, obs, _, _ = await capture_and_read(bench, 1, 1024)
+    expected, _ = await align_case(bench, ref, obs, 1024, 8)
+    assert expected.status == ST_OK
+    lanes = [(model.LANE_R, 0, 3), (model.LANE_P, 2, 0), (model.LANE_R, 1, 1), (model.LANE_EP, 0, 0)]
+
+    reads = []
+    unguarded = []
+
+    async def watch():
+        while True:
+            await FallingEdge(dut.clk)
+            engine = dut.u_align
+            if (int(engine.reading_q.value) and not int(engine.search_reads_q.value)
+                    and not int(engine.gain_reads_q.value)):
+                reads.append(bench.cycle)
+                if not int(dut.align_busy.value):
+                    unguarded.append(bench.cycle)
+
+    watcher = cocotb.start_soon(watch())
+    running = cocotb.start_soon(run_pass(bench, ref, obs, ref, expected, 1024, lanes))
+    await bench.cycles(600)
+    window = bench.window_read(100)
+    data, err = await bench.wait(window)
+    assert err == 1 and data == 0, "window read during the stream must fail with zero data"
+    align = bench.align(1, 8)
+    _, _, request = await running
+    watcher.cancel()
+    assert await bench.wait(align) == ST_OK
+    dut._log.info(f"{len(reads)} stream reads, pass done in cycle {request.done}, "
+                  f"next ALIGN accepted in cycle {align.accepted}")
+    assert len(reads) == 1024 + bench.depth - 1 + 25, f"{len(reads)} stream reads"
+    assert not unguarded, f"{len(unguarded)} reads with the alignment engine idle"
+    assert align.accepted > reads[-1], "ALIGN accepted while the stream was reading"
+
+    ref, obs, _, _ = await capture_and_read(bench, 0, 512)
+    expected, _ = await align_case(bench, ref, obs, 512, 16, channel=0)
+    assert expected.status == ST_OK
+    await run_pass(bench, ref, obs, ref, expected, 512, lanes)
 
 
 # CYCLE COUNTS

@@ -169,6 +169,8 @@ class Bench:
         self.dut = dut
         self.correlator = None
         self.pass_busy = False
+        self.abort_at = None  # ("accept" or "done", pass number): abort in that cycle of the pass
+        self.pass_done_cycles = []
         self.table_writes = []
         self.replica_tables = np.zeros((MEMORY_DEPTH, NODES), dtype=complex)
         self.fma_checked = 0
@@ -196,6 +198,13 @@ class Bench:
     def cycle(self):
         return int(get_sim_time(unit="ps")) // CLOCK_PS
 
+    def abort_in(self, event):
+        if self.abort_at != (event, self.correlator.passes):
+            return False
+        self.dut.job_abort.value = 1
+        self.abort_at = None
+        return True
+
     async def serve_passes(self):
         """Accepts a pass, answers it count + 30 cycles later, and finishes it even after an abort."""
         dut = self.dut
@@ -204,6 +213,7 @@ class Bench:
             if not int(dut.pass_req.value):
                 continue
             dut.pass_ready.value = 1
+            abort_pulse = self.abort_in("accept")
             lanes = int(dut.pass_lane.value)
             count = int(dut.pass_count.value)
             basis_on_x = int(dut.pass_basis_on_x.value)
@@ -212,6 +222,8 @@ class Bench:
             self.pass_busy = True
             await FallingEdge(dut.clk)
             dut.pass_ready.value = 0
+            if abort_pulse:
+                dut.job_abort.value = 0
             word = 0
             for lane in range(LANES):
                 field = (lanes >> (lane * LANE_BITS)) & ((1 << LANE_BITS) - 1)
@@ -223,8 +235,12 @@ class Bench:
                 await FallingEdge(dut.clk)
             dut.pass_result.value = word
             dut.pass_done.value = 1
+            abort_pulse = self.abort_in("done")
+            self.pass_done_cycles.append(self.cycle)
             await FallingEdge(dut.clk)
             dut.pass_done.value = 0
+            if abort_pulse:
+                dut.job_abort.value = 0
             self.pass_busy = False
             self.correlator.passes += 1
             self.correlator.pass_cycles += count + PASS_OVERHEAD + 1
@@ -414,9 +430,31 @@ async def two_pass_matches_numpy(dut):
     assert worst <= 2, f"shadow table of F differs by {worst:.2f} LSB"
 
 
+async def abort_level(bench, requested):
+    """Holds job_abort high until done, as the sequencer does, and returns status and done cycle."""
+    dut = bench.dut
+    dut.job_abort.value = 1
+    status, _, _, _, _ = await bench.wait_done(requested)
+    done = bench.cycle
+    await FallingEdge(dut.clk)
+    dut.job_abort.value = 0
+    return status, done
+
+
+async def pulse_abort_when(bench, condition):
+    dut = bench.dut
+    while not condition():
+        await FallingEdge(dut.clk)
+    dut.job_abort.value = 1
+    aborted = bench.cycle
+    await FallingEdge(dut.clk)
+    dut.job_abort.value = 0
+    return aborted
+
+
 @cocotb.test()
-async def abort_stops_at_once(dut):
-    """Aborts in a pass and in the shadow table writes, each followed by a normal job."""
+async def abort_waits_for_pass(dut):
+    """An abort in a pass ends the job only after that pass has returned, and the next job runs."""
     bench = Bench(dut)
     await bench.start()
     x, y = capture("pa", seed=7)
@@ -424,38 +462,36 @@ async def abort_stops_at_once(dut):
     expected, _ = equilibrated_lstsq(bench.correlator.psi[0], x[MEMORY_DEPTH - 1:],
                                      2.0**-LAMBDA_EXP)
 
-    async def abort_when(condition):
-        while not condition():
-            await FallingEdge(dut.clk)
-        dut.job_abort.value = 1
-        aborted = bench.cycle
-        await FallingEdge(dut.clk)
-        dut.job_abort.value = 0
-        return aborted
-
-    # in the fifth correlation pass
+    # in the fifth correlation pass, with the abort held as a level
     requested = await bench.request_job(JOB_SOLVE, channel=3)
-    aborted = await abort_when(lambda: bench.correlator.passes >= 4 and bench.pass_busy)
-    status, _, _, _, _ = await bench.wait_done(requested)
+    while not (bench.correlator.passes >= 4 and bench.pass_busy):
+        await FallingEdge(dut.clk)
+    aborted = bench.cycle
+    owed = len(bench.pass_done_cycles)
+    status, done = await abort_level(bench, requested)
     assert status == ST_FAULT, f"status {status} after an abort in a pass"
-    assert bench.cycle - aborted <= 2, "done came late after the abort"
+    assert len(bench.pass_done_cycles) == owed + 1, "done came before the accepted pass returned"
+    returned = bench.pass_done_cycles[owed]
+    dut._log.info(f"abort in cycle {aborted}, pass returned in {returned}, done in {done}")
+    assert returned < done <= returned + 4, "done is not right behind the returned pass"
     assert not bench.writes(0), "a shadow table was written"
+    assert int(dut.job_busy.value) == 0
     got = await bench.read_coefficients(channel=3, shadow=True)
     assert got[0] == 1 and not np.any(got[1:]), "the shadow copy changed"
 
-    # the next job runs normally, through the pass still owed by the correlator
     bench.correlator.passes = 0
     status, _, _, _, _ = await bench.run_job(JOB_SOLVE, channel=3)
     assert status == ST_OK, f"status {status} after the abort"
     first = await bench.read_coefficients(channel=3, shadow=True)
     assert relative_error(first, expected) <= 1e-3
 
-    # in the shadow table writes of the final conversion
+    # in the shadow table writes of the final conversion, as a one-cycle pulse
     start = bench.cycle
     requested = await bench.request_job(JOB_SOLVE, channel=3)
-    aborted = await abort_when(lambda: len(bench.writes(0, since=start)) >= 10)
+    aborted = await pulse_abort_when(bench, lambda: len(bench.writes(0, since=start)) >= 10)
     status, _, _, _, _ = await bench.wait_done(requested)
     assert status == ST_FAULT, f"status {status} after an abort in the table writes"
+    assert bench.cycle - aborted <= 3, "done came late after an abort with no pass running"
     late = [w for w in bench.table_writes if w[4] > aborted]
     assert not late, f"{len(late)} table writes after the abort"
     kept = await bench.read_coefficients(channel=3, shadow=True)
@@ -465,6 +501,43 @@ async def abort_stops_at_once(dut):
     assert status == ST_OK
     again = await bench.read_coefficients(channel=3, shadow=True)
     assert relative_error(again, expected) <= 1e-3
+
+
+async def abort_on_pass_event(dut, event):
+    """Aborts in the cycle of the accept or the done of the fifth pass, then runs a full job."""
+    bench = Bench(dut)
+    await bench.start()
+    x, y = capture("pa", seed=9)
+    bench.correlator = Correlator(x, y)
+    expected, _ = equilibrated_lstsq(bench.correlator.psi[0], x[MEMORY_DEPTH - 1:],
+                                     2.0**-LAMBDA_EXP)
+    bench.abort_at = (event, 4)
+    status, _, _, _, _ = await bench.run_job(JOB_SOLVE, channel=1)
+    assert bench.abort_at is None, f"the abort at the {event} of pass 4 was never given"
+    assert status == ST_FAULT, f"status {status} after an abort at a pass {event}"
+    assert len(bench.pass_done_cycles) == 5, "done came before the accepted pass returned"
+    assert bench.cycle - bench.pass_done_cycles[-1] <= 5, "done came late after the pass returned"
+
+    bench.correlator.passes = 0
+    bench.correlator.pass_cycles = 0
+    status, _, _, _, cycles = await bench.run_job(JOB_SOLVE, channel=1)
+    assert status == ST_OK, f"status {status} of the job after the abort"
+    got = await bench.read_coefficients(channel=1, shadow=True)
+    assert relative_error(got, expected) <= 1e-3
+    expected_passes = math.ceil((NUM_COEFS * (NUM_COEFS + 1) // 2 + NUM_COEFS + 1) / LANES)
+    assert bench.correlator.passes == expected_passes
+    if NUM_COEFS == 15:
+        assert cycles <= JOB_BUDGET_KM15, f"{cycles} cycles, budget {JOB_BUDGET_KM15}"
+
+
+@cocotb.test()
+async def abort_with_pass_done(dut):
+    await abort_on_pass_event(dut, "done")
+
+
+@cocotb.test()
+async def abort_with_pass_accept(dut):
+    await abort_on_pass_event(dut, "accept")
 
 
 @cocotb.test()
