@@ -15,6 +15,10 @@ module hdp_ingress
            hdp_sample_if.src                    out
 );
 
+  if (CHANNEL >= NUM_CHANNELS) begin : g_channel_check
+    $error("hdp_ingress CHANNEL out of range");
+  end
+
   // READY
   logic ready_q;
 

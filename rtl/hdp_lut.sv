@@ -15,6 +15,10 @@ module hdp_lut
     output logic out_sat  // the sample on out was clipped here
 );
 
+  if (CHANNEL >= NUM_CHANNELS) begin : g_channel_check
+    $error("hdp_lut CHANNEL out of range");
+  end
+
   localparam int unsigned LAT_GAIN = 2;
   localparam int unsigned LAT_CMUL = 2;
   localparam int unsigned LAT_AFTER_MAG = LAT_GAIN + LAT_CMUL + 1;

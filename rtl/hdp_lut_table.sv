@@ -34,7 +34,6 @@ module hdp_lut_table
   // STORAGE
   // One array per bank keeps each under the flop-memory limit of synthesis.
   logic write_bank;
-  logic read_bank;
   hdp_coef_t bank_left[BANKS];
   hdp_coef_t bank_right[BANKS];
   logic [ADDR_W-1:0] index;
@@ -42,10 +41,8 @@ module hdp_lut_table
 
   if (BANKS == 2) begin : g_two_banks
     assign write_bank = wr_bank;
-    assign read_bank  = rd_bank;
   end else begin : g_one_bank
     assign write_bank = 1'b0;
-    assign read_bank  = 1'b0;
     /* verilator lint_off UNUSEDSIGNAL */
     logic unused_bank;  // one bank ignores the selects
     /* verilator lint_on UNUSEDSIGNAL */
@@ -67,16 +64,26 @@ module hdp_lut_table
   end
 
   // READ BOTH NODES
+  hdp_coef_t stored_left;
+  hdp_coef_t stored_right;
   hdp_coef_t left;
   hdp_coef_t right;
+
+  if (BANKS == 2) begin : g_pick_bank
+    assign stored_left  = bank_left[rd_bank];
+    assign stored_right = bank_right[rd_bank];
+  end else begin : g_only_bank
+    assign stored_left  = bank_left[0];
+    assign stored_right = bank_right[0];
+  end
 
   always_comb begin
     if (rd_identity) begin
       left  = IDENTITY;
       right = IDENTITY;
     end else begin
-      left  = bank_left[read_bank];
-      right = bank_right[read_bank];
+      left  = stored_left;
+      right = stored_right;
     end
   end
 

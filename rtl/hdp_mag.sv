@@ -12,10 +12,18 @@ module hdp_mag
 
   // CONSTANTS
   localparam int unsigned ITERATIONS = 12;
-  localparam int unsigned CORDIC_STAGES = ITERATIONS / 2;
+  localparam int unsigned FOLD_STEPS = 4;  // taken in closed form in the first register
+  localparam int unsigned CORDIC_STAGES = 6;
+  localparam int unsigned SINGLE_STAGES = 2 * CORDIC_STAGES - (ITERATIONS - FOLD_STEPS);
   localparam int unsigned GUARD = 8;  // fraction bits inside the CORDIC
+  localparam int unsigned FOLD_SHIFT = 2;  // x and y after the fold are multiples of 4
   localparam int unsigned ENV_FRAC = 6;  // fraction bits kept for the scaling
-  localparam int unsigned CORDIC_W = 26;
+  localparam int unsigned X_W = 25;  // x stays positive and below 2^25
+  localparam int unsigned Y_W = 22;  // widest y after the fold
+  localparam int unsigned FOLD_X_W = X_W - FOLD_SHIFT;
+  localparam int unsigned FOLD_Y_W = Y_W - FOLD_SHIFT;
+  localparam int unsigned COMPARE_W = SAMPLE_W + 6;
+  localparam int unsigned TURN_COPIES = 4;
   localparam int unsigned ENV_W = 23;
   localparam int unsigned SCALE_W = 22;
   localparam int unsigned SCALE_SPLIT = 11;
@@ -53,53 +61,198 @@ module hdp_mag
     $error("hdp_mag NODES out of range");
   end
 
-  typedef logic signed [CORDIC_W-1:0] cordic_t;
-
-  // One vectoring step, rotating towards the x axis.
-  function automatic void rotate(input cordic_t x_in, input cordic_t y_in, input int unsigned step,
-                                 output cordic_t x_out, output cordic_t y_out);
-    if (!y_in[CORDIC_W-1]) begin
-      x_out = x_in + (y_in >>> step);
-      y_out = y_in - (x_in >>> step);
-    end else begin
-      x_out = x_in - (y_in >>> step);
-      y_out = y_in + (x_in >>> step);
-    end
+  // Signed width of the largest |y| after a number of iterations, from a run over every input. Each
+  // step computes y in this width only, which shortens its carry chain and changes no result.
+  function automatic int unsigned y_width(input int unsigned iterations);
+    if (iterations <= 5) return Y_W;
+    return 27 - iterations;
   endfunction
 
-  // Widen before negating so that -(-32768) becomes +32768.
-  function automatic cordic_t magnitude(input logic signed [SAMPLE_W-1:0] value);
-    cordic_t wide;
-    wide = cordic_t'(value);
-    return (value < 0 ? -wide : wide) <<< GUARD;
+  // The early stages, where y is wide, take one step and the last two stages take two.
+  function automatic int unsigned first_step(input int unsigned stage);
+    if (stage < SINGLE_STAGES) return FOLD_STEPS + stage;
+    return FOLD_STEPS + SINGLE_STAGES + 2 * (stage - SINGLE_STAGES);
   endfunction
 
-  // FOLD TO THE FIRST QUADRANT
-  cordic_t x_q[CORDIC_STAGES+1];
-  cordic_t y_q[CORDIC_STAGES+1];
+  typedef logic [X_W-1:0] x_t;
+  typedef logic signed [Y_W-1:0] y_t;
+  typedef logic [TURN_COPIES-1:0] turn_t;
+
+  // FOLD AND FIRST FOUR STEPS
+  // The guard bits absorb every bit that the first four steps shift out, so x and y after them are
+  // sums of |I| and |Q| with fixed coefficients, one pair for each of the eight ways the three sign
+  // tests can go. All eight pairs and the tests are summed from the inputs at once, with |v| entering
+  // each sum as v XOR s plus s.
+  typedef logic signed [COMPARE_W-1:0] compare_t;
+
+  typedef logic signed [FOLD_X_W:0] weighed_t;
+
+  typedef struct packed {
+    logic sign_i;
+    logic sign_q;
+    logic [SAMPLE_W-1:0] flip_i;
+    logic [SAMPLE_W-1:0] flip_q;
+  } folded_t;
+
+  folded_t folded;
+
+  assign folded.sign_i = in.data.i[SAMPLE_W-1];
+  assign folded.sign_q = in.data.q[SAMPLE_W-1];
+  assign folded.flip_i = in.data.i ^ {SAMPLE_W{folded.sign_i}};
+  assign folded.flip_q = in.data.q ^ {SAMPLE_W{folded.sign_q}};
+
+  // q_weight * |Q| >= i_weight * |I|
+  function automatic logic at_least(input folded_t value, input compare_t q_weight,
+                                    input compare_t i_weight);
+    compare_t difference;
+    difference = q_weight * compare_t'(value.flip_q) - i_weight * compare_t'(value.flip_i) +
+        q_weight * compare_t'(value.sign_q) - i_weight * compare_t'(value.sign_i);
+    return !difference[COMPARE_W-1];
+  endfunction
+
+  // i_weight * |I| + q_weight * |Q|
+  function automatic weighed_t weigh(input folded_t value, input weighed_t i_weight,
+                                     input weighed_t q_weight);
+    return i_weight * weighed_t'(value.flip_i) + q_weight * weighed_t'(value.flip_q) +
+        i_weight * weighed_t'(value.sign_i) + q_weight * weighed_t'(value.sign_q);
+  endfunction
+
+  localparam int unsigned FOLD_WAYS = 8;
+
+  // Coefficients of |I| and |Q| in x and y after four steps, by {|Q|>=|I|, second test, third test}.
+  localparam weighed_t X_I_WEIGHT[FOLD_WAYS] = '{105, 103, 95, 81, 67, 45, 21, -5};
+  localparam weighed_t X_Q_WEIGHT[FOLD_WAYS] = '{-5, 21, 45, 67, 81, 95, 103, 105};
+  localparam weighed_t Y_I_WEIGHT[FOLD_WAYS] = '{5, -21, -45, -67, -81, -95, -103, -105};
+  localparam weighed_t Y_Q_WEIGHT[FOLD_WAYS] = '{105, 103, 95, 81, 67, 45, 21, -5};
+
+  logic q_above_i;
+  logic second_test;
+  logic third_test;
+  logic [2:0] way;
+
+  assign q_above_i   = at_least(folded, 1, 1);
+  assign second_test = q_above_i ? at_least(folded, 1, 3) : at_least(folded, 3, 1);
+
+  always_comb begin
+    case ({
+      q_above_i, second_test
+    })
+      2'b11:   third_test = at_least(folded, 1, 13);
+      2'b10:   third_test = at_least(folded, 7, 11);
+      2'b01:   third_test = at_least(folded, 11, 7);
+      default: third_test = at_least(folded, 13, 1);
+    endcase
+  end
+
+  assign way = {q_above_i, second_test, third_test};
+
+  // Kept as separate sums, because synthesis otherwise picks the coefficients first and puts the
+  // wide select in front of the carry chain.
+  (* keep *) logic [FOLD_X_W-1:0] x_way[FOLD_WAYS];
+  (* keep *) logic signed [FOLD_Y_W-1:0] y_way[FOLD_WAYS];
+
+  for (genvar index = 0; index < FOLD_WAYS; index++) begin : g_way
+    assign x_way[index] = FOLD_X_W'(weigh(folded, X_I_WEIGHT[index], X_Q_WEIGHT[index]));
+    assign y_way[index] = FOLD_Y_W'(weigh(folded, Y_I_WEIGHT[index], Y_Q_WEIGHT[index]));
+  end
+
+  x_t x_q[CORDIC_STAGES+1];
+  y_t y_q[CORDIC_STAGES+1];
+  turn_t turn_q[CORDIC_STAGES];  // copies of the sign of y_q
   hdp_iq_t data_q[LAT_MAG];
   hdp_side_t side_q[LAT_MAG];
 
   always_ff @(posedge clk) begin
-    x_q[0] <= magnitude(in.data.i);
-    y_q[0] <= magnitude(in.data.q);
+    x_q[0] <= {x_way[way], FOLD_SHIFT'(0)};
+    y_q[0] <= {y_way[way], FOLD_SHIFT'(0)};
+  end
+
+  // Kept apart so that synthesis does not join the copies back into one register.
+  (* keep *)
+  always_ff @(posedge clk) begin
+    turn_q[0] <= {TURN_COPIES{y_way[way][FOLD_Y_W-1]}};
   end
 
   // CORDIC ITERATIONS
+  // A step with y >= 0 adds y >> k to x and subtracts x >> k from y, and the other way round for a
+  // negative y. In both cases x grows by |y >> k| rounded away from zero, a short positive word.
+  // A set turn bit means y is negative. Each copy of the turn bit drives half of a word.
   for (genvar stage = 0; stage < CORDIC_STAGES; stage++) begin : g_cordic
-    cordic_t x_mid;
-    cordic_t y_mid;
-    cordic_t x_next;
-    cordic_t y_next;
+    localparam int unsigned STEP = first_step(stage);
+    localparam int unsigned Y_IN_W = y_width(STEP);
+    localparam int unsigned Y_MID_W = y_width(STEP + 1);
+    localparam int unsigned LOW_W = Y_IN_W - STEP;  // width of the x increment
+    localparam int unsigned HIGH_W = X_W - LOW_W;
 
-    always_comb begin
-      rotate(x_q[stage], y_q[stage], 2 * stage, x_mid, y_mid);
-      rotate(x_mid, y_mid, 2 * stage + 1, x_next, y_next);
+    logic [LOW_W-1:0] increment;
+    logic y_subtract;  // the carry-in of y - (x >> k)
+    logic signed [Y_MID_W-1:0] y_mid;
+    x_t x_next;
+    y_t y_next;
+
+    assign y_subtract = ~turn_q[stage][3];
+    assign increment = y_q[stage][Y_IN_W-1:STEP] ^
+        {{(LOW_W - LOW_W / 2) {turn_q[stage][0]}}, {(LOW_W / 2) {turn_q[stage][1]}}};
+    assign y_mid = Y_MID_W'(y_q[stage]) + (Y_MID_W'(x_q[stage] >> STEP) ^
+        {{(Y_MID_W - Y_MID_W / 2) {~turn_q[stage][2]}}, {(Y_MID_W / 2) {y_subtract}}}) +
+        Y_MID_W'(y_subtract);
+
+    if (stage < SINGLE_STAGES) begin : g_single
+      assign x_next = x_q[stage] + x_t'(increment) + x_t'(turn_q[stage][1]);
+      assign y_next = y_t'(y_mid);
+    end else begin : g_double
+      // Second step. Its sign arrives late, so both directions of y are summed and the sign picks
+      // one at the end. x takes both increments in one sum of the low bits, and the carry out of
+      // it, 0 to 2, picks one of three upper halves summed beforehand. The kept wires stop
+      // synthesis from folding these back into single adders behind the late sign and carry.
+      localparam int unsigned Y_OUT_W = y_width(STEP + 2);
+      localparam int unsigned LOW_MID_W = Y_MID_W - STEP - 1;
+
+      logic turn_mid;
+      logic [LOW_W:0] low_mid;
+      logic [LOW_MID_W-1:0] increment_mid;
+      logic [LOW_W+1:0] low_next;
+      x_t x_mid;
+      (* keep *) logic [HIGH_W-1:0] high_plus_one;
+      (* keep *) logic [HIGH_W-1:0] high_plus_two;
+      (* keep *) logic signed [Y_OUT_W-1:0] y_up;
+      (* keep *) logic signed [Y_OUT_W-1:0] y_down;
+
+      assign turn_mid = y_mid[Y_MID_W-1];
+      assign high_plus_one = x_q[stage][X_W-1:LOW_W] + 1'b1;
+      assign high_plus_two = x_q[stage][X_W-1:LOW_W] + HIGH_W'(2);
+
+      assign low_mid = (LOW_W + 1)'(x_q[stage][LOW_W-1:0]) + (LOW_W + 1)'(increment) +
+          (LOW_W + 1)'(turn_q[stage][1]);
+      assign x_mid = {low_mid[LOW_W] ? high_plus_one : x_q[stage][X_W-1:LOW_W], low_mid[LOW_W-1:0]};
+
+      assign y_up = Y_OUT_W'(y_mid) + Y_OUT_W'(x_mid >> (STEP + 1));
+      assign y_down = Y_OUT_W'(y_mid) - Y_OUT_W'(x_mid >> (STEP + 1));
+      assign y_next = turn_mid ? y_t'(y_up) : y_t'(y_down);
+
+      assign increment_mid = y_mid[Y_MID_W-1:STEP+1] ^ {LOW_MID_W{turn_mid}};
+      assign low_next = (LOW_W + 2)'(x_q[stage][LOW_W-1:0]) + (LOW_W + 2)'(increment) +
+          (LOW_W + 2)'(turn_q[stage][1]) + (LOW_W + 2)'(increment_mid) + (LOW_W + 2)'(turn_mid);
+
+      always_comb begin
+        case (low_next[LOW_W+1:LOW_W])
+          2'd0: x_next = {x_q[stage][X_W-1:LOW_W], low_next[LOW_W-1:0]};
+          2'd1: x_next = {high_plus_one, low_next[LOW_W-1:0]};
+          default: x_next = {high_plus_two, low_next[LOW_W-1:0]};
+        endcase
+      end
     end
 
     always_ff @(posedge clk) begin
       x_q[stage+1] <= x_next;
       y_q[stage+1] <= y_next;
+    end
+
+    if (stage + 1 < CORDIC_STAGES) begin : g_turn
+      (* keep *)
+      always_ff @(posedge clk) begin
+        turn_q[stage+1] <= {TURN_COPIES{y_next[Y_W-1]}};
+      end
     end
   end
 
@@ -111,7 +264,7 @@ module hdp_mag
   logic [PRODUCT_W-1:0] product;
   logic [POSITION_W-1:0] position;
 
-  assign envelope = ENV_W'(x_q[CORDIC_STAGES] >>> (GUARD - ENV_FRAC));
+  assign envelope = ENV_W'(x_q[CORDIC_STAGES] >> (GUARD - ENV_FRAC));
 
   always_ff @(posedge clk) begin
     product_lo_q <= envelope * SCALE_LO;

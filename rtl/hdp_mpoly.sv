@@ -16,6 +16,10 @@ module hdp_mpoly
     output logic out_sat  // clipped here or upstream
 );
 
+  if (CHANNEL >= NUM_CHANNELS) begin : g_channel_check
+    $error("hdp_mpoly CHANNEL out of range");
+  end
+
   // SHADOW WRITE DECODE
   logic write;
   logic active;

@@ -140,6 +140,7 @@ module hdp_top
         .clear(bank.clear[ch]),
         .in(mpoly_out.dst),
         .in_sat(mpoly_sat),
+        .source(ingress_out.dst),
         .plim_trip(plim_trip[ch]),
         .tx_out_data(tx_out_data[ch*2*SAMPLE_W+:2*SAMPLE_W]),
         .tx_out_valid(tx_out_valid[ch])

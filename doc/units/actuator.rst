@@ -82,8 +82,8 @@ Envelope (hdp_mag)
 
 hdp_mag converts the I and Q of a sample to the index and fraction of a table of N nodes (N is
 ``NODES``, 16, 32 or 64). Node k sits at envelope k/(N-1) of full scale. The unit is a vectoring
-CORDIC of 12 iterations, two per cycle, with 8 guard bits, followed by one constant multiply that
-folds in the CORDIC gain.
+CORDIC of 12 iterations with 8 guard bits, followed by one constant multiply that folds in the
+CORDIC gain.
 
 #. ``X0 = |I| * 256`` and ``Y0 = |Q| * 256``. Note that ``|-32768| = 32768``.
 #. For i = 0 .. 11: if ``Yi >= 0`` then ``X(i+1) = Xi + (Yi >> i)`` and ``Y(i+1) = Yi - (Xi >> i)``,
@@ -112,9 +112,18 @@ Against the exact position ``sqrt(I^2 + Q^2) * (N-1) / 8``, P differs from the n
 3% of random samples for N = 64 and 1% for N = 16. The largest difference seen in 400,000 random
 samples was 0.62 of a fraction LSB.
 
-The pipeline is one register for the fold (step 1), six for the iterations, one for the two
-halves of the multiply and one for the rounding and the clamp. The sample and its sideband travel
-with it, so the output carries them with the index and fraction of the same sample.
+The pipeline has nine registers. The eight guard bits absorb every bit that the first four
+iterations shift out, so X4 and Y4 are 4 * (a * |I| + b * |Q|) with integer coefficients that depend
+only on the signs met in iterations 1 to 3. The first register takes X4 and Y4 formed this way, straight
+from I and Q. Four registers follow with one iteration each (4 to 7) and two with two iterations each
+(8 and 9, 10 and 11), then one for the two halves of the multiply and one for the rounding and the
+clamp. The sample and its sideband travel with it, so the output carries them with the index and
+fraction of the same sample.
+
+The RTL carries Y in fewer bits than 26, which changes no result. A run over every input bounds |Y|
+below 2^21 after four and five iterations, and below 2^(26-k) after k iterations from k = 6 on. The
+result of the whole unit was compared with the steps above for every input (N = 64) with no
+difference.
 
 Gain table (hdp_lut)
 --------------------
