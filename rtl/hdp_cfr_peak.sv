@@ -4,7 +4,8 @@ module hdp_cfr_peak
 (
     input  logic                     clk,
     input  logic                     rst_n,
-    input  hdp_iq_t                  sample,        // gap-cleaned stage input
+    input  hdp_iq_t                  sample,        // stage input
+    input  logic                     sample_valid,  // low for a gap, which counts as zero
     input  logic                     enable,
     input  logic    [2*SAMPLE_W-1:0] threshold_sq,
     input  logic    [ CFR_WIN_W-1:0] window,        // 1 to CFR_WIN_MAX
@@ -25,8 +26,10 @@ module hdp_cfr_peak
   logic [CFR_WIN_MAX-1:0] partial;  // partial[k]: sample n-1-k still a peak
 
   // SQUARES
+  // A gap clears the squares at the register rather than zeroing the multiplier
+  // inputs, which keeps the valid fan-out off the multiply path.
   always_ff @(posedge clk) begin
-    if (!rst_n) begin
+    if (!rst_n || !sample_valid) begin
       square_i <= '0;
       square_q <= '0;
     end else begin

@@ -8,6 +8,7 @@ module hdp_cfr_pulse_gen
     input  logic                        rst_n,
     input  logic                        start,        // take the peak decided this cycle
     input  hdp_iq_t                     excess,       // excess of that peak
+    input  hdp_iq_t                     next_excess,  // excess of the following cycle
     input  logic signed [   TERM_W-1:0] tap0_term_i,  // its tap 0 term, computed ahead
     input  logic signed [   TERM_W-1:0] tap0_term_q,
     input  hdp_iq_t                     tap1,
@@ -24,9 +25,8 @@ module hdp_cfr_pulse_gen
   localparam logic [CFR_TAP_W-1:0] FIRST_READ = CFR_TAP_W'(3);
 
   logic [COUNT_W-1:0] count;  // cycles left, zero when free
-  hdp_iq_t excess_r;
+  hdp_iq_t operand;
   hdp_iq_t tap_r;
-  hdp_iq_t product_excess;
   logic signed [TERM_W-1:0] own_i;
   logic signed [TERM_W-1:0] own_q;
 
@@ -48,21 +48,26 @@ module hdp_cfr_pulse_gen
 
   // TAP AND EXCESS REGISTERS
   // A free generator keeps tap 1 loaded and multiplies the candidate excess, so
-  // that its first own product falls in the cycle of the decision.
+  // that its first own product falls in the cycle of the decision. The operand is
+  // loaded one cycle ahead (next_excess while free, held while busy) to keep the
+  // busy decode and its fan-out out of the multiply cycle.
   always_ff @(posedge clk) begin
-    if (start) excess_r <= excess;
+    if (start) operand <= excess;
+    else if (count > COUNT_W'(1)) operand <= operand;
+    else operand <= next_excess;
+  end
+
+  always_ff @(posedge clk) begin
     if (start) tap_r <= tap2;
     else if (count > COUNT_W'(2)) tap_r <= read_data;
     else tap_r <= tap1;
   end
 
-  assign product_excess = busy ? excess_r : excess;
-
   hdp_cfr_cmul #(
       .TERM_W(TERM_W)
   ) u_cmul (
       .clk   (clk),
-      .excess(product_excess),
+      .excess(operand),
       .tap   (tap_r),
       .term_i(own_i),
       .term_q(own_q)

@@ -99,7 +99,8 @@ module hdp_cfr_stage
   hdp_cfr_peak u_peak (
       .clk         (clk),
       .rst_n       (rst_n),
-      .sample      (clean),
+      .sample      (in_data),
+      .sample_valid(in_side.valid),
       .enable      (enable),
       .threshold_sq(threshold_sq),
       .window      (window_r),
@@ -179,6 +180,7 @@ module hdp_cfr_stage
         .rst_n      (rst_n),
         .start      (start[g]),
         .excess     (excess[2]),
+        .next_excess(excess[1]),
         .tap0_term_i(tap0_term_i),
         .tap0_term_q(tap0_term_q),
         .tap1       (tap1),

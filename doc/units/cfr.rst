@@ -244,6 +244,14 @@ and 2 ready so that it can start its own products in the cycle of the decision. 
 comparison of a new envelope with the eight before it serves both samples, as a strict
 test for the newer one and as the opposite test for the older one.
 
+No select logic sits in front of a multiplier, because each multiply already fills most
+of a cycle at the slow corner. A gap clears the I^2 and Q^2 registers instead of
+zeroing the multiplier inputs. Each generator loads its multiplier operand one cycle
+ahead: the excess of the next sample while it is free, and the excess of its own peak
+while it is busy. In the one-channel layout of hdp_top at the slow corner, taken to
+global routing, the worst CFR path (a generator's tap product) has about 0.44 ns of
+slack.
+
 We keep the pulse store as flops (2,016 bits per stage) because every generator reads
 its own tap each cycle.
 
