@@ -226,7 +226,8 @@ RF switch                samples tagged with ``orx_sel`` while ``orx_en`` is hig
 ADC                      14 bits, full scale 2^13, PA output scaled by 0.7 (8.0 for the linear
                          loop of the alignment tests)
 Signal                   16-QAM, raised cosine with roll-off 0.5, 8 samples per symbol, RMS 0.2
-                         of full scale, its own seed on every channel
+                         of full scale, its own seed on every channel, 16,384 samples shaped by
+                         circular convolution and repeated without a seam
 =======================  ==========================================================================
 
 We take the backoff at the peak because at a mean backoff of 2 dB the 16-QAM peaks (PAPR 5.4 dB)
@@ -272,9 +273,9 @@ test_capture: capture_aborts              TDD off, a gap, a wrong tag (also on t
                                           the first word abort, a gap just before the window does not
 test_capture: window_access_during_jobs   PSLVERR and zero during a capture and an ALIGN, normal reads with
                                           only the lease held, PSLVERR on window writes
-test_capture: alignment_lags              lags 0, +-64 and inside align (EP below 1e-3 after SOLVE),
-                                          +-65 and beyond give ALIGN_RANGE, also with win 8 and 1
-test_capture: alignment_fraction_gain...  fractions 0.1 to 0.5 with complex loop gains align to EP below 1e-3
+test_capture: alignment_lags              lags 0, +-64 and inside align, +-65 and beyond give ALIGN_RANGE,
+                                          also with win 8 and 1
+test_capture: alignment_fraction_gain...  fractions 0.1 to 0.5 with complex loop gains
 test_capture: alignment_zero_capture      a zero capture gives ALIGN_RANGE and SOLVE then NOT_ALIGNED
 test_adapt: three_rounds                  three bring-up rounds with the model's status after every command,
                                           CAPTURE to commit-ready under 60,000 cycles, ACLR at least 20 dB
@@ -294,8 +295,36 @@ test_adapt: fault_during_solve            a trip ends the SOLVE with FAULT and t
                                           channel then runs
 ========================================  ======================================================================
 
+The alignment tests run a nearly linear loop (drive 0.05, memory filter 1, 0, 0), on which an aligned
+capture gives an EP below 1e-3 after SOLVE (the model gives about 1e-6), while an error of one sample
+gives more than 1e-2. The staged postdistorter must then have a gain, summed over its taps, within 0.01
+of one for envelopes up to 0.3. The taps alone need not be identity, because the memory taps can take
+up a residual fraction of a sample.
+
+A VERIFY may roll back a round of the three-round test when EP from one capture rises by more than
+VERIFY_MARGIN, which happens near the converter floor. The ACLR after three rounds is then compared
+with the model after the same number of kept rounds.
+
 The ACLR target of the requirements includes table adaptation, which is not built (LMS completes
 with BAD_COMMAND), so three polynomial rounds are measured against the model of the same three rounds.
+
+Adaptation results
+~~~~~~~~~~~~~~~~~~
+
+Measured by ``test_adapt.three_rounds`` on channel 2 of the default build, on the simulator.
+
+========================================================  ==============  =======================
+Result                                                    Target          Measured
+========================================================  ==============  =======================
+CAPTURE to commit-ready (1,024 samples, 15 coefficients)  under 60,000    54,482 cycles
+ACLR without predistortion                                                35.7 dB (model 35.6 dB)
+ACLR after three polynomial rounds                        20 dB better    57.8 dB, 22.1 dB better
+Difference from the floating-point model                  1.5 dB or less  0.3 dB (model 58.1 dB)
+========================================================  ==============  =======================
+
+In this run the third VERIFY rolled its round back, because EP rose from 1.0e-5 to 1.6e-5, more than
+VERIFY_MARGIN. Two rounds were kept and the model was compared after two rounds. The channel was
+converged after the second round.
 
 Protection and review cases
 ---------------------------
@@ -352,3 +381,50 @@ value of any window is known whatever the phase of the windows.
      - A polynomial with strong delayed taps committed on the first or the second valid sample
        after a one-cycle reset, under full traffic. Every output equals the model, whose tap
        history after a reset is zero, so no sample lost in the reset shows in the delayed taps.
+
+Fault recovery
+--------------
+
+These tests check from the ports that a power-limit trip during a job of one channel ends that job
+with FAULT, hands the capture buffer to a channel that waits for it and leaves the shared engines
+ready for the next job. They run the closed loop of the adaptation tests on four channels. A channel
+is tripped by writing PLIM_THRESHOLD = 1 and enabling the limit with a block of one sample, so that
+the limiter trips a few cycles after the write. The tripped command is pushed first and the CAPTURE,
+ALIGN and SOLVE of the waiting channel are queued right behind it. The trip delay is counted from
+the push of the tripped command, because the instant of dispatch is not visible at the ports.
+
+After every trip we check the following:
+
+* the tripped command completes with FAULT and the commands of the waiting channel complete as the
+  control model says (OK), each with exactly one record,
+* STATUS of the tripped channel shows FAULT with no lease and nothing staged, and IRQ_STATUS has its
+  fault bit set,
+* the waiting channel's SOLVE completes within 60,000 cycles of the FAULT record, which bounds its
+  CAPTURE, ALIGN and SOLVE by the round budget,
+* both capture memories hold the waiting channel's data word for word: a run of its reference tap and
+  its observation input at LOOP_DELAY, every observation word tagged with that channel,
+* CLEAR after disabling the limiter returns the tripped channel to IDLE without the fault.
+
+A round of the tripped channel (CAPTURE, ALIGN, SOLVE, COMMIT, all OK) closes every test except the
+sweep, where the next trip of that channel plays the same part.
+
+=====================================  ==========================================================================
+Test                                   Checks
+=====================================  ==========================================================================
+test_fault_recovery: trip_during_      trips 2,000, 3,517 and 5,203 cycles into a SOLVE of channel 0 on a
+solve                                  1,024-sample capture, channel 1 capturing 1,024 samples behind it
+test_fault_recovery: trip_during_      trips while VERIFY of channel 0 measures EP, at 30 % and 70 % of the
+verify                                 part of VERIFY after its capture and alignment (timed on an undisturbed
+                                       VERIFY just before)
+test_fault_recovery: trip_during_      trips 700, 2,411 and 4,180 cycles into an ALIGN of channel 0 with a
+align                                  window of 64
+test_fault_recovery: trip_sweep_       20 trips spread evenly over an undisturbed SOLVE of a 64-sample capture,
+over_solve                             the tripped channel rotating over the four, each followed by a SOLVE of
+                                       the next channel that must complete
+=====================================  ==========================================================================
+
+The sweep looks for a race between the abort and a pass result without looking inside. Its step
+of about 790 cycles is not a multiple of the pass length, so the trips fall at different phases of a
+pass, including the cycles in which a pass is accepted or returns. An abort that loses a pass result
+or leaves the solver busy shows as a SOLVE of the next channel that never completes or completes
+wrongly.

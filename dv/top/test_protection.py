@@ -493,7 +493,8 @@ async def meters(dut):
         for channel, model in enumerate(models):
             e = model.last
             period = slice(lead + (repeats - 2) * window, lead + (repeats - 1) * window)
-            power_in = power(e.prot_i[period], e.prot_q[period], e.prot_valid[period])
+            # METER_IN reads the channel input: accepted samples, gaps and TDD-off samples as they enter
+            power_in = power(stim.i[period, channel], stim.q[period, channel], stim.valid[period, channel])
             out_i, out_q = gate(e.prot_i[period], e.prot_q[period], e.prot_valid[period], e.prot_tdd[period])
             power_out = power(out_i, out_q)
             want = (meter(power_in, meter_log2), meter(power_out, meter_log2))
@@ -504,7 +505,7 @@ async def meters(dut):
                 ahead = meter(power(stim.i[period, channel], stim.q[period, channel], stim.valid[period, channel]),
                               meter_log2)
                 dut._log.error("ch%d p=%d: METER_IN with the polynomial tails of gaps counted would be %d, "
-                               "at the polynomial input %d", channel, meter_log2, tails, ahead)
+                               "at the channel input %d", channel, meter_log2, tails, ahead)
                 errors.append(f"ch{channel} p={meter_log2}: meters {readings[channel]}, model {want}")
             if first and want[0] == want[1]:
                 errors.append(f"ch{channel}: the stimulus does not separate the meters")

@@ -1,0 +1,600 @@
+import struct
+from dataclasses import dataclass, field
+from enum import IntEnum
+
+# ENCODINGS
+
+
+class Op(IntEnum):
+    NOP = 0
+    CAPTURE = 1
+    ALIGN = 2
+    SOLVE = 3
+    LMS = 4
+    COMMIT = 5
+    VERIFY = 6
+    STATUS = 7
+    CLEAR = 8
+
+
+class Status(IntEnum):
+    OK = 0
+    ROLLED_BACK = 1
+    BAD_COMMAND = 2
+    BAD_CHANNEL = 3
+    STATE = 4
+    NOT_CONVERGED = 5
+    NO_CAPTURE = 6
+    STALE_CAPTURE = 7
+    NOT_ALIGNED = 8
+    ALIGN_RANGE = 9
+    CAPTURE_ABORT = 10
+    SINGULAR = 11
+    NOTHING_STAGED = 12
+    LATE = 13
+    TIMEOUT = 14
+    FAULT = 15
+
+
+class State(IntEnum):
+    IDLE = 0
+    POLY = 1
+    TABLE = 2
+    TRACKING = 3
+    FAULT = 4
+
+
+class At(IntEnum):
+    NOW = 0
+    SAMPLE = 1
+    NEXT_TDD = 2
+
+
+CAP_DEPTH = 4096
+CAP_MARGIN = 136
+CAP_LEN_MIN = 64
+CAP_LEN_MAX = CAP_DEPTH - CAP_MARGIN
+ALIGN_WIN_MAX = 64
+QUEUE_DEPTH = 16
+COMPL_DEPTH = 16
+COMMIT_AHEAD_MAX = 1 << 24
+TABLE_ADAPTATION_BUILT = False
+
+
+def f32_bits(value):
+    return struct.unpack("<I", struct.pack("<f", value))[0]
+
+
+def bits_f32(word):
+    return struct.unpack("<f", struct.pack("<I", word & 0xFFFFFFFF))[0]
+
+
+# COMMAND WORDS
+
+
+@dataclass
+class Command:
+    op: int
+    channel: int
+    tag: int = 0
+    arg: int = 0
+    param: int = 0
+
+    def words(self):
+        word0 = (self.op & 0xF) | (self.channel & 0xF) << 4 | (self.tag & 0xFF) << 8
+        word0 |= (self.arg & 0xFFFF) << 16
+        return word0, self.param & 0xFFFFFFFF
+
+    @classmethod
+    def from_words(cls, word0, word1):
+        return cls(word0 & 0xF, word0 >> 4 & 0xF, word0 >> 8 & 0xFF, word0 >> 16, word1)
+
+
+def capture(channel, length, trig_tdd=False, tag=0):
+    return Command(Op.CAPTURE, channel, tag, length & 0x1FFF, int(trig_tdd))
+
+
+def align(channel, win, tag=0):
+    return Command(Op.ALIGN, channel, tag, win & 0x7F)
+
+
+def solve(channel, lambda_exp=20, two_pass=False, stage=0, tag=0):
+    return Command(Op.SOLVE, channel, tag, stage & 3 | int(two_pass) << 4 | (lambda_exp & 0x3F) << 8)
+
+
+def lms(channel, mu_exp=9, sweeps=4, stage=1, tag=0):
+    return Command(Op.LMS, channel, tag, stage & 3 | (mu_exp & 0x3F) << 8, sweeps & 0xFF)
+
+
+def commit(channel, at=At.NOW, sample=0, tag=0):
+    return Command(Op.COMMIT, channel, tag, int(at) & 3, sample)
+
+
+def verify(channel, tag=0):
+    return Command(Op.VERIFY, channel, tag)
+
+
+def status(channel, tag=0):
+    return Command(Op.STATUS, channel, tag)
+
+
+def clear(channel, tag=0):
+    return Command(Op.CLEAR, channel, tag)
+
+
+def fields_ok(cmd):
+    """Range check of the opcode and the fields that the opcode uses."""
+    a, b = cmd.arg, cmd.param
+    if cmd.op == Op.CAPTURE:
+        return CAP_LEN_MIN <= (a & 0x1FFF) <= CAP_LEN_MAX
+    if cmd.op == Op.ALIGN:
+        return 1 <= (a & 0x7F) <= ALIGN_WIN_MAX
+    if cmd.op == Op.SOLVE:
+        return (a & 3) == 0 and 1 <= (a >> 8 & 0x3F) <= 63
+    if cmd.op == Op.LMS:
+        return (a & 3) == 1 and 1 <= (a >> 8 & 0x3F) <= 31 and 1 <= (b & 0xFF) <= 255
+    if cmd.op == Op.COMMIT:
+        return (a & 3) in (At.NOW, At.SAMPLE, At.NEXT_TDD)
+    return cmd.op in (Op.VERIFY, Op.STATUS, Op.CLEAR)
+
+
+# COMPLETION RECORDS
+
+
+@dataclass(frozen=True)
+class Record:
+    status: int
+    op: int
+    channel: int
+    tag: int
+
+    def word(self):
+        return 1 << 31 | (self.tag & 0xFF) << 16 | (self.channel & 7) << 8 | (self.op & 0xF) << 4 | self.status & 0xF
+
+    @classmethod
+    def from_word(cls, word):
+        if not word >> 31 & 1:
+            return None
+        return cls(word & 0xF, word >> 4 & 0xF, word >> 8 & 7, word >> 16 & 0xFF)
+
+    def __str__(self):
+        try:
+            op = Op(self.op).name
+        except ValueError:
+            op = f"op{self.op}"
+        return f"{op} ch{self.channel} tag{self.tag:#04x} -> {Status(self.status).name}"
+
+
+# REGISTER MAP
+
+ID_VALUE = 0x48445031
+
+
+@dataclass(frozen=True)
+class Reg:
+    name: str
+    offset: int
+    access: str
+    reset: int
+    mask: int = 0xFFFFFFFF
+
+
+GLOBAL_REGS = [
+    Reg("ID", 0x000, "RO", ID_VALUE),
+    Reg("BUILD", 0x004, "RO", 0),
+    Reg("CMD_WORD0", 0x010, "RW", 0),
+    Reg("CMD_WORD1", 0x014, "WO", 0),
+    Reg("QUEUE_STATUS", 0x018, "RO", 0, 0x11F1F),
+    Reg("COMPLETION", 0x01C, "RO", 0),
+    Reg("IRQ_STATUS", 0x020, "W1C", 0, 0xF),
+    Reg("IRQ_ENABLE", 0x024, "RW", 0, 0xF),
+    Reg("CONV_THRESHOLD", 0x030, "RW", 0x3A800000),
+    Reg("SINGULAR_THRESHOLD", 0x034, "RW", 0x37800000),
+    Reg("VERIFY_MARGIN", 0x038, "RW", 0x3E800000),
+    Reg("WAIT_TIMEOUT", 0x03C, "RW", 0x00100000),
+    Reg("LEASE_TIMEOUT", 0x040, "RW", 0x00010000),
+    Reg("ALIGN_CORR_LEN", 0x044, "RW", 256, 0x1FFF),
+    Reg("ALIGN_MIN_PEAK", 0x048, "RW", 0x3F000000),
+]
+
+CHANNEL_REGS = [
+    Reg("STATUS", 0x00, "RO", 0, 0x00FF0707 | 0xFF00),
+    Reg("EP", 0x04, "RO", 0),
+    Reg("SNAP_STATUS", 0x08, "RO", 0),
+    Reg("SNAP_EP", 0x0C, "RO", 0),
+    Reg("LOOP_DELAY", 0x10, "RW", 0, 0xFFFF),
+    Reg("SETTLE", 0x14, "RW", 256, 0xFFFF),
+    Reg("CFR_THRESHOLD", 0x18, "RW", 0x80008000),
+    Reg("CFR_WINDOW", 0x1C, "RW", 0x00000404, 0x0F0F),
+    Reg("PULSE_ADDR", 0x20, "RW", 0, 0x13F),
+    Reg("PULSE_DATA", 0x24, "WO", 0),
+    Reg("PLIM_THRESHOLD", 0x28, "RW", 0xFFFFFFFF),
+    Reg("PLIM_CONFIG", 0x2C, "RW", 0, 0xF10F),
+    Reg("METER_IN", 0x30, "RO", 0),
+    Reg("METER_OUT", 0x34, "RO", 0),
+    Reg("SAT_COUNT", 0x38, "RO", 0),
+    Reg("CFR_SKIPPED", 0x3C, "RO", 0),
+]
+
+GLOBAL = {r.name: r for r in GLOBAL_REGS}
+CHANNEL = {r.name: r for r in CHANNEL_REGS}
+CHAN_BASE = 0x100
+CHAN_STRIDE = 0x40
+CHANNELS_MAX = 8
+WIN_REF = 0x10000
+WIN_OBS = 0x14000
+WIN_COEF = 0x18000
+WIN_COEF_STRIDE = 0x1000
+COEF_POLY_ACTIVE = 0x000
+COEF_POLY_SHADOW = 0x100
+COEF_LUT_ACTIVE = 0x200
+COEF_LUT_SHADOW = 0x400
+
+IRQ_COMPLETION = 0
+IRQ_OVERFLOW = 1
+IRQ_FAULT = 2
+IRQ_COMPL_FULL = 3
+
+
+def chan_addr(channel, name):
+    return CHAN_BASE + CHAN_STRIDE * channel + CHANNEL[name].offset
+
+
+def build_word(channels=4, order=5, depth=3, nodes=32):
+    return channels & 0xF | (order & 0xF) << 4 | (depth & 0xF) << 8 | (nodes & 0x7F) << 12
+
+
+def mapped_addresses(channels):
+    """Every word address that decodes to a register, global or channel."""
+    addrs = {r.offset for r in GLOBAL_REGS}
+    for ch in range(channels):
+        addrs |= {chan_addr(ch, r.name) for r in CHANNEL_REGS}
+    return addrs
+
+
+def unmapped_addresses(channels):
+    """Word addresses of the register page that must read zero."""
+    mapped = mapped_addresses(channels)
+    return [a for a in range(0, CHAN_BASE + CHAN_STRIDE * CHANNELS_MAX + 0x100, 4) if a not in mapped]
+
+
+class RegisterFile:
+    """Expected contents of the plain registers, as firmware sees them."""
+
+    def __init__(self, channels=4, order=5, depth=3, nodes=32):
+        self.channels = channels
+        self.build = build_word(channels, order, depth, nodes)
+        self.reset()
+
+    def reset(self):
+        self.values = {}
+        for r in GLOBAL_REGS:
+            self.values[r.offset] = r.reset
+        self.values[GLOBAL["BUILD"].offset] = self.build
+        for ch in range(self.channels):
+            for r in CHANNEL_REGS:
+                self.values[chan_addr(ch, r.name)] = r.reset
+
+    def access_of(self, addr):
+        for r in GLOBAL_REGS:
+            if r.offset == addr:
+                return r
+        if CHAN_BASE <= addr < CHAN_BASE + CHAN_STRIDE * self.channels:
+            offset = (addr - CHAN_BASE) % CHAN_STRIDE
+            return next(r for r in CHANNEL_REGS if r.offset == offset)
+        return None
+
+    def write(self, addr, data):
+        reg = self.access_of(addr)
+        if reg is None or reg.access != "RW":
+            return
+        if reg.name == "PULSE_ADDR":
+            data &= 0x13F
+        self.values[addr] = data & reg.mask
+
+    def pulse_write(self, channel):
+        addr = chan_addr(channel, "PULSE_ADDR")
+        value = self.values[addr]
+        tap = value & 0x3F
+        tap = 0 if tap >= 62 else tap + 1
+        self.values[addr] = value & ~0x3F | tap
+
+    def read(self, addr):
+        reg = self.access_of(addr)
+        if reg is None or reg.access == "WO":
+            return 0
+        return self.values[addr]
+
+
+# CHANNEL STATUS WORD
+
+
+def status_word(state, round_count=0, converged=False, fault=False, poly_staged=False, lut_staged=False,
+                armed=False, lease=False, valid_capture=False, aligned=False):
+    word = int(state) & 7 | (round_count & 0xFF) << 8
+    for bit, flag in ((16, converged), (17, fault), (18, poly_staged), (19, lut_staged), (20, armed),
+                      (21, lease), (22, valid_capture), (23, aligned)):
+        word |= int(bool(flag)) << bit
+    return word
+
+
+def decode_status(word):
+    return dict(state=word & 7, round=word >> 8 & 0xFF, converged=word >> 16 & 1, fault=word >> 17 & 1,
+                poly_staged=word >> 18 & 1, lut_staged=word >> 19 & 1, armed=word >> 20 & 1,
+                lease=word >> 21 & 1, valid_capture=word >> 22 & 1, aligned=word >> 23 & 1)
+
+
+# SEQUENCER MODEL
+
+
+@dataclass
+class Outcome:
+    """What the engines and the environment do with one command.
+
+    The testbench knows these from its own stimulus (a trigger never given, a gap injected, a
+    deliberately worse bank) and from the floating-point model of the loop (ep)."""
+
+    capture: str = "ok"  # ok, abort, timeout
+    align: str = "ok"  # ok, range
+    ep: float = 0.0  # EP of the capture the command measures
+    singular: bool = False
+    commit: str = "ok"  # ok, timeout
+    fault: bool = False  # power limit trips while the command runs
+
+
+@dataclass
+class ChannelState:
+    channel: int = 0
+    state: State = State.IDLE
+    round: int = 0
+    converged: bool = False
+    fault: bool = False
+    poly_staged: bool = False
+    lut_staged: bool = False
+    staged_baseline: float = 0.0
+    poly_version: int = 0
+    lut_version: int = 0
+    shadow_previous: bool = False
+    unverified: bool = False
+    unverified_baseline: float = 0.0
+    unverified_prev_state: State = State.IDLE
+    kept_eps: dict = field(default_factory=dict)
+    ep: float = 0.0
+    snap_status: int = 0
+    snap_ep: float = 0.0
+    last_capture: tuple = None
+    last_win: int = None
+
+    def status_word(self, buffer):
+        lease = buffer.owner == self.channel
+        valid = buffer.valid and buffer.channel == self.channel
+        return status_word(self.state, self.round, self.converged, self.fault, self.poly_staged, self.lut_staged,
+                           False, lease, valid, valid and buffer.aligned)
+
+
+@dataclass
+class Buffer:
+    owner: int = None
+    channel: int = None
+    valid: bool = False
+    aligned: bool = False
+    versions: tuple = None
+
+
+class ControlModel:
+    """Transaction-level model of dispatch checks, channel states, EP rules and the lease.
+
+    Commands are executed one at a time in the order of the channel's completions; the caller
+    interleaves channels as it likes because the rules of one channel only meet those of another
+    through the capture buffer."""
+
+    def __init__(self, channels=4, verify_margin=0.25, conv_threshold=2.0 ** -10):
+        self.channels = channels
+        self.verify_margin = verify_margin
+        self.conv_threshold = conv_threshold
+        self.reset()
+
+    def reset(self):
+        self.chan = [ChannelState(ch) for ch in range(self.channels)]
+        self.buffer = Buffer()
+
+    # Lease and buffer
+
+    def _end_lease(self, ch):
+        if self.buffer.owner == ch:
+            self.buffer.owner = None
+
+    def _take_buffer(self, ch):
+        if self.buffer.owner != ch:
+            self.buffer.owner = ch
+        self.buffer.valid = False
+        self.buffer.aligned = False
+        self.buffer.channel = ch
+
+    def _has_capture(self, ch):
+        b = self.buffer
+        return b.valid and b.channel == ch
+
+    # EP, verification and convergence
+
+    def _measure(self, c, ep):
+        """First EP of a capture: verification of an unverified commit, then convergence."""
+        c.ep = ep
+        if c.unverified:
+            if ep > c.unverified_baseline * (1.0 + self.verify_margin):
+                self._rollback(c)
+                return True
+            c.unverified = False
+        version = c.poly_version
+        if c.state != State.IDLE and version not in c.kept_eps:
+            c.kept_eps[version] = ep
+            if version - 1 in c.kept_eps and version - 1 > 0:
+                c.converged = abs(ep - c.kept_eps[version - 1]) < self.conv_threshold
+        return False
+
+    def _rollback(self, c):
+        c.unverified = False
+        c.shadow_previous = False
+        c.poly_version -= 1
+        c.round -= 1
+        c.state = c.unverified_prev_state
+        c.kept_eps.pop(c.poly_version + 1, None)
+        self._end_lease(c.channel)
+
+    # Dispatch
+
+    def execute(self, cmd, outcome=None, next_index=None):
+        """Status of one command at dispatch; next_index is the channel's next sample index."""
+        o = outcome or Outcome()
+        if cmd.channel >= self.channels:
+            return Status.BAD_CHANNEL
+        c = self.chan[cmd.channel]
+        if cmd.op == Op.SOLVE:
+            c.poly_staged = False
+        if not fields_ok(cmd):
+            return Status.BAD_COMMAND
+        if c.state == State.FAULT and cmd.op not in (Op.STATUS, Op.CLEAR):
+            return Status.FAULT
+        if cmd.op == Op.COMMIT:
+            result = self._do_commit(c, cmd, o, next_index)
+        else:
+            result = getattr(self, "_do_" + Op(cmd.op).name.lower())(c, cmd, o)
+        if o.fault and cmd.op not in (Op.STATUS, Op.CLEAR):
+            self.trip(cmd.channel)
+            if cmd.op == Op.COMMIT and result == Status.OK:
+                return result
+            return Status.FAULT
+        return result
+
+    def trip(self, ch):
+        c = self.chan[ch]
+        c.state = State.FAULT
+        c.fault = True
+        self._end_lease(ch)
+
+    def _capture(self, c, o):
+        self._take_buffer(c.channel)
+        if o.capture != "ok":
+            self._end_lease(c.channel)
+            return Status.CAPTURE_ABORT if o.capture == "abort" else Status.TIMEOUT
+        self.buffer.valid = True
+        self.buffer.versions = (c.poly_version, c.lut_version)
+        return Status.OK
+
+    def _align(self, c, o):
+        if o.align != "ok":
+            self.buffer.aligned = False
+            return Status.ALIGN_RANGE
+        self.buffer.aligned = True
+        return Status.OK
+
+    def _do_capture(self, c, cmd, o):
+        c.last_capture = (cmd.arg & 0x1FFF, cmd.param & 1)
+        return self._capture(c, o)
+
+    def _do_align(self, c, cmd, o):
+        if not self._has_capture(c.channel):
+            return Status.NO_CAPTURE
+        c.last_win = cmd.arg & 0x7F
+        return self._align(c, o)
+
+    def _fit_checks(self, c):
+        if not self._has_capture(c.channel):
+            return Status.NO_CAPTURE
+        if not self.buffer.aligned:
+            return Status.NOT_ALIGNED
+        if self.buffer.versions != (c.poly_version, c.lut_version):
+            return Status.STALE_CAPTURE
+        return None
+
+    def _do_solve(self, c, cmd, o):
+        if c.state not in (State.IDLE, State.POLY) or c.lut_staged:
+            return Status.STATE
+        failed = self._fit_checks(c)
+        if failed is not None:
+            return failed
+        if self._measure(c, o.ep):
+            return Status.ROLLED_BACK
+        self._end_lease(c.channel)
+        if o.singular:
+            return Status.SINGULAR
+        c.poly_staged = True
+        c.shadow_previous = False
+        c.staged_baseline = o.ep
+        return Status.OK
+
+    def _do_lms(self, c, cmd, o):
+        if c.state == State.IDLE or (c.state == State.POLY and not c.converged):
+            return Status.NOT_CONVERGED
+        if c.poly_staged:
+            return Status.STATE
+        failed = self._fit_checks(c)
+        if failed is not None:
+            return failed
+        if not TABLE_ADAPTATION_BUILT:
+            return Status.BAD_COMMAND
+        raise NotImplementedError("table adaptation")
+
+    def _do_commit(self, c, cmd, o, next_index=None):
+        if not (c.poly_staged or c.lut_staged):
+            return Status.NOTHING_STAGED
+        if (cmd.arg & 3) == At.SAMPLE and next_index is not None and not commit_in_range(cmd.param, next_index):
+            return Status.LATE
+        if o.commit != "ok":
+            return Status.TIMEOUT
+        if c.poly_staged:
+            c.unverified_prev_state = c.state
+            c.poly_staged = False
+            c.poly_version += 1
+            c.round += 1
+            if c.state == State.IDLE:
+                c.state = State.POLY
+        else:
+            c.unverified_prev_state = c.state
+            c.lut_staged = False
+            c.lut_version += 1
+            if c.state == State.POLY:
+                c.state = State.TABLE
+        c.shadow_previous = True
+        c.unverified = True
+        c.unverified_baseline = c.staged_baseline
+        return Status.OK
+
+    def _do_verify(self, c, cmd, o):
+        if c.state not in (State.POLY, State.TABLE, State.TRACKING):
+            return Status.STATE
+        if c.last_capture is None:
+            return Status.NO_CAPTURE
+        if c.last_win is None:
+            return Status.NOT_ALIGNED
+        result = self._capture(c, o)
+        if result != Status.OK:
+            return result
+        result = self._align(c, o)
+        if result != Status.OK:
+            return result
+        if self._measure(c, o.ep):
+            return Status.ROLLED_BACK
+        return Status.OK
+
+    def _do_status(self, c, cmd, o):
+        c.snap_status = c.status_word(self.buffer)
+        c.snap_ep = c.ep
+        return Status.OK
+
+    def _do_clear(self, c, cmd, o):
+        ch = c.channel
+        self.chan[ch] = ChannelState(ch)
+        self.chan[ch].last_capture = c.last_capture
+        self.chan[ch].last_win = c.last_win
+        self.chan[ch].snap_status = c.snap_status
+        self.chan[ch].snap_ep = c.snap_ep
+        self._end_lease(ch)
+        if self.buffer.channel == ch:
+            self.buffer.valid = False
+        return Status.OK
+
+
+def commit_in_range(target, next_index):
+    ahead = (target - next_index) % (1 << 32)
+    return 1 <= ahead <= COMMIT_AHEAD_MAX

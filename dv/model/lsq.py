@@ -1,0 +1,159 @@
+from math import factorial
+
+import numpy as np
+
+# ORTHOGONAL BASIS
+
+
+def orthogonal_constants(order):
+    """U[l, k] of psi_k(s) = sum_l U[l, k] s |s|^l, orthogonal for an envelope uniform on [0, 1]."""
+    table = np.zeros((order, order))
+    for k in range(1, order + 1):
+        for l in range(1, k + 1):
+            table[l - 1, k - 1] = (-1) ** (l + k) * factorial(k + l) / (
+                factorial(l - 1) * factorial(l + 1) * factorial(k - l))
+    return table
+
+
+def envelope_polynomials(r, order):
+    """q_k(r) for k = 0 .. order-1, one column each."""
+    powers = np.stack([r ** l for l in range(order)], axis=-1)
+    return powers @ orthogonal_constants(order)
+
+
+def delayed(s, m):
+    out = np.zeros_like(s)
+    out[m:] = s[:len(s) - m]
+    return out
+
+
+def basis(s, order=5, depth=3):
+    """Columns psi_km(n) = s(n-m) q_k(|s(n-m)|), column j = k * depth + m."""
+    s = np.asarray(s, dtype=complex)
+    columns = np.zeros((len(s), order * depth), dtype=complex)
+    for m in range(depth):
+        sm = delayed(s, m)
+        q = envelope_polynomials(np.abs(sm), order)
+        for k in range(order):
+            columns[:, k * depth + m] = sm * q[:, k]
+    return columns
+
+
+def actuator(x, coefs, order=5, depth=3):
+    return basis(x, order, depth) @ coefs
+
+
+def identity_coefs(order=5, depth=3):
+    coefs = np.zeros(order * depth, dtype=complex)
+    coefs[0] = 1.0
+    return coefs
+
+
+def tap_gains(coefs, envelope, order=5, depth=3):
+    """Gain of tap m at the given envelopes, G_m(r) = sum_k c_km q_k(r)."""
+    q = envelope_polynomials(np.asarray(envelope, dtype=float), order)
+    c = np.asarray(coefs).reshape(order, depth)
+    return q @ c
+
+
+# SOLVER
+
+
+def normal_equations(columns, target, edge=0):
+    """R and p over the rows that have a full memory history."""
+    a = columns[edge:]
+    return a.conj().T @ a, a.conj().T @ np.asarray(target)[edge:]
+
+
+def solve_equilibrated(r, p, lam):
+    """Diagonal equilibration, then (Rn + lambda I) z = D p; returns c = D z and the pivots."""
+    d = np.real(np.diag(r))
+    if np.any(d <= 0.0):
+        return None, None
+    scale = 1.0 / np.sqrt(d)
+    rn = r * np.outer(scale, scale) + lam * np.eye(len(d))
+    chol = np.linalg.cholesky(rn)
+    z = np.linalg.solve(rn, p * scale)
+    return z * scale, np.real(np.diag(chol)) ** 2
+
+
+def lstsq_reference(columns, target, lam, edge=0):
+    """The same regularised problem through numpy.linalg.lstsq on the equilibrated columns."""
+    a = columns[edge:]
+    b = np.asarray(target)[edge:]
+    scale = 1.0 / np.sqrt(np.real(np.sum(np.abs(a) ** 2, axis=0)))
+    stacked = np.vstack([a * scale, np.sqrt(lam) * np.eye(a.shape[1])])
+    rhs = np.concatenate([b, np.zeros(a.shape[1])])
+    z = np.linalg.lstsq(stacked, rhs, rcond=None)[0]
+    return z * scale
+
+
+def fit(source, target, lam=2.0 ** -20, order=5, depth=3):
+    r, p = normal_equations(basis(source, order, depth), target, depth - 1)
+    coefs, _ = solve_equilibrated(r, p, lam)
+    return coefs
+
+
+def condition(source, order=5, depth=3):
+    r, _ = normal_equations(basis(source, order, depth), np.zeros(len(source)), depth - 1)
+    d = 1.0 / np.sqrt(np.real(np.diag(r)))
+    return np.linalg.cond(r * np.outer(d, d))
+
+
+# ALIGNMENT AND ERROR POWER
+
+
+def normalise(x, y):
+    """Complex gain that maps y onto x in the least-squares sense."""
+    return np.vdot(y, x) / np.vdot(y, y)
+
+
+def error_power(x_al, y_tilde):
+    return float(np.sum(np.abs(x_al - y_tilde) ** 2) / np.sum(np.abs(x_al) ** 2))
+
+
+def integer_lag(x, y, max_lag, length=256):
+    """Lag of y behind x by correlation of squared envelopes, searched over +-max_lag."""
+    ex = np.abs(x) ** 2
+    ey = np.abs(y) ** 2
+    best, best_lag = -np.inf, 0
+    for lag in range(-max_lag, max_lag + 1):
+        a = ex[max_lag:max_lag + length]
+        b = ey[max_lag + lag:max_lag + lag + length]
+        value = np.dot(a, b) / np.sqrt(np.dot(a, a) * np.dot(b, b))
+        if value > best:
+            best, best_lag = value, lag
+    return best_lag, best
+
+
+# CLOSED LOOP
+
+
+class IlaLoop:
+    """Floating-point indirect learning of a memory-polynomial predistorter against a PA function."""
+
+    def __init__(self, pa_block, order=5, depth=3, lam=2.0 ** -20, capture=1024):
+        self.pa_block = pa_block
+        self.order = order
+        self.depth = depth
+        self.lam = lam
+        self.capture = capture
+        self.coefs = identity_coefs(order, depth)
+        self.eps = []
+
+    def round(self, x, start=0, two_pass=False):
+        u = actuator(x, self.coefs, self.order, self.depth)
+        y = self.pa_block(u)
+        window = slice(start, start + self.capture)
+        xs, ys, us = x[window], y[window], u[window]
+        y_tilde = ys * normalise(xs, ys)
+        self.eps.append(error_power(xs, y_tilde))
+        post = fit(y_tilde, us, self.lam, self.order, self.depth)
+        if two_pass:
+            target = actuator(xs, post, self.order, self.depth)
+            post = fit(xs, target, self.lam, self.order, self.depth)
+        self.coefs = post
+        return post
+
+    def output(self, x):
+        return self.pa_block(actuator(x, self.coefs, self.order, self.depth))

@@ -1,0 +1,129 @@
+import numpy as np
+from scipy.optimize import brentq
+
+OBS_W = 14
+OBS_FULL = 1 << (OBS_W - 1)
+PHI0 = np.pi / 6
+MEMORY_TAPS = (1.0, 0.12 - 0.06j, 0.04 + 0.03j)
+
+# POWER AMPLIFIER
+
+
+def twt(x):
+    """TWT AM/AM 2r/(1+r^2) and AM/PM 2r^2/(1+r^2) times pi/6, saturated output 1 at r = 1."""
+    r = np.abs(x)
+    gain = 2.0 / (1.0 + r ** 2)
+    phase = 2.0 * r ** 2 / (1.0 + r ** 2) * PHI0
+    return x * gain * np.exp(1j * phase)
+
+
+def obo_drive(x, obo_db=2.0, probability=1e-3):
+    """Drive scale that puts the peak TWT output power (at the CCDF probability) obo_db below saturation.
+
+    The backoff is taken at the peak because at a mean backoff of 2 dB the 16-QAM peaks would sit
+    beyond saturation, where no predistorter can reach."""
+    target = 10.0 ** (-obo_db / 10.0)
+
+    def excess(scale):
+        return np.quantile(np.abs(twt(scale * x)) ** 2, 1.0 - probability) - target
+
+    return brentq(excess, 1e-3, 1.0 / np.abs(x).max())
+
+
+class PowerAmplifier:
+    """TWT then a three-tap memory filter, fed with samples of full scale 1.0."""
+
+    def __init__(self, drive, taps=MEMORY_TAPS):
+        self.drive = drive
+        self.taps = np.asarray(taps, dtype=complex)
+        self.history = np.zeros(len(self.taps) - 1, dtype=complex)
+
+    def block(self, x):
+        """Stateless response to a whole record, with a zero history."""
+        return np.convolve(twt(self.drive * np.asarray(x)), self.taps)[:len(x)]
+
+    def stream(self, x):
+        """Response to the next samples of a continuous stream."""
+        compressed = np.concatenate([self.history, twt(self.drive * np.asarray(x))])
+        out = np.convolve(compressed, self.taps, mode="valid")
+        self.history = compressed[len(compressed) - len(self.history):]
+        return out
+
+    def small_signal_gain(self):
+        return 2.0 * self.drive * self.taps.sum()
+
+
+# CONVERTERS AND DELAY
+
+
+def adc(y, scale):
+    """14-bit signed observation ADC, full scale 2^13, y times scale at full scale 1.0."""
+    i = np.clip(np.round(np.real(y) * scale * OBS_FULL), -OBS_FULL, OBS_FULL - 1).astype(np.int64)
+    q = np.clip(np.round(np.imag(y) * scale * OBS_FULL), -OBS_FULL, OBS_FULL - 1).astype(np.int64)
+    return i, q
+
+
+def pack_obs(i, q):
+    mask = (1 << OBS_W) - 1
+    return ((np.asarray(q, dtype=np.int64) & mask) << OBS_W) | (np.asarray(i, dtype=np.int64) & mask)
+
+
+class FractionalDelay:
+    """Windowed-sinc delay of CENTRE + fraction samples, streaming."""
+
+    CENTRE = 8
+
+    def __init__(self, fraction=0.0):
+        n = np.arange(2 * self.CENTRE + 1) - self.CENTRE
+        self.taps = np.sinc(n - fraction) * np.kaiser(len(n), 6.0)
+        self.taps /= self.taps.sum()
+        self.history = np.zeros(len(self.taps) - 1, dtype=complex)
+
+    def stream(self, x):
+        data = np.concatenate([self.history, np.asarray(x, dtype=complex)])
+        out = np.convolve(data, self.taps, mode="valid")
+        self.history = data[len(data) - len(self.history):]
+        return out
+
+
+class ObservationPath:
+    """One transmitter's PA, the loop delay filter and the observation ADC, streaming."""
+
+    def __init__(self, drive, fraction=0.0, adc_scale=0.7, taps=MEMORY_TAPS, gain=1.0):
+        self.pa = PowerAmplifier(drive, taps)
+        self.delay = FractionalDelay(fraction)
+        self.adc_scale = adc_scale
+        self.gain = gain  # complex gain of the coupler and receiver
+
+    def stream(self, x):
+        y = self.pa.stream(x)
+        i, q = adc(self.delay.stream(y) * self.gain, self.adc_scale)
+        return pack_obs(i, q), y
+
+
+# RF SWITCH
+
+
+class Switch:
+    """Observation switch: after a change of position or enable the output is noise for settle cycles."""
+
+    def __init__(self, settle=96, seed=5):
+        self.settle = settle
+        self.position = None
+        self.enabled = False
+        self.quiet = 0
+        self.rng = np.random.default_rng(seed)
+
+    def step(self, position, enabled):
+        if enabled and (not self.enabled or position != self.position):
+            self.quiet = self.settle
+        self.position = position
+        self.enabled = enabled
+        settling = self.quiet > 0
+        if settling:
+            self.quiet -= 1
+        return settling
+
+    def noise(self):
+        i, q = self.rng.integers(-OBS_FULL, OBS_FULL, 2)
+        return int(pack_obs(i, q))

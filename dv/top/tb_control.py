@@ -1,0 +1,178 @@
+import os
+
+import cocotb
+from cocotb.clock import Clock
+from cocotb.triggers import FallingEdge, RisingEdge, Timer
+from cocotbext.apb import ApbBus, ApbMaster
+
+from model import control
+from model.control import GLOBAL, Record, chan_addr
+
+CLOCK_PERIOD_PS = 2714
+
+
+def parameter(dut, name, default):
+    try:
+        return int(getattr(dut, name).value)
+    except (AttributeError, TypeError, ValueError):
+        return int(os.environ.get(f"HDP_{name}", default))
+
+
+class Bench:
+    """Clock, reset, APB and the command interface of hdp_top."""
+
+    def __init__(self, dut):
+        self.dut = dut
+        self.log = dut._log
+        self.channels = len(dut.tx_out_valid)
+        self.order = parameter(dut, "POLY_ORDER", 5)
+        self.depth = parameter(dut, "MEMORY_DEPTH", 3)
+        self.nodes = parameter(dut, "LUT_NODES", 32)
+        self.regs = control.RegisterFile(self.channels, self.order, self.depth, self.nodes)
+        self.apb = None
+        self.cycle = 0
+        self.next_tag = 1
+
+    # CLOCK AND RESET
+
+    async def start(self, reset_cycles=8):
+        dut = self.dut
+        dut.rst_n.value = 0
+        dut.clk.value = 0
+        for name in ("s_axis_tx_tdata", "s_axis_tx_tvalid", "tdd_tx_on", "s_axis_obs_tdata",
+                     "s_axis_obs_tdest", "s_axis_obs_tvalid"):
+            getattr(dut, name).value = 0
+        for name in ("tb_standin", "tb_tbl_valid", "tb_arm", "tb_disarm", "tb_clear", "tb_pulse_valid"):
+            if hasattr(dut, name):
+                getattr(dut, name).value = 0
+        self.apb = ApbMaster(ApbBus.from_entity(dut), dut.clk, timeout_max=20000)
+
+        # Reset is driven before the first clock edge so that no checker sees a random rst_n
+        await Timer(CLOCK_PERIOD_PS // 2, "ps")
+        cocotb.start_soon(Clock(dut.clk, CLOCK_PERIOD_PS, unit="ps").start(start_high=False))
+        cocotb.start_soon(self._count())
+        await self.reset(reset_cycles)
+
+    async def _count(self):
+        while True:
+            await RisingEdge(self.dut.clk)
+            self.cycle += 1
+
+    async def reset(self, cycles=8):
+        await FallingEdge(self.dut.clk)
+        self.dut.rst_n.value = 0
+        for _ in range(cycles):
+            await FallingEdge(self.dut.clk)
+        self.dut.rst_n.value = 1
+        self.regs.reset()
+        await RisingEdge(self.dut.clk)
+        await RisingEdge(self.dut.clk)
+
+    async def cycles(self, count):
+        for _ in range(count):
+            await RisingEdge(self.dut.clk)
+
+    # REGISTER ACCESS
+
+    async def read(self, addr, error=False):
+        data = await self.apb.read(addr, error_expected=error)
+        return int.from_bytes(data, "little")
+
+    async def write(self, addr, data, error=False):
+        await self.apb.write(addr, data & 0xFFFFFFFF, error_expected=error)
+
+    async def read_reg(self, name, channel=None):
+        addr = GLOBAL[name].offset if channel is None else chan_addr(channel, name)
+        return await self.read(addr)
+
+    async def write_reg(self, name, data, channel=None):
+        addr = GLOBAL[name].offset if channel is None else chan_addr(channel, name)
+        await self.write(addr, data)
+        self.regs.write(addr, data)
+
+    # COMMANDS
+
+    def tag(self):
+        value = self.next_tag
+        self.next_tag = self.next_tag % 255 + 1
+        return value
+
+    async def push(self, cmd, error=False):
+        """Push one command; the tag is assigned here when the command has none."""
+        if cmd.tag == 0:
+            cmd.tag = self.tag()
+        word0, word1 = cmd.words()
+        await self.write(GLOBAL["CMD_WORD0"].offset, word0)
+        await self.write(GLOBAL["CMD_WORD1"].offset, word1, error=error)
+        return cmd
+
+    async def pop(self):
+        return Record.from_word(await self.read(GLOBAL["COMPLETION"].offset))
+
+    async def queue_status(self):
+        word = await self.read(GLOBAL["QUEUE_STATUS"].offset)
+        return word & 0x1F, word >> 8 & 0x1F, word >> 16 & 1
+
+    async def collect(self, count, timeout_cycles=200000, poll=64):
+        """Pop records until count have arrived; fails on timeout."""
+        records = []
+        start = self.cycle
+        while len(records) < count:
+            record = await self.pop()
+            if record is not None:
+                records.append(record)
+                continue
+            if self.cycle - start > timeout_cycles:
+                raise AssertionError(f"{len(records)} of {count} completions within {timeout_cycles} cycles: "
+                                     + ", ".join(str(r) for r in records))
+            await self.cycles(poll)
+        return records
+
+    async def run(self, cmd, timeout_cycles=200000):
+        """Push one command and wait for its record."""
+        await self.push(cmd)
+        try:
+            record = (await self.collect(1, timeout_cycles))[0]
+        except AssertionError as error:
+            raise AssertionError(f"{control.Op(cmd.op).name} ch{cmd.channel} arg={cmd.arg:#x}: {error}") from None
+        assert record.tag == cmd.tag and record.op == cmd.op, f"record {record} for {cmd}"
+        return record
+
+    async def expect(self, cmd, status, timeout_cycles=200000):
+        record = await self.run(cmd, timeout_cycles)
+        assert record.status == status, (
+            f"{control.Op(cmd.op).name} ch{cmd.channel} arg={cmd.arg:#x} param={cmd.param:#x}: "
+            f"expected {control.Status(status).name}, seen {control.Status(record.status).name}")
+        return record
+
+    async def channel_status(self, channel):
+        return control.decode_status(await self.read_reg("STATUS", channel))
+
+    async def ep(self, channel):
+        return control.bits_f32(await self.read_reg("EP", channel))
+
+
+def check_records(records, pushed, model_status):
+    """Every pushed command has exactly one record with the model's status, in channel order."""
+    by_tag = {}
+    for record in records:
+        assert record.tag not in by_tag, f"two records with tag {record.tag}: {by_tag.get(record.tag)}, {record}"
+        by_tag[record.tag] = record
+    errors = []
+    for cmd in pushed:
+        record = by_tag.get(cmd.tag)
+        expected = model_status[cmd.tag]
+        if record is None:
+            errors.append(f"no record for tag {cmd.tag} ({control.Op(cmd.op).name} ch{cmd.channel})")
+            continue
+        if (record.status, record.op, record.channel) != (expected, cmd.op & 0xF, cmd.channel & 7):
+            errors.append(f"tag {cmd.tag}: expected {control.Status(expected).name} op{cmd.op} ch{cmd.channel & 7}, "
+                          f"seen {record}")
+    for channel in range(8):
+        order = [r.tag for r in records if r.channel == channel]
+        pushed_order = [c.tag for c in pushed if (c.channel & 7) == channel and c.tag in by_tag]
+        if order != pushed_order and all(c.channel < 8 for c in pushed if (c.channel & 7) == channel):
+            errors.append(f"channel {channel} completed in order {order}, pushed {pushed_order}")
+    assert len(records) == len(pushed), f"{len(records)} records for {len(pushed)} commands"
+    assert not errors, "; ".join(errors)
+
