@@ -140,6 +140,9 @@ async def test_capture_aborts(dut):
             loop.gaps.add(obs_first + width - 1)
         cmd = control.capture(ch, length, trig_tdd=True)
         status = model.execute(cmd, control.Outcome(capture="ok" if expected == Status.OK else "abort"))
+        # TDD-high samples of the previous case are still on their way to the reference tap, and a
+        # tdd_on trigger would start on them.
+        await bench.cycles(LAT_TAP + 64)
         record = await bench.run(cmd, 40000)
         if record.status != status:
             errors.append(f"capture with {name}: {Status(record.status).name}, expected {Status(status).name}")
