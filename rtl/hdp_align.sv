@@ -529,6 +529,7 @@ module hdp_align
       .in_output(flag_output_q[1]),
       .in_last(flag_last_q[1]),
       .in_gain(flag_gain_q[1]),
+      .sums_clear(state_q == AL_IDLE),
       .in_ref(capmem.ref_data),
       .in_obs(capmem.obs_data),
       .weight(weight_q),

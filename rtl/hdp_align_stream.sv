@@ -13,9 +13,10 @@ module hdp_align_stream
 
     // read data and its flags, in step with the capture memories
     input logic                  in_valid,
-    input logic                  in_output,  // the sample leaves on the stream or feeds the sums
+    input logic                  in_output,   // the sample leaves on the stream or feeds the sums
     input logic                  in_last,
-    input logic                  in_gain,    // gain-estimate pass, nothing leaves on the stream
+    input logic                  in_gain,     // gain-estimate pass, nothing leaves on the stream
+    input logic                  sums_clear,  // no job running, so no gain pass is open
     input logic [CAP_WORD_W-1:0] in_ref,
     input logic [CAP_WORD_W-1:0] in_obs,
 
@@ -166,7 +167,7 @@ module hdp_align_stream
       sum_first_q <= output_q[LAT_FILTER-1] && gain_q[LAT_FILTER-1] && !sum_open_q;
       sum_last_q  <= last_q[LAT_FILTER-1] && gain_q[LAT_FILTER-1];
       if (output_q[LAT_FILTER-1] && gain_q[LAT_FILTER-1]) sum_open_q <= 1'b1;
-      if (sum_last_q) sum_open_q <= 1'b0;
+      if (sum_last_q || sums_clear) sum_open_q <= 1'b0;
       sums_valid <= sum_last_q;
     end
   end

@@ -196,15 +196,19 @@ module hdp_cap_ctrl
       endcase
 
       // Completion, in order of precedence
+      // A capture that ends while the receiver settles switches it off, so the next capture of the
+      // same channel settles again.
       if (job_busy) begin
         if (job_abort) begin
           state_q <= CAP_IDLE;
           job_done <= 1'b1;
           job_status <= ST_FAULT;
+          if (state_q == CAP_SETTLE) orx_en <= 1'b0;
         end else if (chan_trip || (recording && window_fault)) begin
           state_q <= CAP_IDLE;
           job_done <= 1'b1;
           job_status <= ST_CAPTURE_ABORT;
+          if (state_q == CAP_SETTLE) orx_en <= 1'b0;
         end else if (state_q == CAP_TRIGGER && timeout_hit) begin
           state_q <= CAP_IDLE;
           job_done <= 1'b1;

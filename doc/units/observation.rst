@@ -21,7 +21,8 @@ A CAPTURE job of channel ``ch`` with length L (64 to 3960) runs in four steps.
    goes straight to the trigger. Otherwise ``orx_sel`` becomes ``ch`` and ``orx_en`` becomes 1 in the
    cycle after the job is accepted, and the capture waits SETTLE cycles of that channel. ``orx_sel`` and
    ``orx_en`` then keep their value after the job, so a second capture of the same channel needs no
-   switch. Reset clears both.
+   switch. A capture that ends (abort or power-limit trip) while it waits for settling sets
+   ``orx_en`` to 0, so the next capture switches and settles again. Reset clears both.
 2. Trigger. With ``trig = now`` the window starts in the first cycle after the switch step. With
    ``trig = tdd_on`` it starts in the first cycle whose reference tap sample carries ``tdd = 1``. When no
    such sample is seen within WAIT_TIMEOUT cycles the job ends with TIMEOUT. The first cycle of the

@@ -267,8 +267,11 @@ The stream of an accepted pass still reads the capture memories, so the sequence
 and with it the capture buffer lease, until that pass has ended. ``done`` comes two cycles after the
 abort when no pass is outstanding, and two cycles after the pass ``done`` otherwise, so at most one
 pass later. An abort in the cycle of a pass ``done``
-needs no wait, and the next job requests its passes as usual. The shadow copy keeps its contents and
-its identity flag, because the store is written only by the last instruction of a job.
+needs no wait, and the next job requests its passes as usual. An abort before the store step leaves
+the shadow copy and its identity flag as they were. An abort during the store step, or during the
+shadow-table writes, leaves the shadow copy or bank partly written with its identity flag cleared.
+Such a copy is never staged, because the command completes with FAULT, and the channel stays in FAULT
+until CLEAR sets identity in every copy and bank of the channel.
 
 Verification
 ------------
