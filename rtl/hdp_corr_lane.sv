@@ -37,6 +37,8 @@ module hdp_corr_lane
   localparam int unsigned PRODUCT_W = 2 * OPERAND_W;
   localparam int unsigned EP_SHIFT = 2;
   localparam int unsigned SLOTS = 1 << COEF_INDEX_W;
+  localparam int unsigned LOW_W = ACC_W / 2;
+  localparam int unsigned HIGH_W = ACC_W - LOW_W;
 
   typedef struct packed {
     logic signed [VALUE_W-1:0] q;
@@ -45,6 +47,19 @@ module hdp_corr_lane
 
   typedef logic signed [OPERAND_W-1:0] operand_t;
   typedef logic signed [PRODUCT_W-1:0] product_t;
+
+  // The accumulate is a carry-select add, both upper halves formed while the lower half settles its
+  // carry, because one 48-bit carry chain missed the clock in the four-channel build.
+  function automatic logic signed [ACC_W-1:0] add_select(input logic signed [ACC_W-1:0] a,
+                                                         input logic signed [ACC_W-1:0] b);
+    logic [LOW_W:0] low;
+    logic [HIGH_W-1:0] high_plain;
+    logic [HIGH_W-1:0] high_carry;
+    low = {1'b0, a[LOW_W-1:0]} + {1'b0, b[LOW_W-1:0]};
+    high_plain = a[ACC_W-1:LOW_W] + b[ACC_W-1:LOW_W];
+    high_carry = a[ACC_W-1:LOW_W] + b[ACC_W-1:LOW_W] + 1'b1;
+    return {low[LOW_W] ? high_carry : high_plain, low[LOW_W-1:0]};
+  endfunction
 
   logic [SLOTS-1:0][2*VALUE_W-1:0] psi_slots;  // zero above the last basis function
   logic [1:0] op;
@@ -149,8 +164,8 @@ module hdp_corr_lane
   end
 
   // ACCUMULATE
-  assign next_re = first_q[2] ? term_re_q : acc_re_q + term_re_q;
-  assign next_im = first_q[2] ? term_im_q : acc_im_q + term_im_q;
+  assign next_re = first_q[2] ? term_re_q : add_select(acc_re_q, term_re_q);
+  assign next_im = first_q[2] ? term_im_q : add_select(acc_im_q, term_im_q);
 
   always_ff @(posedge clk) begin
     if (accumulate_q[2]) begin
