@@ -9,36 +9,58 @@ not pass is marked open.
 =====  ==================================================  ========  ==========================================  ===========================
 Id     Failing case                                        Severity  Fix                                         Covered by
 =====  ==================================================  ========  ==========================================  ===========================
-DR-1   CAPTURE 0, CAPTURE 1, ALIGN 0, ... lets channel 1   high      buffer lease until SOLVE, CLEAR, FAULT, a   open
+DR-1   CAPTURE 0, CAPTURE 1, ALIGN 0, ... lets channel 1   high      buffer lease until SOLVE, CLEAR, FAULT, a   see below
        overwrite channel 0's buffer before its SOLVE,                new capture or LEASE_TIMEOUT; dispatch of
        and a busy slot blocks the queue                              the oldest command with a free slot
-DR-2   after a rollback the next round repeats the old     high      one EP per kept version from its first      open
+DR-2   after a rollback the next round repeats the old     high      one EP per kept version from its first      see below
        EP and falsely declares convergence                           capture, rolled-back versions never count
-DR-3   a routine VERIFY after a rollback swaps the         high      a rollback empties the shadow, VERIFY       open
+DR-3   a routine VERIFY after a rollback swaps the         high      a rollback empties the shadow, VERIFY       see below
        rejected bank back in                                         swaps only after a commit since the last
-DR-4   CLEAR or reset leaves old float copies in the       high      identity flags on the solver copies too,    open
+DR-4   CLEAR or reset leaves old float copies in the       high      identity flags on the solver copies too,    see below
        solver, so the replica target is wrong                        honoured by replica load and readback
-DR-5   a capture near 4096 samples wraps the capture       high      fixed margin of 136 words, len at most      open
+DR-5   a capture near 4096 samples wraps the capture       high      fixed margin of 136 words, len at most      see below
        RAM and fits overwritten data                                 3960, else BAD_COMMAND
-DR-6   VERIFY noise rolls back good rounds and two         high      relative VERIFY_MARGIN, rollbacks never     open
+DR-6   VERIFY noise rolls back good rounds and two         high      relative VERIFY_MARGIN, rollbacks never     see below
        rollbacks meant FAULT                                         cause FAULT
-DR-7   SOLVE reuses a VERIFY capture taken with a          high      versions recorded with the capture,         open
+DR-7   SOLVE reuses a VERIFY capture taken with a          high      versions recorded with the capture,         see below
        rolled-back bank, and SOLVE then LMS staged two               STALE_CAPTURE; never two stages staged
        candidates fitted against each other
-DR-8   convergence compared EP of the identity bank with   medium    as DR-2; the one-round bring-up completes   open
+DR-8   convergence compared EP of the identity bank with   medium    as DR-2; the one-round bring-up completes   see below
        EP after the first round                                      LMS with NOT_CONVERGED
-DR-9   binary32 normal equations in plain powers miss the  high      orthogonal basis, equilibration, lambda on  open
+DR-9   binary32 normal equations in plain powers miss the  high      orthogonal basis, equilibration, lambda on  see below
        1e-3 lstsq requirement                                        the unit diagonal
-DR-10  three float copies per stage waste a third of the   medium    two copies mirroring the banks with a       open
+DR-10  three float copies per stage waste a third of the   medium    two copies mirroring the banks with a       see below
        coefficient store                                             shadow state
-R2-1   after PA drift VERIFY compares a fresh EP with an   high      each candidate carries the EP of its own    open
+R2-1   after PA drift VERIFY compares a fresh EP with an   high      each candidate carries the EP of its own    see below
        old one and rejects a better commit                           capture as its baseline
-R2-2   COMMIT times out while its tag is in flight, then   high      no timeout once the tag has entered, the    open
+R2-2   COMMIT times out while its tag is in flight, then   high      no timeout once the tag has entered, the    see below
        the swap happens and SOLVE writes the live bank               commit completes when every stage flipped
-R2-3   a true delay far outside the window gives a chance  high      mean-removed normalised correlation and a   open
+R2-3   a true delay far outside the window gives a chance  high      mean-removed normalised correlation and a   see below
        peak inside it and ALIGN returns OK                           minimum peak (ALIGN_MIN_PEAK)
-R2-4   a SOLVE between COMMIT and VERIFY overwrites the    high      SOLVE and LMS test the unverified commit    open
+R2-4   a SOLVE between COMMIT and VERIFY overwrites the    high      SOLVE and LMS test the unverified commit    see below
        bank that VERIFY must return to                               first and roll back instead of staging
-R2-5   FAULT ends the lease while the channel's SOLVE      high      abort the job, end the lease only after     open
+R2-5   FAULT ends the lease while the channel's SOLVE      high      abort the job, end the lease only after     see below
        still replays the buffer                                      every engine has stopped
 =====  ==================================================  ========  ==========================================  ===========================
+
+Covering tests
+--------------
+
+The test names are those of ``dv/top`` unless a bench is named. Results of the last run are in the
+README.
+
+* DR-1: test_adapt.test_four_channels_interleaved, test_adapt.test_lease_timeout, test_commands.test_busy_channel_does_not_block.
+* DR-2: test_adapt.test_rollback_rules, control bench test_convergence.
+* DR-3: test_adapt.test_rollback_rules, control bench test_bringup_and_rollback.
+* DR-4: test_sample_swap.clear_restores_identity, solve bench window identity; CLEAR and re-bring-up in test_recovery.
+* DR-5: test_adapt.test_longest_capture.
+* DR-6: open: the ten-round LMS case needs table adaptation, which is not built; polynomial rounds in test_recovery.
+* DR-7: test_adapt.test_rollback_rules (STALE_CAPTURE), control bench test_bringup_and_rollback.
+* DR-8: test_adapt.test_three_rounds, control bench test_convergence.
+* DR-9: solve bench ila_matches_lstsq and single_tone_is_singular at K M = 15 and 28.
+* DR-10: make synth area report (coefficient store macro).
+* R2-1: test_review_cases.verify_after_pa_drift.
+* R2-2: test_adapt.test_commit_tag_in_flight_at_timeout.
+* R2-3: test_capture.test_alignment_lags, obs bench delay far outside the window.
+* R2-4: test_adapt.test_rollback_rules (the SOLVE gate).
+* R2-5: test_fault_recovery (all four tests), solve bench abort tests, test_adapt.test_fault_during_solve.
