@@ -428,3 +428,68 @@ of about 790 cycles is not a multiple of the pass length, so the trips fall at d
 pass, including the cycles in which a pass is accepted or returns. An abort that loses a pass result
 or leaves the solver busy shows as a SOLVE of the next channel that never completes or completes
 wrongly.
+
+Requests that meet and recovery
+-------------------------------
+
+These tests take the rows of the table of requests that meet in the interface specification that a
+single APB master and the testbench can produce, and the review cases DR-4 and DR-6. They drive
+``hdp_top`` only at its ports, with the closed loop of the adaptation tests where a channel needs a
+staged candidate. Where the instant of an internal event is not visible at the ports, the test
+sweeps the stimulus one cycle at a time across it, so that one run of the sweep meets the event in
+the same cycle.
+
+An identity channel passes every sample through unchanged, so the first output that differs from
+its input marks the first sample read from a committed bank. The tests use this to place a swap
+without looking inside.
+
+=======================================  ========================================================================
+Test                                     Checks
+=======================================  ========================================================================
+test_meet: irq_event_meets_w1c           the sixteenth record sets IRQ_COMPLETION and IRQ_COMPL_FULL at a known
+                                         cycle (a CAPTURE that times out), and a W1C of one bit is swept over
+                                         it. Every run shows the event on ``irq``, the bit is kept for every
+                                         write up to the event and cleared for every later one
+test_meet: slots_finish_together         COMMIT at one sample index on every channel, pushed in the order
+                                         3, 1, 2, 0: all OK, the records in channel order, and every channel
+                                         on its new bank from that sample
+test_meet: clear_behind_armed_commit     CLEAR pushed behind a next_tdd COMMIT waits (armed, one command
+                                         queued), then the COMMIT completes with TIMEOUT and CLEAR with OK.
+                                         Again with a TDD edge: COMMIT OK with the swap on the first TDD-high
+                                         sample, then CLEAR, identity in both polynomial copies and on tx_out
+test_meet: trip_with_tag_in_flight       the limiter trips 30 samples after the tagged sample entered, and
+                                         tx_out is zero before that sample reaches the gain table. COMMIT
+                                         completes with OK, STATUS shows FAULT with round 1, and the active
+                                         copy is the candidate read from the shadow copy before the commit
+test_meet: trip_in_clear_cycle           a tripped channel with 16-sample blocks and a window still above
+                                         the threshold is cleared at 16 consecutive cycles, with the input
+                                         silent. The CLEAR that meets the comparison at a block end must
+                                         leave the channel in FAULT, and so may those up to five cycles
+                                         before it, while a trip is on its way. The others leave it IDLE
+test_meet: window_access_with_lease      after CAPTURE and after ALIGN the lease is held, and both capture
+                                         memories and the coefficient window read without PSLVERR, word for
+                                         word against the reference tap and the observation input
+test_meet: full_fifo_finish_order        with sixteen records waiting, STATUS of channels 3, 2 and 1 finish
+                                         500 cycles apart and a CAPTURE of channel 0 times out last. After the
+                                         pops the records come out in that order, and a STATUS queued behind a
+                                         held slot follows them
+test_recovery: clear_after_convergence   three rounds and convergence, CLEAR, STATUS back to IDLE with EP
+                                         zero, every word of both polynomial and both table copies identity,
+                                         tx_out equal to the input, then a round from identity whose output
+                                         equals the polynomial model and whose VERIFY EP is within a factor of
+                                         four of the first round's (DR-4)
+test_recovery: reset_during_solve        the same with a reset 6,000 cycles into a SOLVE of the converged
+                                         channel: no record, STATUS zero, identity copies and tx_out (DR-4)
+test_recovery: ten_rounds_no_fault       ten rounds of CAPTURE (512 samples), ALIGN, SOLVE, COMMIT and VERIFY
+                                         on a steady PA, every status as the control model says, never FAULT
+                                         nor IRQ_FAULT, the round counter equal to the kept rounds (DR-6)
+=======================================  ========================================================================
+
+The output after a commit is compared with a polynomial model built from the coefficients read back
+from the window: tap gains at the 64 node envelopes rounded to 18 bits, linear interpolation and
+rounding to 16 bits. We allow 16 LSB at most and 4 LSB rms for the rounding of the solver's table
+conversion and of the envelope, far below the hundreds of LSB that a wrong bank gives.
+
+The run of the first round after a CLEAR or a reset is compared with the first round after reset,
+because both start from identity on the same PA. A replica that kept the converged polynomial fits
+the wrong target, and on this PA the floating-point model then gives an EP near 6e-3 instead of 9e-6.
