@@ -413,7 +413,9 @@ module hdp_seq_slot
       align_known_q <= 1'b0;
       trip_q <= 1'b0;
     end else begin
-      trip_q <= plim_trip;
+      // A trip that outlives a CLEAR, because the limiter decided it in the CLEAR cycle, is then seen
+      // as a new one.
+      trip_q <= plim_trip && !clearing;
 
       // remembered settings for VERIFY
       if (checking && check_lease && opcode == OP_CAPTURE) capture_known_q <= 1'b1;
