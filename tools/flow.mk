@@ -79,21 +79,24 @@ pnr: flow-check lists
 	@$(call run_synthesis,$(PNR_CHANNELS),$(PNR_OUT)/synth)
 	$(PNR_FLOW) finish 2>&1 | tee $(PNR_OUT)/flow.log | grep -E '^(Elapsed|\[ERROR|Error)' || true
 	test -f $(PNR_RESULTS)/6_final.gds || { echo "pnr: no routed GDS, see $(PNR_OUT)/flow.log"; exit 1; }
-	$(PYTHON) scripts/layout_check.py $(subst /results/,/logs/,$(PNR_RESULTS))
-	$(MAKE) --no-print-directory equivalence
+	status=0
+	$(PYTHON) scripts/layout_check.py $(subst /results/,/logs/,$(PNR_RESULTS)) || status=1
+	$(MAKE) --no-print-directory equivalence || status=1
 	echo "pnr: $(PNR_RESULTS)/6_final.gds"
+	exit $$status
 
 # EQUIVALENCE
 # eqcheck refuses inputs in its working folder and paths through links, so the job runs in the real
 # folder with the netlists one level below. Only exit 0 is a pass.
 EQ_OUT = $(PNR_OUT)/equivalence
+EQ_NETLIST ?= $(PNR_RESULTS)/6_final.v
 
 equivalence: flow-check
 	@rm -rf $(EQ_OUT) && mkdir -p $(EQ_OUT)/inputs
 	libs="$(call orfs_value,$(PNR_CHANNELS),LIB_FILES)"
 	$(GATESYN) ref --top $(TOP) -G NUM_CHANNELS=$(PNR_CHANNELS) $$(for lib in $$libs; do echo --lib $$lib; done) \
 	  -o $(EQ_OUT)/inputs/ref.v --findings $(EQ_OUT)/inputs/ref.found -f $(TOP_LIST) > $(EQ_OUT)/ref.log 2>&1
-	cp $(PNR_RESULTS)/6_final.v $(EQ_OUT)/inputs/routed.v
+	cp $(EQ_NETLIST) $(EQ_OUT)/inputs/routed.v
 	{
 	  echo "input_paths:"
 	  echo "  - ['inputs/ref.v', 'inputs/ref.v.boxes']"
@@ -121,3 +124,39 @@ tools-check:
 	done
 
 .PHONY: flow-check equivalence tools-check
+
+# GATE-LEVEL SIMULATION
+# The one-channel netlist of make pnr (or GATE_NETLIST, such as the routed 6_final.v) runs from an
+# unknown state with the platform's cell models and no specify blocks: a reset test that every
+# control output is known, then the identity case of the sample-path test.
+GATE_NETLIST ?= $(PNR_OUT)/synth/$(TOP).v
+GATE_OUT = $(abspath $(BUILD))/gate
+GATE_CELLS = $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/*RVT*.v) \
+  $(FLOW_HOME)/platforms/asap7/verilog/stdcell/empty.v
+GATE_TESTS ?= test_gate_reset test_sample_path.random_traffic_identity
+
+gate-sim: venv-check
+	@test -f $(GATE_NETLIST) || { echo "gate-sim: no netlist at $(GATE_NETLIST) (run make pnr first)"; exit 1; }
+	test -n "$(FLOW_HOME)" || { echo "FLOW_HOME must point at OpenROAD-flow-scripts/flow"; exit 1; }
+	rm -rf $(GATE_OUT) && mkdir -p $(GATE_OUT)
+	channels=$$(sed -n 's/^ *output *\[\([0-9]*\):0\] *tx_out_valid;.*/\1/p' $(GATE_NETLIST) | head -1)
+	channels=$$(( $${channels:-0} + 1 ))
+	status=0
+	for test in $(GATE_TESTS); do
+	  module=$${test%%.*}
+	  filter=$$( [ "$$test" = "$$module" ] || echo "$${test#*.}" )
+	  out=$(GATE_OUT)/$$test && mkdir -p $$out
+	  env COCOTB_TEST_MODULES=$$module $${filter:+COCOTB_TEST_FILTER=$$filter} COCOTB_TOPLEVEL=hdp_tb_gate \
+	  COCOTB_RESULTS_FILE=$$out/results.xml COCOTB_RANDOM_SEED=$(SEED) HDP_RANDOM_CYCLES=$(or $(GATE_CYCLES),1000) \
+	  PYTHONPATH=$(abspath dv/gate):$(abspath dv/top):$(abspath dv):$(abspath dv/model) PYGPI_PYTHON_BIN=$(VENV_PYTHON) \
+	  GPI_USERS="$$($(VENV_PYTHON) -m cocotb_tools.config --libpython);$$($(VENV_PYTHON) -m cocotb_tools.config --pygpi-entry-point)" \
+	  timeout $(or $(GATE_TIMEOUT),3600) $(POPPY) sim --top hdp_tb_gate -G NUM_CHANNELS=$$channels \
+	    --timescale 1ns/1ps --seed $(SEED) -nospecify --cache $$out/cache \
+	    -vpi $$($(VENV_PYTHON) -m cocotb_tools.config --lib-name-path vpi icarus) \
+	    rtl/hdp_pkg.sv dv/gate/hdp_tb_gate.sv $(GATE_NETLIST) $(addprefix -v ,$(MACRO_FILES) $(GATE_CELLS)) \
+	    > $$out/sim.log 2>&1 || { echo "gate-sim $$test: simulator exit $$?"; status=1; }
+	  $(PYTHON) scripts/results_check.py $$out/results.xml "gate-sim $$test" || status=1
+	done
+	exit $$status
+
+.PHONY: gate-sim
