@@ -35,7 +35,7 @@ include tools/flow.mk
 .PHONY: help lists lint test coverage formal mutants mutants-draw ci-mutant-units elab synth pnr clean
 
 help:
-	@echo "make lint | test [SIM=$(SIM)|verilator] | elab | synth | pnr | coverage | formal | mutants"
+	@echo "make lint | test [SIM=$(SIM)|verilator] | elab | synth | pnr | gate-sim | coverage | formal | mutants"
 	@echo "tools and versions: tools/README.rst"
 
 # FILE LISTS
@@ -147,10 +147,10 @@ bench-run-verilator:
 # COVERAGE
 # Test failures are the business of make test; this target judges only the coverage they reach.
 coverage: venv-check
-	@rm -rf $(BUILD)/sim/verilator-coverage $(BUILD)/coverage && mkdir -p $(BUILD)/coverage
+	@rm -rf $(BUILD)/test/verilator-coverage $(BUILD)/coverage && mkdir -p $(BUILD)/coverage
 	$(PYTHON) scripts/run_tests.py --sim verilator --coverage --jobs $(JOBS) \
 	  --out $(BUILD)/test/verilator-coverage --known $(KNOWN_FAILURES) || true
-	data=$$(find $(BUILD)/sim/verilator-coverage -name coverage.dat)
+	data=$$(find $(BUILD)/test/verilator-coverage -name coverage.dat)
 	test -n "$$data" || { echo "coverage: no coverage data was written"; exit 1; }
 	verilator_coverage --write $(BUILD)/coverage/merged.dat $$data
 	verilator_coverage --write-info $(BUILD)/coverage/merged.info $(BUILD)/coverage/merged.dat
@@ -158,16 +158,28 @@ coverage: venv-check
 	$(PYTHON) scripts/coverage_report.py --min $(COVERAGE_MIN) $(BUILD)/coverage/merged.info
 
 # FORMAL
+# Paths in the [files] section of a job are taken from the repository root. Every task of every job
+# must end in PASS; a time-out is a failure.
+FORMAL_TIMEOUT ?= 1800
+
 formal:
 	@jobs=$$(ls formal/*.sby 2>/dev/null) || { echo "formal: no formal/*.sby to prove"; exit 1; }
+	rm -rf $(BUILD)/formal && mkdir -p $(BUILD)/formal
 	status=0
 	for job in $$jobs; do
 	  name=$$(basename $$job .sby)
-	  if sby -f -d $(abspath $(BUILD))/formal/$$name $$job > $(BUILD)/formal-$$name.log 2>&1; then
-	    echo "formal $$name: PASS"
-	  else
-	    echo "formal $$name: FAIL (see $(BUILD)/formal-$$name.log)"; status=1
-	  fi
+	  timeout $(FORMAL_TIMEOUT) sby -f --prefix $(BUILD)/formal/$$name $$job > $(BUILD)/formal/$$name.log 2>&1 \
+	    || { echo "formal $$name: sby exit $$?, $$(grep -m1 -E 'ERROR|Error' $(BUILD)/formal/$$name.log || echo 'see the log')"; status=1; }
+	  tasks=$$(ls -d $(BUILD)/formal/$$name/config.sby $(BUILD)/formal/$${name}_*/config.sby 2>/dev/null | xargs -r dirname) || true
+	  test -n "$$tasks" || { echo "formal $$name: no task ran"; status=1; }
+	  for task in $$tasks; do
+	    result=$$(cut -d' ' -f1 $$task/status 2>/dev/null || echo UNFINISHED)
+	    mode=$$(sed -n 's/^mode \+//p' $$task/config.sby)
+	    depth=$$(sed -n 's/^depth \+//p' $$task/config.sby)
+	    engine=$$(sed -n '/^\[engines\]/{n;p}' $$task/config.sby)
+	    echo "formal $$(basename $$task): $$result (mode $$mode, depth $${depth:-20}, $$engine)"
+	    [ "$$result" = PASS ] || status=1
+	  done
 	done
 	exit $$status
 

@@ -17,6 +17,19 @@ def main():
         "hold worst slack (ps)": final.get("finish__timing__hold__ws"),
         "hold total negative slack (ps)": final.get("finish__timing__hold__tns"),
     }
+    # PER CORNER
+    corners = Path(str(logs).replace("/logs/", "/reports/")) / "6_corners.rpt"
+    if corners.is_file():
+        corner = None
+        for line in corners.read_text().splitlines():
+            words = line.split()
+            if line.startswith("corner "):
+                corner = f"{words[1]} {'setup' if words[3] == 'max' else 'hold'}"
+            elif corner and len(words) == 2 and words[1].lstrip("-").replace(".", "", 1).isdigit():
+                figures[f"{corner} worst slack, {words[0]} (ps)"] = float(words[1])
+    else:
+        print(f"no corner report at {corners}")
+
     failed = False
     for name, value in figures.items():
         print(f"{name}: {value}")
@@ -27,6 +40,7 @@ def main():
             figures["router DRC violations"] > 0
             or figures["setup worst slack (ps)"] < 0
             or figures["hold worst slack (ps)"] < 0
+            or any(value < 0 for name, value in figures.items() if "slack," in name)
         )
     print("layout: FAILED" if failed else "layout: clean")
     return 1 if failed else 0

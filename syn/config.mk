@@ -27,3 +27,7 @@ export GDS_ALLOW_EMPTY = fake.*
 # FLOORPLAN AND PLACEMENT
 export CORE_UTILIZATION = 40
 export PLACE_DENSITY = 0.55
+
+# TIMING
+export PRE_CTS_TCL = $(HDP_ROOT)/syn/clock_tree.tcl
+export POST_FINAL_REPORT_TCL = $(HDP_ROOT)/syn/corner_report.tcl

@@ -1,24 +1,35 @@
 set clock_period 2713
-set input_max [expr {0.5 * $clock_period}]
+
+# PORT BUDGETS
+# The neighbouring SoC logic gets 40% of the period on each side of a port, the block the rest.
+set input_max [expr {0.4 * $clock_period}]
 set input_min 50
-set output_max [expr {0.5 * $clock_period}]
+set output_max [expr {0.4 * $clock_period}]
 set output_min 0
 
+# CLOCKS
+# The SoC flops on the far side of every port run on a virtual clock, so that syn/clock_tree.tcl
+# can give it the latency of our own tree once that exists.
 create_clock -name clk -period $clock_period [get_ports clk]
-set_clock_uncertainty 50 [get_clocks clk]
+create_clock -name clk_soc -period $clock_period
+# Hold takes a small margin only, because the sample path is mostly shift registers with no logic
+# between flops, and a setup-sized margin there costs a hold buffer on tens of thousands of bits.
+set_clock_uncertainty -setup 50 [get_clocks {clk clk_soc}]
+set_clock_uncertainty -hold 10 [get_clocks {clk clk_soc}]
 
 # PORT DELAYS
-# rst_n is left out because it is unbuffered before placement and its fanout would swamp the
-# report. The reset is synchronous and released by the SoC well ahead of any transfer.
-set data_inputs [list]
+set inputs [list]
 foreach port [all_inputs] {
-  set name [get_name $port]
-  if {$name ne "clk" && $name ne "rst_n"} {
-    lappend data_inputs $port
+  if {[get_name $port] ne "clk"} {
+    lappend inputs $port
   }
 }
-set_input_delay -max $input_max -clock clk $data_inputs
-set_input_delay -min $input_min -clock clk $data_inputs
-set_output_delay -max $output_max -clock clk [all_outputs]
-set_output_delay -min $output_min -clock clk [all_outputs]
+set_input_delay -max $input_max -clock clk_soc $inputs
+set_input_delay -min $input_min -clock clk_soc $inputs
+set_output_delay -max $output_max -clock clk_soc [all_outputs]
+set_output_delay -min $output_min -clock clk_soc [all_outputs]
+
+# RESET
+# rst_n reaches every control register and has no buffer tree until placement, so it is left
+# untimed until then. syn/clock_tree.tcl times it again before the clock tree is built.
 set_false_path -from [get_ports rst_n]
