@@ -2,7 +2,9 @@
 """Draws one-line RTL faults into the mutant table and runs each against the test named in its row."""
 
 import argparse
+import concurrent.futures
 import json
+import os
 import random
 import re
 import shutil
@@ -255,35 +257,38 @@ def run(args):
 
     out = Path(args.out)
     venv = Path(args.venv).resolve()
-    results = []
-    for row in rows:
+
+    def judge(row):
         root = out / row["id"]
         if not apply(row, root):
-            verdict = "line gone"
-        else:
-            command = ["make", "-s", "--no-print-directory", "-C", str(root), "test", f"SIM={args.sim}",
-                       f"VENV={venv}", f"ONLY={row['test']}", "KNOWN_FAILURES=/dev/null",
-                       f"TIMEOUT={args.timeout}"]
-            try:
-                result = subprocess.run(command, capture_output=True, text=True,
-                                        timeout=args.timeout + 300)
-                summary = json.loads((root / "build/test" / args.sim / "summary.json").read_text()) \
-                    if (root / "build/test" / args.sim / "summary.json").is_file() else []
-                (root / "test.log").write_text(result.stdout + result.stderr)
-                statuses = {entry["status"] for entry in summary}
-                failed = any(outcome == "failed" for entry in summary for _, outcome in entry["cases"])
-                if not summary or "build" in statuses:
-                    verdict = "build error"
-                elif "timeout" in statuses:
-                    verdict = "time-out"
-                elif failed or "error" in statuses:
-                    verdict = "killed"
-                else:
-                    verdict = "survived"
-            except subprocess.TimeoutExpired:
-                verdict = "time-out"
-        results.append((row, verdict))
-        print(f"{row['id']} {row['unit']:8} {row['file']}:{row['line']} {row['test']}: {verdict}", flush=True)
+            return "line gone"
+        # BUILD is named, because a calling make passes its own on to this one.
+        command = ["make", "-s", "--no-print-directory", "-C", str(root), "test", "BUILD=build", f"SIM={args.sim}",
+                   f"VENV={venv}", f"ONLY={row['test']}", "KNOWN_FAILURES=/dev/null",
+                   f"TIMEOUT={args.timeout}", f"JOBS={max(1, os.cpu_count() // args.jobs)}"]
+        try:
+            result = subprocess.run(command, capture_output=True, text=True, timeout=args.timeout + 300)
+        except subprocess.TimeoutExpired:
+            return "time-out"
+        (root / "test.log").write_text(result.stdout + result.stderr)
+        summary_file = root / "build/test" / args.sim / "summary.json"
+        summary = json.loads(summary_file.read_text()) if summary_file.is_file() else []
+        statuses = {entry["status"] for entry in summary}
+        failed = any(outcome == "failed" for entry in summary for _, outcome in entry["cases"])
+        if not summary or "build" in statuses:
+            return "build error"
+        if "timeout" in statuses:
+            return "time-out"
+        if failed or "error" in statuses:
+            return "killed"
+        return "survived"
+
+    # Rows run side by side, each in its own copy of the sources.
+    results = []
+    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
+        for row, verdict in zip(rows, pool.map(judge, rows)):
+            results.append((row, verdict))
+            print(f"{row['id']} {row['unit']:8} {row['file']}:{row['line']} {row['test']}: {verdict}", flush=True)
 
     killed = sum(verdict == "killed" for _, verdict in results)
     survived = sum(verdict == "survived" for _, verdict in results)
@@ -307,6 +312,7 @@ def main():
     running.add_argument("--venv", required=True)
     running.add_argument("--units")
     running.add_argument("--ids")
+    running.add_argument("--jobs", type=int, default=4)
     running.add_argument("--timeout", type=int, default=900)
     args = parser.parse_args()
     return draw(args) if args.command == "draw" else run(args)

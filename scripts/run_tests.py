@@ -66,8 +66,13 @@ def build(bench, sim, coverage):
     return bench, result.returncode, result.stdout + result.stderr
 
 
-def run(bench, module, sim, coverage, out, test_filter):
-    run_out = out / bench.name / module
+def list_tests(bench, module):
+    source = (bench / f"{module}.py").read_text()
+    return re.findall(r"@cocotb\.test\([^)]*\)\s*\nasync def (\w+)", source)
+
+
+def run(bench, module, sim, coverage, out, test_filter, part=""):
+    run_out = out / bench.name / module / part if part else out / bench.name / module
     extra = [f"MODULE={module}", f"RUN_OUT={run_out}"]
     if test_filter:
         extra.append(f"TEST_FILTER={test_filter}")
@@ -96,7 +101,7 @@ def run(bench, module, sim, coverage, out, test_filter):
         status = "error"
     return {
         "bench": str(bench),
-        "module": module,
+        "module": f"{module}.{part}" if part else module,
         "status": status,
         "exit": exit_code,
         "cases": cases,
@@ -153,18 +158,21 @@ def main():
             broken[bench] = output.strip()[-3000:]
             print(f"BUILD FAILED {bench}\n{broken[bench]}")
 
-    runnable = [(bench, module) for bench, module in modules if bench not in broken]
+    # The closed-loop tests of the top-level bench are long, so each runs in a simulation of its own
+    # and the whole run takes about as long as its longest test.
+    runnable = []
+    for bench, module in modules:
+        if bench in broken:
+            continue
+        if bench.name == "top" and module not in filters:
+            for test in list_tests(bench, module):
+                runnable.append((bench, module, test_regex(test), test))
+        else:
+            runnable.append((bench, module, "|".join(filters.get(module, [])), ""))
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
         runs = list(
             pool.map(
-                lambda item: run(
-                    item[0],
-                    item[1],
-                    args.sim,
-                    args.coverage,
-                    args.out,
-                    "|".join(filters.get(item[1], [])),
-                ),
+                lambda item: run(item[0], item[1], args.sim, args.coverage, args.out, item[2], item[3]),
                 runnable,
             )
         )
