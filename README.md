@@ -58,8 +58,21 @@ commands and versions are in `tools/README.rst`.
 
 ## Measured results
 
-| Target | Requirement | Measured | Make target |
+Each figure was measured by the make target named beside it, on the default build unless the row says
+otherwise. `make test` figures come from the test named in the row, which asserts the requirement.
+
+| Target | Requirement | Measured | Make target (test) |
 |---|---|---|---|
+| Latency, port to port | at most 128 cycles, constant | 125 cycles for every sample, gap pattern and swap | `make test` (test_sample_path, test_sample_swap) |
+| Crest factor, 16,384-sample multicarrier 16-QAM | PAPR at 0.1% CCDF 8.0 dB, added EVM at most 2.5% | 8.63 dB in, 7.73 dB out, 2.09% EVM | `make test` (test_sample_cfr.cfr_papr_target) |
+| Adaptation time, one ILA round, N = 1,024, K·M = 15 | under 60,000 cycles | 54,482 cycles from CAPTURE to commit-ready | `make test` (test_adapt.test_three_rounds) |
+| ACLR, TWT plus three-tap memory PA, 16-QAM, 2 dB backoff | 20 dB better than no predistortion, within 1.5 dB of the NumPy model | 35.7 dB without, 57.8 dB after three polynomial rounds (+22.1 dB), model 58.1 dB (0.3 dB); table adaptation not built | `make test` (test_adapt.test_three_rounds) |
+| Solver against numpy.linalg.lstsq, well-conditioned captures | relative error at most 1e-3 | 1.4e-7 at K·M = 15, 6.8e-7 at K·M = 28 | `make test` (dv/unit/solve, dv/unit/solve_km28) |
+| Binary32 FMA against softfloat f32_mulAdd | bit-exact | 50,048 operations and every FMA issued in a solve, bit-exact | `make test` (dv/unit/fma, dv/unit/solve) |
+| Synthesis, four channels, slow corner, 2,713 ps | met | 661,165 cells, 118,736 um²; the synthesizer's layout estimate meets with 4 ps to spare | `make synth` |
+| Layout, one channel, WC and BC | routed, no DRC violation, no negative slack | after global route setup +156.6 ps and hold +7.8 ps; detailed routing leaves 636 violations (see known issues) | `make pnr` |
+| Synthesized netlist from X | control outputs known after reset, one top-level test passes | both gate-level tests pass | `make gate-sim` |
+| Formal | bank-swap atomicity, exclusive observation grant | bank_swap proved (k-induction, depth 24); obs_grant proved (PDR) and BMC to depth 40; sequencer: queue order and completion FIFO proved (induction, depth 1), whole sequencer BMC to depth 12 | `make formal` |
 
 ## Known issues
 
