@@ -262,6 +262,18 @@ def run(args):
         root = out / row["id"]
         if not apply(row, root):
             return "line gone"
+        if row["test"] == "waived":
+            return "waived"
+        # A row whose test is an equivalence proof is judged by that proof, run on the mutated copy.
+        if row["test"].startswith("eqy:"):
+            job = row["test"][len("eqy:"):]
+            try:
+                result = subprocess.run(["eqy", "-f", job], cwd=root, capture_output=True, text=True,
+                                        timeout=args.timeout)
+            except subprocess.TimeoutExpired:
+                return "time-out"
+            (root / "test.log").write_text(result.stdout + result.stderr)
+            return "equivalent" if result.returncode == 0 else "not proved"
         # BUILD is named, because a calling make passes its own on to this one.
         command = ["make", "-s", "--no-print-directory", "-C", str(root), "test", "BUILD=build", f"SIM={args.sim}",
                    f"VENV={venv}", f"ONLY={row['test']}", "KNOWN_FAILURES=/dev/null",
@@ -291,10 +303,18 @@ def run(args):
             print(f"{row['id']} {row['unit']:8} {row['file']}:{row['line']} {row['test']}: {verdict}", flush=True)
 
     killed = sum(verdict == "killed" for _, verdict in results)
+    equivalent = sum(verdict == "equivalent" for _, verdict in results)
+    waived = sum(verdict == "waived" for _, verdict in results)
     survived = sum(verdict == "survived" for _, verdict in results)
-    other = len(results) - killed - survived
-    print(f"{killed} killed, {survived} survived, {other} not judged (build error, time-out, line gone)")
-    return 0 if killed == len(results) else 1
+    other = len(results) - killed - equivalent - waived - survived
+    print(f"{killed} killed, {equivalent} proved equivalent, {waived} waived, {survived} survived, "
+          f"{other} not judged (build error, time-out, line gone, proof failed)")
+    # The reasons for a waiver are in dv/mutants.rst, and the whole table may hold two at most.
+    all_waived = sum(row["test"] == "waived" for row in read_table(Path(args.table))[0])
+    if all_waived > 2:
+        print(f"mutants: {all_waived} rows are waived, two are allowed")
+        return 1
+    return 0 if killed + equivalent + waived == len(results) else 1
 
 
 def main():
