@@ -76,3 +76,39 @@ otherwise. `make test` figures come from the test named in the row, which assert
 
 ## Known issues
 
+Each line is a missed target, a feature not yet built, a failing test or a weakness found by review,
+with its reason. Test cases that fail for a listed reason are also in `dv/known_failures.txt`, so
+`make test` reports them without failing.
+
+- Table adaptation (LMS) is not built. LMS runs every check of the specification and then completes
+  with BAD_COMMAND, so the TABLE and TRACKING states cannot be reached, the ACLR figure above comes from
+  polynomial rounds alone, and the ten-round LMS case of design review DR-6 has not run.
+- Because nothing writes the gain table yet, synthesis reduces most of each gain table to its identity
+  constant. The area and timing of `make synth` and `make pnr` therefore leave out the gain table. Unit
+  figures of the gain table exist only from runs outside the make targets.
+- `make pnr` does not close. At one channel (about 296,000 cells) detailed routing leaves 636 DRC
+  violations and the final report stops on two shorts, so no GDS is written and the routed netlist has
+  not been checked for equivalence. Four macro placements were tried; the best is the one kept. After
+  global routing the same run has setup slack +156.6 ps and hold slack +7.8 ps over both corners.
+- The timing report of the synthesized four-channel netlist (`make synth`) shows a worst slack of
+  -786.8 ps, because it times unbuffered high-fanout nets. The synthesizer's own layout estimate meets
+  the clock, and the one-channel layout meets setup and hold after global routing, but no full-size
+  layout has reached sign-off.
+- Equivalence of the synthesized netlist with the RTL had not finished when this release was cut.
+- `make coverage` does not finish: the coverage-instrumented build of the top-level bench takes over
+  half an hour. Line and branch coverage is therefore unmeasured, the 90% target is unmet, and CI does
+  not run coverage.
+- `test_solve_km28.two_pass_matches_numpy` fails: its stimulus gives a second-fit matrix with condition
+  number about 4,300, above the 1e3 bound that the check requires. The solver result matches NumPy to
+  1.4e-6.
+- `test_review_cases.verify_after_pa_drift` fails on its sanity bound. The drift rule itself holds, but
+  SOLVE measured EP 7.7e-5 for a version that VERIFY measured at 1.9e-5 (4.0 times, bound 4). The cause,
+  capture noise at the converter floor or a systematic difference between the two EP measurements, is
+  not yet found.
+- EP from one 1,024-sample capture varies by about two times at the converter floor, so the default
+  VERIFY_MARGIN of 0.25 rolls back rounds of a converged channel (seen in test_adapt and test_recovery).
+  Firmware should raise VERIFY_MARGIN once a channel has converged.
+- The whole-sequencer proof is bounded at 12 cycles from reset, which is too short to fill the
+  completion FIFO. The queue order and the FIFO bounds are proved separately by induction.
+- The top-level tests take about 20 minutes on the simulator with every test in its own simulation,
+  above the ten minutes that CI aims at.
