@@ -71,7 +71,7 @@ otherwise. `make test` figures come from the test named in the row, which assert
 | Binary32 FMA against softfloat f32_mulAdd | bit-exact | 50,048 operations and every FMA issued in a solve, bit-exact | `make test` (dv/unit/fma, dv/unit/solve) |
 | Synthesis, four channels, slow corner, 2,713 ps | met | 661,165 cells, 118,736 um²; the synthesizer's layout estimate meets with 4 ps to spare | `make synth` |
 | Layout, one channel, WC and BC | routed, no DRC violation, no negative slack | after global route setup +156.6 ps and hold +7.8 ps; detailed routing leaves 636 violations (see known issues) | `make pnr` |
-| Equivalence, synthesized one-channel netlist against the RTL | proved | equal (the routed netlist is not available, see known issues) | `make synth SYNTH_CHANNELS=1`, then `make equivalence EQ_NETLIST=<its netlist>` |
+| Equivalence, synthesized one-channel netlist against the RTL | proved | equal (the routed netlist is not available, see known issues) | `make synth SYNTH_CHANNELS=1 BUILD=$B`, then `make equivalence PNR_OUT=$PWD/$B PNR_CHANNELS=1 EQ_NETLIST=$PWD/$B/synth/hdp_top.v` |
 | Synthesized netlist from X | control outputs known after reset, one top-level test passes | both gate-level tests pass | `make gate-sim` |
 | Formal | bank-swap atomicity, exclusive observation grant | bank_swap proved (k-induction, depth 24); obs_grant proved (PDR) and BMC to depth 40; sequencer: queue order and completion FIFO proved (induction, depth 1), whole sequencer BMC to depth 12 | `make formal` |
 
