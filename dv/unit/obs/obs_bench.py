@@ -7,10 +7,12 @@ import zlib
 
 import cocotb
 from cocotb.clock import Clock
-from cocotb.triggers import Event, FallingEdge, RisingEdge, Timer
+from cocotb.triggers import ClockCycles, Event, FallingEdge, First, RisingEdge, Timer
 
 CLOCK_PS = 2713
 SETTLE_PS = 200
+# Longest wait on one request; every job and pass here ends within a few thousand cycles
+WATCHDOG_CYCLES = 20000
 
 
 def signed(value, bits):
@@ -125,8 +127,10 @@ class ObsBench:
         self.window_queue.append(request)
         return request
 
-    async def wait(self, request):
-        await request.event.wait()
+    async def wait(self, request, limit=WATCHDOG_CYCLES):
+        await First(request.event.wait(), ClockCycles(self.dut.clk, limit))
+        assert request.event.is_set(), \
+            f"watchdog: request {request.fields} still open after {limit} cycles, in cycle {self.cycle}"
         return request.result
 
     async def cycles(self, count):

@@ -17,6 +17,7 @@ ST_ALIGN_RANGE = 9
 ST_CAPTURE_ABORT = 10
 ST_FAULT = 15
 HORIZON = 60000
+MAX_COUNT = 3960  # longest capture and pass
 
 
 class Scenario:
@@ -437,6 +438,34 @@ async def test_pass_holds_buffer(dut):
     expected, _ = await align_case(bench, ref, obs, 512, 16, channel=0)
     assert expected.status == ST_OK
     await run_pass(bench, ref, obs, ref, expected, 512, lanes)
+
+
+@cocotb.test()
+async def test_full_scale_pass(dut):
+    """A pass of the longest count with sums in the top bits of the accumulators.
+
+    The observation is quiet over the samples that ALIGN measures, which gives a large gain, and
+    loud after them, so that y~ saturates and every basis term is near 2^35.
+    """
+    bench = await new_bench(dut)
+    quiet = Scenario("loud tail", delay=1.3, gain=0.05)
+    attach(bench, 1, quiet)
+    rng = rng_for("loud tail samples")
+    loud = [tuple(rng.choice((-1, 1)) * rng.randint(2000, 8191) for _ in range(2)) for _ in range(HORIZON)]
+    switch = bench.cycle + 1200
+    bench.observation[1] = lambda c: quiet.observation(c) if c < switch else loud[c % HORIZON]
+
+    ref, obs, _, _ = await capture_and_read(bench, 1, MAX_COUNT)
+    expected, _ = await align_case(bench, ref, obs, MAX_COUNT, 8)
+    assert expected.status == ST_OK
+    lanes = [(model.LANE_EP, 0, 0), (model.LANE_R, 0, 0), (model.LANE_R, 0, 1), (model.LANE_P, 0, 0)]
+    _, samples, _ = await run_pass(bench, ref, obs, ref, expected, MAX_COUNT, lanes)
+
+    # A sum at or above 2^46 differs from its sign bit in the next bit down
+    sums = model.pass_sums(samples, MAX_COUNT, bench.depth, bench.order, lanes, False)
+    largest = max(abs(value) for re, im, _ in sums for value in (re, im))
+    dut._log.info(f"largest sum 2^{math.log2(largest):.2f}")
+    assert largest >= 2**46, f"largest sum 2^{math.log2(largest):.2f}, the stimulus is too quiet"
 
 
 # CYCLE COUNTS

@@ -1,4 +1,5 @@
 import cocotb
+from cocotb.triggers import RisingEdge
 
 import obs_model as model
 from test_obs import (
@@ -6,6 +7,7 @@ from test_obs import (
 )
 
 AL_GAIN_WAIT = 7
+DRAIN_CYCLES = 8  # reads of an aborted ALIGN leaving the pipeline
 
 
 def gain_of(dut):
@@ -63,3 +65,31 @@ async def test_abort_in_gain_pass_other_channel(dut):
     got = gain_of(dut)
     dut._log.info(f"channel 0 gain {got}, model {expected.gain}")
     assert got == tuple(expected.gain), f"channel 0 gain {got}, model {expected.gain}"
+
+
+@cocotb.test()
+async def test_abort_drain_holds_ready(dut):
+    """ALIGN is not ready for the eight cycles after an abort that stops the search reads."""
+    bench = await new_bench(dut)
+    attach(bench, 1, Scenario("drain", delay=-60.3, gain=0.8))
+    ref, obs, _, _ = await capture_and_read(bench, 1, 256)
+
+    request = bench.align(1, 64)
+    while request.accepted is None:
+        await bench.cycles(1)
+    await bench.cycles(300)
+    bench.align_abort_cycle = bench.cycle + 1
+
+    # Values at the rising edge are those of the cycle that the loop counted at the falling edge
+    seen = {}
+    while bench.cycle < bench.align_abort_cycle + DRAIN_CYCLES + 4:
+        await RisingEdge(dut.clk)
+        seen[bench.cycle] = (int(dut.u_align.reading_q.value), int(dut.align_ready.value))
+    assert await bench.wait(request) == ST_FAULT
+
+    abort = bench.align_abort_cycle
+    assert seen[abort][0] == 1, "the search was not reading when the abort came"
+    for cycle in range(abort + 1, abort + DRAIN_CYCLES + 1):
+        assert seen[cycle][1] == 0, f"ALIGN ready {cycle - abort} cycles after the abort"
+    expected, _ = await align_case(bench, ref, obs, 256, 64)
+    assert expected.status == ST_OK

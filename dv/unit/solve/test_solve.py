@@ -32,6 +32,10 @@ COEF_ONE = 2**15
 COEF_MAX = 2**17 - 1
 # replica load, 34 passes, then 8,000 cycles of solving and 3,000 of conversion
 JOB_BUDGET_KM15 = 48_000
+# Watchdogs: a job or a wait inside one gets twice the longest documented job of its size, a handshake
+# a quarter of that
+JOB_LIMIT = 200_000 if NUM_COEFS <= 15 else 800_000
+WAIT_LIMIT = JOB_LIMIT // 4
 
 
 def f32_bits(value):
@@ -293,17 +297,22 @@ class Bench:
         dut.job_ep_prev_valid.value = ep_prev_valid
         dut.job_req.value = 1
         requested = self.cycle
-        while not int(dut.job_ready.value):
-            await FallingEdge(dut.clk)
+        await self.until(lambda: int(dut.job_ready.value), "job_ready")
         await FallingEdge(dut.clk)
         dut.job_req.value = 0
         return requested
 
-    async def wait_done(self, requested, limit=400_000):
+    async def until(self, condition, what, limit=WAIT_LIMIT):
+        start = self.cycle
+        while not condition():
+            await FallingEdge(self.dut.clk)
+            assert self.cycle - start < limit, f"watchdog: no {what} in {limit} cycles"
+
+    async def wait_done(self, requested, limit=JOB_LIMIT):
         dut = self.dut
         while not int(dut.job_done.value):
             await FallingEdge(dut.clk)
-            assert self.cycle - requested < limit, "job never finished"
+            assert self.cycle - requested < limit, f"watchdog: job never finished in {limit} cycles"
         return (int(dut.job_status.value), bits_f32(int(dut.job_ep.value)),
                 int(dut.job_ep_rose.value), int(dut.job_ep_close.value), self.cycle - requested)
 
@@ -316,10 +325,8 @@ class Bench:
         await FallingEdge(dut.clk)
         dut.win_addr.value = address
         dut.win_req.value = 1
-        while True:
-            await FallingEdge(dut.clk)
-            if int(dut.win_ack.value):
-                break
+        await FallingEdge(dut.clk)
+        await self.until(lambda: int(dut.win_ack.value), "window ack")
         dut.win_req.value = 0
         return int(dut.win_rdata.value), int(dut.win_err.value)
 
@@ -443,8 +450,7 @@ async def abort_level(bench, requested):
 
 async def pulse_abort_when(bench, condition):
     dut = bench.dut
-    while not condition():
-        await FallingEdge(dut.clk)
+    await bench.until(condition, "abort condition", JOB_LIMIT)
     dut.job_abort.value = 1
     aborted = bench.cycle
     await FallingEdge(dut.clk)
@@ -464,8 +470,7 @@ async def abort_waits_for_pass(dut):
 
     # in the fifth correlation pass, with the abort held as a level
     requested = await bench.request_job(JOB_SOLVE, channel=3)
-    while not (bench.correlator.passes >= 4 and bench.pass_busy):
-        await FallingEdge(dut.clk)
+    await bench.until(lambda: bench.correlator.passes >= 4 and bench.pass_busy, "fifth pass", JOB_LIMIT)
     aborted = bench.cycle
     owed = len(bench.pass_done_cycles)
     status, done = await abort_level(bench, requested)

@@ -1,0 +1,38 @@
+#!/usr/bin/env python3
+"""Writes the file of one mutant table row with the row's line as the design has it or as mutated."""
+
+import sys
+from pathlib import Path
+
+COLUMNS = ["id", "unit", "kind", "file", "line", "old", "new", "test"]
+
+
+def main():
+    # Run from the repository root or from a mutated copy of it: the line may hold either text.
+    if len(sys.argv) != 4 or sys.argv[2] not in ("gold", "gate"):
+        print("usage: apply.py ID gold|gate FOLDER")
+        return 2
+    wanted, side, folder = sys.argv[1], sys.argv[2], Path(sys.argv[3])
+    for text in Path("dv/mutants.tsv").read_text().splitlines():
+        if text.startswith("#") or not text.strip():
+            continue
+        row = dict(zip(COLUMNS, text.split("\t")))
+        if row["id"] != wanted:
+            continue
+        lines = Path(row["file"]).read_text().split("\n")
+        number = int(row["line"]) - 1
+        current = lines[number].strip() if number < len(lines) else None
+        if current not in (row["old"], row["new"]):
+            print(f"apply.py: {row['file']}:{row['line']} holds neither line of {wanted}")
+            return 1
+        indent = lines[number][: len(lines[number]) - len(lines[number].lstrip())]
+        lines[number] = indent + (row["old"] if side == "gold" else row["new"])
+        folder.mkdir(parents=True, exist_ok=True)
+        (folder / Path(row["file"]).name).write_text("\n".join(lines))
+        return 0
+    print(f"apply.py: no row {wanted}")
+    return 1
+
+
+if __name__ == "__main__":
+    sys.exit(main())
