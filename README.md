@@ -53,8 +53,10 @@ make synth     # four-channel default at the slow corner
 make pnr       # one-channel build to routed layout, with equivalence
 ```
 
-`.ci/run` runs `make lint test elab` and the mutants of the units whose tests pass. The tool-specific
-commands and versions are in `tools/README.rst`.
+`.ci/run` installs what it uses and runs `make lint test elab formal` and `make mutants` for every unit.
+The mutant table (`dv/mutants.tsv`) holds deliberate one-line test bugs that are applied to a copy of the
+sources; `dv/mutants.rst` lists the survivors that were proved equivalent or waived, with the reasons.
+The tool-specific commands and versions are in `tools/README.rst`.
 
 ## Measured results
 
