@@ -75,6 +75,8 @@ otherwise. `make test` figures come from the test named in the row, which assert
 | Layout, one channel, WC and BC | routed, no DRC violation, no negative slack | after global route setup +156.6 ps and hold +7.8 ps; detailed routing leaves 636 violations (see known issues) | `make pnr` |
 | Equivalence, synthesized one-channel netlist against the RTL | proved | equal (the routed netlist is not available, see known issues) | `make synth SYNTH_CHANNELS=1 BUILD=$B`, then `make equivalence PNR_OUT=$PWD/$B PNR_CHANNELS=1 EQ_NETLIST=$PWD/$B/synth/hdp_top.v` |
 | Synthesized netlist from X | control outputs known after reset, one top-level test passes | both gate-level tests pass | `make gate-sim` |
+| Tests | every unit and top-level test passes, failures only as listed | 118 passed, 2 failed, both listed below | `make test` |
+| Mutants, 30 one-line test bugs | each killed, or proved equivalent, at most two waived | 21 killed, 7 proved equivalent with eqy, 2 waived | `make mutants` |
 | Formal | bank-swap atomicity, exclusive observation grant | bank_swap proved (k-induction, depth 24); obs_grant proved (PDR) and BMC to depth 40; sequencer: queue order and completion FIFO proved (induction, depth 1), whole sequencer BMC to depth 12 | `make formal` |
 
 ## Known issues
@@ -112,5 +114,6 @@ with its reason. Test cases that fail for a listed reason are also in `dv/known_
   Firmware should raise VERIFY_MARGIN once a channel has converged.
 - The whole-sequencer proof is bounded at 12 cycles from reset, which is too short to fill the
   completion FIFO. The queue order and the FIFO bounds are proved separately by induction.
-- The top-level tests take about 20 minutes on the simulator with every test in its own simulation,
-  above the ten minutes that CI aims at.
+- `.ci/run` takes about 20 minutes on 8 cores (lint 6, tests 7, elaboration and proofs 2, mutants 9),
+  above the ten minutes that CI aims at and within the half hour it aims at once every unit runs at the
+  top level.
