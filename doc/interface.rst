@@ -209,7 +209,7 @@ Code  Name             Returned when
 ====  ===============  =================================================================================
 0     OK               the command did what it asks
 1     ROLLED_BACK      VERIFY, SOLVE or LMS found that the unverified commit raised EP and swapped it back
-2     BAD_COMMAND      unknown opcode, a field out of range, or LMS while table adaptation is not built
+2     BAD_COMMAND      unknown opcode or a field out of range
 3     BAD_CHANNEL      channel field at or above ``NUM_CHANNELS``
 4     STATE            the command is not allowed in the channel's state, or SOLVE while a table
                        candidate is staged, or LMS while a polynomial candidate is staged
@@ -242,8 +242,11 @@ FAULT       4     the power limit tripped
 
 IDLE goes to POLY on the first polynomial commit, POLY to TABLE on the first table commit, TABLE to
 TRACKING when successive LMS rounds meet the convergence test, and any state goes to FAULT when the
-channel's power limit trips. Only CLEAR leaves FAULT. A rollback of the only polynomial commit returns
-POLY to IDLE.
+channel's power limit trips. Only CLEAR leaves FAULT. A rollback returns the channel to the state it had
+before the rolled-back commit, so a rollback of the only polynomial commit returns POLY to IDLE and a
+rollback of the first table commit returns TABLE to POLY. A table test that fails moves TRACKING back
+to TABLE. SOLVE is not allowed in TABLE and TRACKING, so the polynomial stage stays frozen while the
+table adapts.
 
 Command behaviour
 ~~~~~~~~~~~~~~~~~
@@ -274,10 +277,14 @@ SOLVE ch stage=poly mode lambda
 
 LMS ch stage=lut mu sweeps
    Allowed in POLY once converged, in TABLE and in TRACKING. In IDLE, and in POLY before convergence,
-   it completes with NOT_CONVERGED. STATE when a polynomial candidate is staged. Table adaptation is not
-   built in this release, so an LMS that passes every check completes with BAD_COMMAND. The checks
-   are made in the order NOT_CONVERGED, STATE, NO_CAPTURE, NOT_ALIGNED, STALE_CAPTURE. LMS starts no
-   job, verifies nothing and leaves the lease alone.
+   it completes with NOT_CONVERGED. The checks are made in the order NOT_CONVERGED, STATE (a
+   polynomial candidate is staged), NO_CAPTURE, NOT_ALIGNED, STALE_CAPTURE. When the channel has an
+   unverified commit, the EP of the capture is tested first exactly as VERIFY does, and a rise rolls
+   the commit back, completes with ROLLED_BACK and stages nothing. Otherwise the solver adapts the
+   gain table from its active bank by per-entry LMS over the aligned capture, ``sweeps`` times with
+   step mu = 2^-e (``units/lms.rst``), writes every node of the result into the shadow bank of the
+   gain table and completes with OK. The table candidate is then staged with the EP of the capture as
+   its baseline. The lease ends when the command completes with OK or ROLLED_BACK.
 
 COMMIT ch at
    Allowed in every state but FAULT. NOTHING_STAGED when neither stage holds a staged candidate. For
@@ -327,13 +334,21 @@ measured.
   from. After its COMMIT it is the unverified commit of the channel.
 * Verification. The first EP measured with an unverified commit active (by VERIFY, or by the next SOLVE
   or LMS before it writes anything) is compared with the baseline. If EP > baseline · (1 +
-  VERIFY_MARGIN) the commit is rolled back: the previous bank is swapped in at the next sample, the
+  VERIFY_MARGIN) + VERIFY_FLOOR the commit is rolled back: the previous bank is swapped in at the next sample, the
   shadow becomes empty, the version number and (for a polynomial) the round counter are restored, and
   the command completes with ROLLED_BACK. Otherwise the commit is kept and counts as verified.
 * Convergence. Every kept polynomial version gets one EP, the first EP measured with it active. When
   version v gets its EP and the kept version before it has one, the channel is converged if
   |EP(v) − EP(v−1)| < CONV_THRESHOLD. Rolled-back versions and failed rounds never enter the test.
-  Three rounds of CAPTURE, ALIGN, SOLVE, COMMIT and VERIFY therefore give the test two chances.
+  Three rounds of CAPTURE, ALIGN, SOLVE, COMMIT and VERIFY therefore give the test two chances. The
+  version that identity commits (version 0 after reset or CLEAR) never gets an EP.
+* Table convergence. Every kept table version gets one EP in the same way, and the same test on
+  successive kept table versions moves TABLE to TRACKING when it passes and TRACKING to TABLE when it
+  fails. Table version 0, the identity table that the polynomial rounds ran with, never gets an EP, so
+  the first test compares the second and first kept table versions.
+
+The rise test is computed in binary32 as ``limit = fma(baseline, VERIFY_MARGIN, baseline)``, then
+``limit = limit + VERIFY_FLOOR``, and the commit rolls back when EP > limit.
 
 Capture buffer lease
 ~~~~~~~~~~~~~~~~~~~~
@@ -375,6 +390,8 @@ power-limit trip during a job of the channel  the job is aborted and completes w
                                               the engines have stopped
 power-limit trip while a COMMIT tag is in     the swap completes and COMMIT completes with OK; the channel is
 flight                                        then in FAULT
+SOLVE while a table candidate is staged,      STATE, the staged candidate is kept
+or LMS while a polynomial candidate is staged
 shadow write while a commit is armed          never happens: SOLVE and LMS of the same channel wait behind the
                                               COMMIT in the queue
 power-limit trip in the cycle of a CLEAR      the trip wins and the channel stays in FAULT
@@ -420,6 +437,7 @@ Offset   Name                Access  Reset        Description
 0x040    LEASE_TIMEOUT       RW      0x00010000   cycles
 0x044    ALIGN_CORR_LEN      RW      256          [12:0] correlation length of the delay search, 64 to 3960
 0x048    ALIGN_MIN_PEAK      RW      0x3F000000   binary32, minimum normalised correlation peak, 0.5
+0x04C    VERIFY_FLOOR        RW      0x00000000   binary32, absolute EP allowance of the rise test
 =======  ==================  ======  ===========  ===============================================================
 
 ``irq`` is high while any bit of IRQ_STATUS AND IRQ_ENABLE is set. An event in the same cycle as a W1C

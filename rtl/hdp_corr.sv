@@ -3,7 +3,8 @@ module hdp_corr
   import hdp_pkg::*;
 #(
     parameter int unsigned POLY_ORDER   = 5,
-    parameter int unsigned MEMORY_DEPTH = 3
+    parameter int unsigned MEMORY_DEPTH = 3,
+    parameter int unsigned LUT_NODES    = 32
 ) (
     input logic clk,
     input logic rst_n,

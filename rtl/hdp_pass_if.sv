@@ -1,4 +1,4 @@
-// Correlation passes requested by hdp_solve and their binary32 results from hdp_corr.
+// Correlation and LMS passes requested by hdp_solve, with their results from hdp_corr.
 interface hdp_pass_if;
   import hdp_pkg::*;
 
@@ -18,14 +18,21 @@ interface hdp_pass_if;
   logic req;
   logic ready;
   logic basis_on_x;  // basis on x_al (second pass of two_pass), else on y_al
+  logic lms;  // LMS pass: every sample is pushed on the sample outputs, no sums
+  logic [CAP_LEN_W-1:0] first;  // first analysis sample of an LMS pass, 0 otherwise
   logic [CAP_LEN_W-1:0] count;
   lane_t [CORR_LANES-1:0] lane;
 
-  logic done;  // pulse, results valid
+  logic done;  // pulse, results valid; an LMS pass gives it after its last sample
   hdp_cfloat_t [CORR_LANES-1:0] result;
 
-  modport master(output req, output basis_on_x, output count, output lane, input ready, input done,
-                 input result);
-  modport slave(input req, input basis_on_x, input count, input lane, output ready, output done,
-                output result);
+  // LMS samples, in analysis order, one per cycle at most
+  logic sample_valid;
+  hdp_lms_sample_t sample;
+
+  modport master(output req, output basis_on_x, output lms, output first, output count,
+                 output lane, input ready, input done, input result, input sample_valid,
+                 input sample);
+  modport slave(input req, input basis_on_x, input lms, input first, input count, input lane,
+                output ready, output done, output result, output sample_valid, output sample);
 endinterface

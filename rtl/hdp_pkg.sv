@@ -81,6 +81,24 @@ package hdp_pkg;
   localparam int unsigned ALIGN_LAGS_PER_PASS = 8;
   localparam int unsigned CORR_LANES = 4;
 
+  // TABLE ADAPTATION
+  localparam int unsigned LMS_VALUE_W = 18;  // aligned stream values, Q15
+  localparam int unsigned LMS_ERROR_W = LMS_VALUE_W + 1;
+  localparam int unsigned LMS_MU_EXP_MAX = 31;
+  localparam int unsigned LMS_BLOCK = 16;  // samples per LMS pass
+  localparam int unsigned LMS_FRAME = 19;  // cycles per sample in the update loop
+  localparam int unsigned LMS_UPDATE_DELAY = 6;  // samples before an update is seen by a read
+
+  // One sample of an LMS pass: x_al, e = x_al - y~, and the envelope of x_al on the gain table
+  typedef struct packed {
+    logic signed [LMS_VALUE_W-1:0] x_q;
+    logic signed [LMS_VALUE_W-1:0] x_i;
+    logic signed [LMS_ERROR_W-1:0] e_q;
+    logic signed [LMS_ERROR_W-1:0] e_i;
+    logic [NODE_W-1:0] node;  // left node, 0 .. LUT_NODES-2
+    logic [FRAC_W:0] frac;  // 0 .. 4096
+  } hdp_lms_sample_t;
+
   // COMMAND QUEUE AND COMPLETIONS
   localparam int unsigned CMD_QUEUE_DEPTH = 16;
   localparam int unsigned COMPL_FIFO_DEPTH = 16;
@@ -207,6 +225,7 @@ package hdp_pkg;
     logic [FP_W-1:0] conv_threshold;
     logic [FP_W-1:0] singular_threshold;
     logic [FP_W-1:0] verify_margin;
+    logic [FP_W-1:0] verify_floor;
     logic [FP_W-1:0] align_min_peak;
     logic [31:0] wait_timeout;
     logic [31:0] lease_timeout;
@@ -252,6 +271,7 @@ package hdp_pkg;
   localparam logic [PADDR_W-1:0] REG_LEASE_TIMEOUT = 'h0040;
   localparam logic [PADDR_W-1:0] REG_ALIGN_CORR_LEN = 'h0044;
   localparam logic [PADDR_W-1:0] REG_ALIGN_MIN_PEAK = 'h0048;
+  localparam logic [PADDR_W-1:0] REG_VERIFY_FLOOR = 'h004C;
 
   localparam logic [PADDR_W-1:0] REG_CHAN_BASE = 'h0100;
   localparam int unsigned REG_CHAN_STRIDE = 'h40;

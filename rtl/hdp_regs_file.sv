@@ -75,6 +75,7 @@ module hdp_regs_file
   localparam logic [FP_W-1:0] CONV_THRESHOLD_RESET = 32'h3A80_0000;
   localparam logic [FP_W-1:0] SINGULAR_THRESHOLD_RESET = 32'h3780_0000;
   localparam logic [FP_W-1:0] VERIFY_MARGIN_RESET = 32'h3E80_0000;
+  localparam logic [FP_W-1:0] VERIFY_FLOOR_RESET = 32'h0000_0000;
   localparam logic [FP_W-1:0] ALIGN_MIN_PEAK_RESET = 32'h3F00_0000;
 
   // FIELD LIMITS
@@ -141,6 +142,7 @@ module hdp_regs_file
           conv_threshold: CONV_THRESHOLD_RESET,
           singular_threshold: SINGULAR_THRESHOLD_RESET,
           verify_margin: VERIFY_MARGIN_RESET,
+          verify_floor: VERIFY_FLOOR_RESET,
           align_min_peak: ALIGN_MIN_PEAK_RESET,
           wait_timeout: WAIT_TIMEOUT_RESET,
           lease_timeout: LEASE_TIMEOUT_RESET,
@@ -156,6 +158,7 @@ module hdp_regs_file
           REG_CONV_THRESHOLD: glob.conv_threshold <= wdata;
           REG_SINGULAR_THRESHOLD: glob.singular_threshold <= wdata;
           REG_VERIFY_MARGIN: glob.verify_margin <= wdata;
+          REG_VERIFY_FLOOR: glob.verify_floor <= wdata;
           REG_WAIT_TIMEOUT: glob.wait_timeout <= wdata;
           REG_LEASE_TIMEOUT: glob.lease_timeout <= wdata;
           REG_ALIGN_CORR_LEN: glob.align_corr_len <= corr_len_field(wdata[CAP_LEN_W-1:0]);
@@ -334,6 +337,7 @@ module hdp_regs_file
       REG_CONV_THRESHOLD: global_rdata = glob.conv_threshold;
       REG_SINGULAR_THRESHOLD: global_rdata = glob.singular_threshold;
       REG_VERIFY_MARGIN: global_rdata = glob.verify_margin;
+      REG_VERIFY_FLOOR: global_rdata = glob.verify_floor;
       REG_WAIT_TIMEOUT: global_rdata = glob.wait_timeout;
       REG_LEASE_TIMEOUT: global_rdata = glob.lease_timeout;
       REG_ALIGN_CORR_LEN: global_rdata = 32'(glob.align_corr_len);

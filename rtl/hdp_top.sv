@@ -184,7 +184,8 @@ module hdp_top
 
   hdp_corr #(
       .POLY_ORDER(POLY_ORDER),
-      .MEMORY_DEPTH(MEMORY_DEPTH)
+      .MEMORY_DEPTH(MEMORY_DEPTH),
+      .LUT_NODES(LUT_NODES)
   ) u_corr (
       .clk(clk),
       .rst_n(rst_n),
