@@ -1,4 +1,4 @@
-// Basis construction and correlation passes for the least-squares solver.
+// Basis construction, correlation passes and LMS sample passes for the least-squares solver.
 module hdp_corr
   import hdp_pkg::*;
 #(
@@ -18,6 +18,9 @@ module hdp_corr
   localparam int unsigned FLAGS_W = 5;
   localparam int unsigned STREAM_LEAD = MEMORY_DEPTH_MAX - 1;  // stream index of n = 0
   localparam int unsigned WARM = MEMORY_DEPTH - 1;
+  localparam int unsigned LMS_LATENCY = 1 + LAT_MAG;  // stream sample to push
+  localparam int signed SAMPLE_MAX = 32767;
+  localparam int signed SAMPLE_MIN = -32768;
 
   // flag bits travelling with each sample
   localparam int unsigned F_VALID = 0;
@@ -36,9 +39,12 @@ module hdp_corr
   logic read_slot_q;
   logic stream_slot_q;
   logic streaming_q;
+  logic stream_lms_q;  // the pass on the stream is an LMS pass
   logic [CAP_LEN_W-1:0] remaining_q;  // stream samples still owed to the running pass
   logic stream_sample;
   logic stream_end;
+  logic corr_sample;
+  logic lms_sample;
   logic accept;
 
   // STREAM INPUT
@@ -60,6 +66,40 @@ module hdp_corr
   logic [CORR_LANES-1:0][1:0] sum_shift_re;
   logic [CORR_LANES-1:0] float_valid_re;
   logic [CORR_LANES-1:0] float_valid_im;
+  hdp_cfloat_t [CORR_LANES-1:0] float_result;
+  logic corr_done;
+
+  // LMS SAMPLES
+  typedef logic signed [VALUE_W-1:0] value_t;
+  typedef logic signed [LMS_ERROR_W-1:0] error_t;
+
+  typedef struct packed {
+    value_t q;
+    value_t i;
+  } cvalue_t;
+
+  typedef struct packed {
+    value_t x_q;
+    value_t x_i;
+    error_t e_q;
+    error_t e_i;
+  } lms_value_t;
+
+  function automatic logic signed [SAMPLE_W-1:0] saturate_sample(input value_t value);
+    if (value > value_t'(SAMPLE_MAX)) return SAMPLE_W'(SAMPLE_MAX);
+    if (value < value_t'(SAMPLE_MIN)) return SAMPLE_W'(SAMPLE_MIN);
+    return value[SAMPLE_W-1:0];
+  endfunction
+
+  hdp_sample_if lms_mag_in ();
+  hdp_env_if lms_mag_out ();
+
+  cvalue_t x_value;
+  cvalue_t y_value;
+  logic [LMS_LATENCY-1:0] lms_valid_q;
+  logic [LMS_LATENCY-1:0] lms_last_q;
+  lms_value_t lms_value_q[LMS_LATENCY-1];
+  logic lms_done_q;
 
   // ACCEPT AND REQUEST
   assign pass.ready = !slot_busy_q[write_slot_q] && !streaming_q;
@@ -69,6 +109,8 @@ module hdp_corr
   // cannot hold the correlator.
   assign stream_sample = streaming_q && !stream.req && stream.valid;
   assign stream_end = stream_sample && (stream.last || (remaining_q == CAP_LEN_W'(1)));
+  assign corr_sample = stream_sample && !stream_lms_q;
+  assign lms_sample = stream_sample && stream_lms_q;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -77,6 +119,7 @@ module hdp_corr
       read_slot_q <= 1'b0;
       stream_slot_q <= 1'b0;
       streaming_q <= 1'b0;
+      stream_lms_q <= 1'b0;
       remaining_q <= '0;
       stream.req <= 1'b0;
     end else begin
@@ -85,7 +128,8 @@ module hdp_corr
         write_slot_q <= !write_slot_q;
         stream_slot_q <= write_slot_q;
         streaming_q <= 1'b1;
-        remaining_q <= pass.count + CAP_LEN_W'(WARM);
+        stream_lms_q <= pass.lms;
+        remaining_q <= pass.lms ? pass.count : pass.count + CAP_LEN_W'(WARM);
         stream.req <= 1'b1;
       end else if (stream.req && stream.ready) begin
         stream.req <= 1'b0;
@@ -95,6 +139,12 @@ module hdp_corr
       if (stream_end) streaming_q <= 1'b0;
 
       if (sum_valid[0]) begin
+        slot_busy_q[read_slot_q] <= 1'b0;
+        read_slot_q <= !read_slot_q;
+      end
+
+      // An LMS pass holds its slot until done, so that no more than two passes are ever in flight.
+      if (lms_done_q) begin
         slot_busy_q[read_slot_q] <= 1'b0;
         read_slot_q <= !read_slot_q;
       end
@@ -109,8 +159,13 @@ module hdp_corr
         slot_a_q[lane][write_slot_q]  <= pass.lane[lane].a;
         slot_b_q[lane][write_slot_q]  <= pass.lane[lane].b;
       end
-      stream.start <= CAP_ADDR_W'(STREAM_LEAD - WARM);
-      stream.count <= pass.count + CAP_LEN_W'(WARM);
+      if (pass.lms) begin
+        stream.start <= CAP_ADDR_W'(pass.first + CAP_LEN_W'(STREAM_LEAD));
+        stream.count <= pass.count;
+      end else begin
+        stream.start <= CAP_ADDR_W'(STREAM_LEAD - WARM);
+        stream.count <= pass.count + CAP_LEN_W'(WARM);
+      end
     end
   end
 
@@ -128,7 +183,7 @@ module hdp_corr
     end else begin
       flags_q <= '0;
       if (accept) index_q <= '0;
-      if (stream_sample) begin
+      if (corr_sample) begin
         index_q <= index_q + 1'b1;
         flags_q[F_VALID] <= 1'b1;
         /* verilator lint_off UNSIGNED */  // always true at MEMORY_DEPTH 1, where no sample warms up
@@ -195,7 +250,7 @@ module hdp_corr
         .in_value(sum_re[lane]),
         .in_shift(sum_shift_re[lane]),
         .out_valid(float_valid_re[lane]),
-        .out_value(pass.result[lane].re)
+        .out_value(float_result[lane].re)
     );
 
     hdp_corr_float u_float_im (
@@ -205,10 +260,64 @@ module hdp_corr
         .in_value(sum_im[lane]),
         .in_shift(2'd0),
         .out_valid(float_valid_im[lane]),
-        .out_value(pass.result[lane].im)
+        .out_value(float_result[lane].im)
     );
   end
 
-  assign pass.done = &{float_valid_re, float_valid_im};
+  // LMS PUSH PIPELINE
+  // x_al and e = x_al - y~ wait beside hdp_mag, which indexes x_al as the gain table would.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      lms_valid_q <= '0;
+      lms_last_q  <= '0;
+      lms_done_q  <= 1'b0;
+    end else begin
+      lms_valid_q <= {lms_valid_q[LMS_LATENCY-2:0], lms_sample};
+      lms_last_q  <= {lms_last_q[LMS_LATENCY-2:0], lms_sample && stream_end};
+      lms_done_q  <= lms_valid_q[LMS_LATENCY-1] && lms_last_q[LMS_LATENCY-1];
+    end
+  end
+
+  assign x_value = cvalue_t'(x_q);
+  assign y_value = cvalue_t'(y_q);
+
+  always_ff @(posedge clk) begin
+    lms_value_q[0] <= '{
+        x_q: x_value.q,
+        x_i: x_value.i,
+        e_q: error_t'(x_value.q) - error_t'(y_value.q),
+        e_i: error_t'(x_value.i) - error_t'(y_value.i)
+    };
+    for (int stage = 1; stage < LMS_LATENCY - 1; stage++) begin
+      lms_value_q[stage] <= lms_value_q[stage-1];
+    end
+  end
+
+  assign lms_mag_in.data = '{q: saturate_sample(x_value.q), i: saturate_sample(x_value.i)};
+  assign lms_mag_in.side = '0;
+
+  hdp_mag #(
+      .NODES(LUT_NODES)
+  ) u_lms_mag (
+      .clk(clk),
+      .rst_n(rst_n),
+      .in(lms_mag_in.dst),
+      .out(lms_mag_out.src)
+  );
+
+  assign pass.sample_valid = lms_valid_q[LMS_LATENCY-1];
+  assign pass.sample = '{
+          x_q: lms_value_q[LMS_LATENCY-2].x_q,
+          x_i: lms_value_q[LMS_LATENCY-2].x_i,
+          e_q: lms_value_q[LMS_LATENCY-2].e_q,
+          e_i: lms_value_q[LMS_LATENCY-2].e_i,
+          node: lms_mag_out.index,
+          frac: lms_mag_out.frac
+      };
+
+  // DONE AND RESULTS
+  assign corr_done = &{float_valid_re, float_valid_im};
+  assign pass.done = corr_done || lms_done_q;
+  assign pass.result = lms_done_q ? '0 : float_result;
 
 endmodule

@@ -4,7 +4,8 @@ module hdp_obs_tb
 #(
     parameter int unsigned NUM_CHANNELS = 2,
     parameter int unsigned POLY_ORDER   = 5,
-    parameter int unsigned MEMORY_DEPTH = 3
+    parameter int unsigned MEMORY_DEPTH = 3,
+    parameter int unsigned LUT_NODES    = 32
 ) (
     input logic clk,
     input logic rst_n,
@@ -64,13 +65,22 @@ module hdp_obs_tb
     input logic [2*COEF_W-1:0] tbl_data,
 
     // correlation passes
-    input  logic                        pass_req,
-    output logic                        pass_ready,
-    input  logic                        pass_basis_on_x,
-    input  logic [ CAP_LEN_W-1:0]       pass_count,
-    input  logic [CORR_LANES-1:0][11:0] pass_lane,        // {op, a, b} per lane
-    output logic                        pass_done,
-    output logic [CORR_LANES-1:0][63:0] pass_result,      // {im, re} per lane
+    input  logic                         pass_req,
+    output logic                         pass_ready,
+    input  logic                         pass_basis_on_x,
+    input  logic                         pass_lms,
+    input  logic [  CAP_LEN_W-1:0]       pass_first,
+    input  logic [  CAP_LEN_W-1:0]       pass_count,
+    input  logic [ CORR_LANES-1:0][11:0] pass_lane,          // {op, a, b} per lane
+    output logic                         pass_done,
+    output logic [ CORR_LANES-1:0][63:0] pass_result,        // {im, re} per lane
+    output logic                         pass_sample_valid,
+    output logic [LMS_VALUE_W-1:0]       pass_sample_x_i,
+    output logic [LMS_VALUE_W-1:0]       pass_sample_x_q,
+    output logic [LMS_ERROR_W-1:0]       pass_sample_e_i,
+    output logic [LMS_ERROR_W-1:0]       pass_sample_e_q,
+    output logic [     NODE_W-1:0]       pass_sample_node,
+    output logic [       FRAC_W:0]       pass_sample_frac,
 
     // aligned stream, monitored
     output logic        stream_valid,
@@ -163,6 +173,8 @@ module hdp_obs_tb
   // PASSES
   assign pass.req = pass_req;
   assign pass.basis_on_x = pass_basis_on_x;
+  assign pass.lms = pass_lms;
+  assign pass.first = pass_first;
   assign pass.count = pass_count;
   always_comb begin
     for (int lane = 0; lane < CORR_LANES; lane++) begin
@@ -172,6 +184,13 @@ module hdp_obs_tb
   end
   assign pass_ready = pass.ready;
   assign pass_done = pass.done;
+  assign pass_sample_valid = pass.sample_valid;
+  assign pass_sample_x_i = pass.sample.x_i;
+  assign pass_sample_x_q = pass.sample.x_q;
+  assign pass_sample_e_i = pass.sample.e_i;
+  assign pass_sample_e_q = pass.sample.e_q;
+  assign pass_sample_node = pass.sample.node;
+  assign pass_sample_frac = pass.sample.frac;
 
   assign stream_valid = stream.valid;
   assign stream_last = stream.last;
@@ -216,7 +235,8 @@ module hdp_obs_tb
 
   hdp_corr #(
       .POLY_ORDER  (POLY_ORDER),
-      .MEMORY_DEPTH(MEMORY_DEPTH)
+      .MEMORY_DEPTH(MEMORY_DEPTH),
+      .LUT_NODES   (LUT_NODES)
   ) u_corr (
       .clk(clk),
       .rst_n(rst_n),
