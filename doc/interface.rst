@@ -172,7 +172,7 @@ CAPTURE      1       [12:0] len, 64 to 3960                               [0] tr
 ALIGN        2       [6:0] win, 1 to 64                                   unused
 SOLVE        3       [1:0] stage, 0 = poly; [4] mode: 0 ila, 1 two_pass;  unused
                      [13:8] lambda exponent e, 1 to 63, lambda = 2^-e
-LMS          4       [1:0] stage, 1 = lut; [13:8] mu exponent e, 1 to 31  [7:0] sweeps, 1 to 255
+LMS          4       [1:0] stage, 1 = lut; [13:8] mu exponent e, 4 to 31  [7:0] sweeps, 1 to 255
 COMMIT       5       [1:0] at: 0 now, 1 sample, 2 next_tdd                T, valid-sample index (at = sample)
 VERIFY       6       unused                                               unused
 STATUS       7       unused                                               unused
@@ -195,8 +195,11 @@ the low three bits of the field.
 
 Checks are made when a command is dispatched, in this order: BAD_CHANNEL, BAD_COMMAND, FAULT (the
 channel is in FAULT and the command is not STATUS or CLEAR), then the command's own checks below. A
-failed command changes no coefficients, clears the staged flag of the stage it was producing, and the
-queue continues.
+failed command changes no active coefficients, clears the staged flag of the stage it was producing,
+and the queue continues. The one exception to an untouched shadow is a SOLVE or LMS that a power-limit
+trip aborts while it writes its result. The shadow bank and copy of that stage are then partly written,
+their identity flag is cleared and the shadow window reads the partly written copy, until CLEAR, which
+the channel in FAULT needs anyway.
 
 The shared engines (capture, alignment, solver) are granted round-robin among the channel slots that
 request them. Every command ends with exactly one completion record.
@@ -284,7 +287,10 @@ LMS ch stage=lut mu sweeps
    gain table from its active bank by per-entry LMS over the aligned capture, ``sweeps`` times with
    step mu = 2^-e (``units/lms.rst``), writes every node of the result into the shadow bank of the
    gain table and completes with OK. The table candidate is then staged with the EP of the capture as
-   its baseline. The lease ends when the command completes with OK or ROLLED_BACK.
+   its baseline. When any real or imaginary part of the adapted table is not finite or lies outside the
+   18-bit table range (magnitude 4 or more), LMS completes with SINGULAR, writes nothing and stages
+   nothing. The lower bound of 4 on the mu exponent keeps the update loop stable with its update delay
+   for every envelope up to full scale (``units/lms.rst``). The lease ends when the command completes with OK or ROLLED_BACK.
 
 COMMIT ch at
    Allowed in every state but FAULT. NOTHING_STAGED when neither stage holds a staged candidate. For
@@ -304,10 +310,12 @@ COMMIT ch at
 VERIFY ch
    Allowed in POLY, TABLE and TRACKING, else STATE. NO_CAPTURE before any CAPTURE and NOT_ALIGNED
    before any ALIGN of this channel. It recaptures with the last CAPTURE settings, aligns with the last
-   ALIGN window and measures EP. Capture and alignment errors are returned as such. When the channel
-   has an unverified commit and EP exceeds that commit's baseline by more than the relative
-   VERIFY_MARGIN, the commit is swapped back at the next sample and VERIFY completes with ROLLED_BACK.
-   Otherwise it completes with OK and only reports EP. A VERIFY therefore never reinstates a rejected
+   ALIGN window and measures EP. Capture errors are returned as such. When the channel has an
+   unverified commit and the rise test of the next section finds that EP rose, the commit is swapped
+   back at the next sample and VERIFY completes with ROLLED_BACK. An unverified commit is also rolled
+   back, with ROLLED_BACK, when the alignment of the recapture ends with ALIGN_RANGE, because a bank
+   whose output cannot be aligned cannot be kept on air. Without an unverified commit ALIGN_RANGE is
+   returned as such. Otherwise VERIFY completes with OK and only reports EP. A VERIFY therefore never reinstates a rejected
    bank. A VERIFY that rolls back ends its lease. A VERIFY that completes with OK leaves an aligned
    capture taken with the active versions, so a SOLVE may follow without a new CAPTURE.
 
@@ -341,14 +349,17 @@ measured.
   version v gets its EP and the kept version before it has one, the channel is converged if
   |EP(v) − EP(v−1)| < CONV_THRESHOLD. Rolled-back versions and failed rounds never enter the test.
   Three rounds of CAPTURE, ALIGN, SOLVE, COMMIT and VERIFY therefore give the test two chances. The
-  version that identity commits (version 0 after reset or CLEAR) never gets an EP.
+  version that identity commits (version 0 after reset or CLEAR) never gets an EP. A SOLVE that ends
+  with SINGULAR records the EP it measured for the active version but does not run the test, so it
+  never changes the converged flag.
 * Table convergence. Every kept table version gets one EP in the same way, and the same test on
   successive kept table versions moves TABLE to TRACKING when it passes and TRACKING to TABLE when it
   fails. Table version 0, the identity table that the polynomial rounds ran with, never gets an EP, so
   the first test compares the second and first kept table versions.
 
 The rise test is computed in binary32 as ``limit = fma(baseline, VERIFY_MARGIN, baseline)``, then
-``limit = limit + VERIFY_FLOOR``, and the commit rolls back when EP > limit.
+``limit = limit + VERIFY_FLOOR``, and the commit rolls back when EP > limit. The convergence test is
+``d = fma(EP(v−1), −1, EP(v))`` in binary32 and passes when |d| < CONV_THRESHOLD.
 
 Capture buffer lease
 ~~~~~~~~~~~~~~~~~~~~
