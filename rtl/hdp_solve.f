@@ -16,4 +16,5 @@ rtl/hdp_solve_tofix.sv
 rtl/hdp_solve_pass.sv
 rtl/hdp_solve_store.sv
 rtl/hdp_solve_seq.sv
+rtl/hdp_solve_lms.sv
 rtl/hdp_solve.sv

@@ -47,6 +47,8 @@ module hdp_solve
   logic [FP_W-1:0] run_ep_prev;
   logic run_ep_prev_valid;
   logic [FP_W-1:0] lambda;
+  logic [5:0] run_exponent;
+  logic [7:0] run_sweeps;
 
   // LOOP NEST
   /* verilator lint_off UNUSEDSIGNAL */  // the working store takes the low bits
@@ -74,12 +76,13 @@ module hdp_solve
 
   function automatic logic [WS_ADDR_W-1:0] operand_addr(
       input operand_addr_t op, input index_t i, input index_t j, input index_t k,
-      input logic [5:0] node_index, input logic [1:0] tap_index);
+      input logic [5:0] node_index, input logic [1:0] tap_index, input logic [NODE_W-1:0] lut_node);
     logic [WS_COL_W-1:0] coef_col;
     coef_col = WS_COL_W'(k[2:0] * 3'(MEMORY_DEPTH)) + WS_COL_W'(tap_index);
     unique case (op.mode)
       AM_NODE_TAP: operand_addr = WS_ADDR_W'({node_index, tap_index});
       AM_KM: operand_addr = {op.row, coef_col};
+      AM_NODE: operand_addr = {op.row[WS_ROW_W-1:1], lut_node};
       default:
       operand_addr = {
         index_value(op.row_sel, op.row, i, j, k), index_value(op.col_sel, op.col, i, j, k)
@@ -110,7 +113,8 @@ module hdp_solve
   function automatic logic [FP_W-1:0] const_value(
       input const_e sel, input logic [FP_W-1:0] lambda_value, input logic [FP_W-1:0] threshold,
       input logic [FP_W-1:0] ep_base, input logic [FP_W-1:0] margin, input logic [FP_W-1:0] ep_prev,
-      input logic [FP_W-1:0] conv, input logic [FP_W-1:0] q_coef, input logic [FP_W-1:0] node_env);
+      input logic [FP_W-1:0] conv, input logic [FP_W-1:0] q_coef, input logic [FP_W-1:0] node_env,
+      input logic [FP_W-1:0] floor);
     unique case (sel)
       CK_ONE: const_value = FLOAT_ONE;
       CK_HALF: const_value = FP_HALF;
@@ -124,6 +128,7 @@ module hdp_solve
       CK_CONV: const_value = conv;
       CK_QCOEF: const_value = q_coef;
       CK_NODE: const_value = node_env;
+      CK_FLOOR: const_value = floor;
       default: const_value = FLOAT_ZERO;
     endcase
   endfunction
@@ -132,6 +137,7 @@ module hdp_solve
   index_t index_i;
   index_t index_j;
   index_t index_k;
+  logic [NODE_W-1:0] lut_node;
   logic issue;
   logic [WS_ADDR_W-1:0] addr_a;
   logic [WS_ADDR_W-1:0] addr_b;
@@ -146,10 +152,11 @@ module hdp_solve
     index_i = loop_i[WS_ROW_W-1:0];
     index_j = loop_j[WS_ROW_W-1:0];
     index_k = loop_k[WS_ROW_W-1:0];
-    addr_a = operand_addr(ui.a.addr, index_i, index_j, index_k, node, tap);
-    addr_b = operand_addr(ui.b.addr, index_i, index_j, index_k, node, tap);
-    addr_c = operand_addr(ui.c.addr, index_i, index_j, index_k, node, tap);
-    addr_d = operand_addr(ui.d.addr, index_i, index_j, index_k, node, tap);
+    lut_node = loop_i[NODE_W-1:0];
+    addr_a = operand_addr(ui.a.addr, index_i, index_j, index_k, node, tap, lut_node);
+    addr_b = operand_addr(ui.b.addr, index_i, index_j, index_k, node, tap, lut_node);
+    addr_c = operand_addr(ui.c.addr, index_i, index_j, index_k, node, tap, lut_node);
+    addr_d = operand_addr(ui.d.addr, index_i, index_j, index_k, node, tap, lut_node);
     const_a = const_value(
       ui.a.konst,
       lambda,
@@ -159,7 +166,8 @@ module hdp_solve
       run_ep_prev,
       cfg.glob.conv_threshold,
       q_value,
-      node_value
+      node_value,
+      cfg.glob.verify_floor
     );
     const_b = const_value(
       ui.b.konst,
@@ -170,7 +178,8 @@ module hdp_solve
       run_ep_prev,
       cfg.glob.conv_threshold,
       q_value,
-      node_value
+      node_value,
+      cfg.glob.verify_floor
     );
     const_c = const_value(
       ui.c.konst,
@@ -181,7 +190,8 @@ module hdp_solve
       run_ep_prev,
       cfg.glob.conv_threshold,
       q_value,
-      node_value
+      node_value,
+      cfg.glob.verify_floor
     );
   end
 
@@ -211,16 +221,55 @@ module hdp_solve
     ws_phys = WS_PHYS_W'({row, addr[WS_COL_W-1:0]});
   endfunction
 
+  // LMS UPDATE LOOP ISSUE
+  logic lms_issue;
+  logic [WS_ADDR_W-1:0] lms_addr_a;
+  logic [WS_ADDR_W-1:0] lms_addr_b;
+  logic [WS_ADDR_W-1:0] lms_addr_c;
+  logic [WS_ADDR_W-1:0] lms_addr_d;
+  logic lms_a_sample;
+  logic lms_b_sample;
+  logic lms_c_sample;
+  hdp_cfloat_t lms_value_a;
+  hdp_cfloat_t lms_value_b;
+  hdp_cfloat_t lms_value_c;
+  logic lms_a_conj;
+  logic lms_b_neg;
+  /* verilator lint_off UNUSEDSIGNAL */  // read by the bound checker
+  logic lms_table_read;
+  logic lms_update;
+  logic lms_pop;
+  logic lms_fifo_empty;
+  logic lms_fifo_full;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  logic [NODE_W-1:0] move_lut_node;
+
+  assign move_lut_node = move_index[NODE_W-1:0];
+
   always_comb begin
-    ws_read_a = issue;
+    ws_read_a = issue || lms_issue;
     ws_addr_a = addr_a;
     if (state == SS_TABLE) begin
       ws_read_a = 1'b1;
-      ws_addr_a = WS_ADDR_W'({move_node, move_tap});
+      ws_addr_a = ui.lut ? {ROW_LMS_F[WS_ROW_W-1:1], move_lut_node} :
+          WS_ADDR_W'({move_node, move_tap});
     end else if (state == SS_STORE) begin
       ws_read_a = 1'b1;
-      ws_addr_a = {ROW_P, move_index[WS_COL_W-1:0]};
+      ws_addr_a = ui.lut ? {ROW_LMS_F[WS_ROW_W-1:1], move_lut_node} :
+          {ROW_P, move_index[WS_COL_W-1:0]};
     end
+  end
+
+  // The loop addresses come from registers, so they join the microcode addresses after the mapping.
+  logic [WS_PHYS_W-1:0] ws_phys_a;
+  logic [WS_PHYS_W-1:0] ws_phys_b;
+  logic [WS_PHYS_W-1:0] ws_phys_c;
+
+  always_comb begin
+    ws_phys_a = lms_issue ? ws_phys(lms_addr_a) : ws_phys(ws_addr_a);
+    ws_phys_b = lms_issue ? ws_phys(lms_addr_b) : ws_phys(addr_b);
+    ws_phys_c = lms_issue ? ws_phys(lms_addr_c) : ws_phys(addr_c);
   end
 
   hdp_ram_1r1w #(
@@ -232,7 +281,7 @@ module hdp_solve
       .wr_addr(ws_write_addr),
       .wr_data(ws_write_data),
       .rd_en(ws_read_a),
-      .rd_addr(ws_phys(ws_addr_a)),
+      .rd_addr(ws_phys_a),
       .rd_data(ws_data_a)
   );
 
@@ -244,8 +293,8 @@ module hdp_solve
       .wr_en(ws_write),
       .wr_addr(ws_write_addr),
       .wr_data(ws_write_data),
-      .rd_en(issue),
-      .rd_addr(ws_phys(addr_b)),
+      .rd_en(issue || lms_issue),
+      .rd_addr(ws_phys_b),
       .rd_data(ws_data_b)
   );
 
@@ -257,8 +306,8 @@ module hdp_solve
       .wr_en(ws_write),
       .wr_addr(ws_write_addr),
       .wr_data(ws_write_data),
-      .rd_en(issue),
-      .rd_addr(ws_phys(addr_c)),
+      .rd_en(issue || lms_issue),
+      .rd_addr(ws_phys_c),
       .rd_data(ws_data_c)
   );
 
@@ -275,32 +324,51 @@ module hdp_solve
   logic op_write;
   writeback_e op_wb;
   compare_e op_cmp;
-  logic [FP_W-1:0] op_const_a;
-  logic [FP_W-1:0] op_const_b;
-  logic [FP_W-1:0] op_const_c;
+  hdp_cfloat_t op_const_a;
+  hdp_cfloat_t op_const_b;
+  hdp_cfloat_t op_const_c;
   logic [WS_ADDR_W-1:0] op_addr_d;
 
   always_ff @(posedge clk) begin
     if (!rst_n) op_valid <= 1'b0;
-    else op_valid <= issue;
+    else op_valid <= issue || lms_issue;
   end
 
+  // Loop operands from the sample pipeline take the place of the constants.
   always_ff @(posedge clk) begin
-    op_a_const <= ui.a.from_const;
-    op_a_real <= ui.a_real;
-    op_a_conj <= ui.a_conj;
-    op_b_const <= ui.b.from_const;
-    op_b_real <= ui.b_real;
-    op_b_neg <= ui.b_neg;
-    op_c_const <= ui.c.from_const;
-    op_write <= ui.write;
-    op_wb <= ui.wb;
-    op_cmp <= ui.cmp;
-    op_c_zero <= ui.c_first_zero && (loop_k == k_first);
-    op_const_a <= const_a;
-    op_const_b <= const_b;
-    op_const_c <= const_c;
-    op_addr_d <= addr_d;
+    if (lms_issue) begin
+      op_a_const <= lms_a_sample;
+      op_a_real <= 1'b0;
+      op_a_conj <= lms_a_conj;
+      op_b_const <= lms_b_sample;
+      op_b_real <= 1'b0;
+      op_b_neg <= lms_b_neg;
+      op_c_const <= lms_c_sample;
+      op_write <= 1'b1;
+      op_wb <= WB_NONE;
+      op_cmp <= CMP_NONE;
+      op_c_zero <= 1'b0;
+      op_const_a <= lms_value_a;
+      op_const_b <= lms_value_b;
+      op_const_c <= lms_value_c;
+      op_addr_d <= lms_addr_d;
+    end else begin
+      op_a_const <= ui.a.from_const;
+      op_a_real <= ui.a_real;
+      op_a_conj <= ui.a_conj;
+      op_b_const <= ui.b.from_const;
+      op_b_real <= ui.b_real;
+      op_b_neg <= ui.b_neg;
+      op_c_const <= ui.c.from_const;
+      op_write <= ui.write;
+      op_wb <= ui.wb;
+      op_cmp <= ui.cmp;
+      op_c_zero <= ui.c_first_zero && (loop_k == k_first);
+      op_const_a <= '{im: FLOAT_ZERO, re: const_a};
+      op_const_b <= '{im: FLOAT_ZERO, re: const_b};
+      op_const_c <= '{im: FLOAT_ZERO, re: const_c};
+      op_addr_d <= addr_d;
+    end
   end
 
   hdp_cfloat_t operand_a;
@@ -308,12 +376,12 @@ module hdp_solve
   hdp_cfloat_t operand_c;
 
   always_comb begin
-    operand_a = op_a_const ? '{im: FLOAT_ZERO, re: op_const_a} : ws_data_a;
+    operand_a = op_a_const ? op_const_a : ws_data_a;
     if (op_a_real) operand_a.im = FLOAT_ZERO;
-    operand_b = op_b_const ? '{im: FLOAT_ZERO, re: op_const_b} : ws_data_b;
+    operand_b = op_b_const ? op_const_b : ws_data_b;
     if (op_b_real) operand_b.im = FLOAT_ZERO;
     if (op_b_neg) operand_b = '{im: operand_b.im ^ SIGN_BIT, re: operand_b.re ^ SIGN_BIT};
-    operand_c = op_c_const ? '{im: FLOAT_ZERO, re: op_const_c} : ws_data_c;
+    operand_c = op_c_const ? op_const_c : ws_data_c;
     if (op_c_zero) operand_c = '0;
   end
 
@@ -456,7 +524,7 @@ module hdp_solve
 
   always_ff @(posedge clk) begin
     if (!rst_n) outstanding <= '0;
-    else outstanding <= outstanding + OUTSTANDING_W'(issue) - OUTSTANDING_W'(wb_done);
+    else outstanding <= outstanding + OUTSTANDING_W'(issue || lms_issue) - OUTSTANDING_W'(wb_done);
   end
 
   // EP REGISTER
@@ -472,8 +540,8 @@ module hdp_solve
   logic store_rd_identity;
   logic store_wr_en;
   logic load_pending;
-  logic [COEF_INDEX_W-1:0] load_index;
-  logic [COEF_INDEX_W-1:0] store_index;
+  logic [NODE_W-1:0] load_index;
+  logic [NODE_W-1:0] store_index;
 
   hdp_solve_store #(
       .NUM_CHANNELS(NUM_CHANNELS),
@@ -484,13 +552,16 @@ module hdp_solve
       .rst_n(rst_n),
       .clear(bank.clear),
       .poly_active(bank.poly_active),
+      .lut_active(bank.lut_active),
       .job_busy(job.busy),
       .rd_en(store_rd_en),
+      .rd_lut(ui.lut),
       .rd_channel(run_channel[STORE_CH_W-1:0]),
-      .rd_index(move_index[COEF_INDEX_W-1:0]),
+      .rd_index(move_index[NODE_W-1:0]),
       .rd_data(store_rd_data),
       .rd_identity(store_rd_identity),
       .wr_en(store_wr_en),
+      .wr_lut(ui.lut),
       .wr_channel(run_channel[STORE_CH_W-1:0]),
       .wr_index(store_index),
       .wr_data(ws_data_a),
@@ -505,6 +576,12 @@ module hdp_solve
   hdp_cfloat_t pass_data;
   logic pass_pending;
   logic cancel;
+  logic lms_start;
+  logic lms_finished;
+  logic lms_block_start;
+  logic [CAP_LEN_W-1:0] lms_block_first;
+  logic [CAP_LEN_W-1:0] lms_block_count;
+  logic lms_block_busy;
 
   hdp_solve_pass #(
       .NUM_COEFS(NUM_COEFS)
@@ -519,6 +596,10 @@ module hdp_solve
       .basis_on_x(ui.basis_on_x),
       .len(run_len),
       .finished(pass_finished),
+      .lms_start(lms_block_start),
+      .lms_first(lms_block_first),
+      .lms_count(lms_block_count),
+      .lms_busy(lms_block_busy),
       .pass(pass),
       .ws_we(pass_we),
       .ws_addr(pass_addr),
@@ -536,9 +617,10 @@ module hdp_solve
       ws_wr_data = pass_data;
     end else if (load_pending) begin
       ws_we = 1'b1;
-      ws_wr_addr = {ROW_P, load_index};
+      ws_wr_addr = ui.lut ? {ROW_LMS_F[WS_ROW_W-1:1], load_index} :
+          {ROW_P, load_index[COEF_INDEX_W-1:0]};
       if (!store_rd_identity) ws_wr_data = store_rd_data;
-      else if (load_index == '0) ws_wr_data = '{im: FLOAT_ZERO, re: FLOAT_ONE};
+      else if (ui.lut || (load_index == '0)) ws_wr_data = '{im: FLOAT_ZERO, re: FLOAT_ONE};
       else ws_wr_data = '0;
     end
   end
@@ -564,6 +646,7 @@ module hdp_solve
   logic [1:0] table_tap_q;
   logic [1:0] table_tap_out;
   logic table_replica;
+  logic table_lut;
   logic signed [COEF_W-1:0] fixed_re;
   logic signed [COEF_W-1:0] fixed_im;
 
@@ -590,8 +673,8 @@ module hdp_solve
   end
 
   always_ff @(posedge clk) begin
-    table_node_q <= move_node;
-    table_tap_q <= move_tap;
+    table_node_q <= ui.lut ? move_lut_node : move_node;
+    table_tap_q <= ui.lut ? 2'd0 : move_tap;
     table_node_out <= table_node_q;
     table_tap_out <= table_tap_q;
   end
@@ -599,7 +682,7 @@ module hdp_solve
   assign tbl_wr.valid = table_out_valid;
   assign tbl_wr.replica = table_replica;
   assign tbl_wr.channel = run_channel;
-  assign tbl_wr.stage = STAGE_POLY;
+  assign tbl_wr.stage = table_lut ? STAGE_LUT : STAGE_POLY;
   assign tbl_wr.tap = table_tap_out;
   assign tbl_wr.node = table_node_out;
   assign tbl_wr.data = '{q: fixed_im, i: fixed_re};
@@ -608,6 +691,7 @@ module hdp_solve
   hdp_solve_seq #(
       .POLY_ORDER(POLY_ORDER),
       .MEMORY_DEPTH(MEMORY_DEPTH),
+      .LUT_NODES(LUT_NODES),
       .ITER_W(ITER_W)
   ) u_seq (
       .clk(clk),
@@ -641,10 +725,49 @@ module hdp_solve
       .load_index(load_index),
       .store_index(store_index),
       .table_replica(table_replica),
+      .table_lut(table_lut),
       .pass_start(pass_start),
       .load_pending(load_pending),
       .store_rd_en(store_rd_en),
-      .store_wr_en(store_wr_en)
+      .store_wr_en(store_wr_en),
+      .lms_start(lms_start),
+      .lms_finished(lms_finished)
+  );
+
+  // LMS UPDATE LOOP
+  hdp_solve_lms u_lms (
+      .clk(clk),
+      .rst_n(rst_n),
+      .start(lms_start),
+      .cancel(cancel),
+      .len(run_len),
+      .sweeps(run_sweeps),
+      .mu_exp(run_exponent),
+      .finished(lms_finished),
+      .block_start(lms_block_start),
+      .block_first(lms_block_first),
+      .block_count(lms_block_count),
+      .block_busy(lms_block_busy),
+      .sample_valid(pass.sample_valid),
+      .sample(pass.sample),
+      .issue(lms_issue),
+      .addr_a(lms_addr_a),
+      .addr_b(lms_addr_b),
+      .addr_c(lms_addr_c),
+      .addr_d(lms_addr_d),
+      .a_sample(lms_a_sample),
+      .b_sample(lms_b_sample),
+      .c_sample(lms_c_sample),
+      .value_a(lms_value_a),
+      .value_b(lms_value_b),
+      .value_c(lms_value_c),
+      .a_conj(lms_a_conj),
+      .b_neg(lms_b_neg),
+      .table_read(lms_table_read),
+      .update(lms_update),
+      .pop(lms_pop),
+      .fifo_empty(lms_fifo_empty),
+      .fifo_full(lms_fifo_full)
   );
 
   // JOB INTERFACE
@@ -657,6 +780,8 @@ module hdp_solve
       run_ep_base <= job.ep_base;
       run_ep_prev <= job.ep_prev;
       run_ep_prev_valid <= job.ep_prev_valid;
+      run_exponent <= job.job.exponent;
+      run_sweeps <= job.job.sweeps;
       lambda <= {1'b0, 8'd127 - {2'b00, job.job.exponent}, 23'd0};
     end
   end

@@ -1,4 +1,4 @@
-// Correlation pass requests of the solver and the write of their results into the working store.
+// Correlation and LMS pass requests of the solver, and the write of sums into the working store.
 module hdp_solve_pass
   import hdp_pkg::*;
   import hdp_solve_pkg::*;
@@ -16,6 +16,12 @@ module hdp_solve_pass
     input  logic                 basis_on_x,
     input  logic [CAP_LEN_W-1:0] len,
     output logic                 finished,    // pulse
+
+    // LMS blocks, one pass each
+    input  logic                 lms_start,  // pulse
+    input  logic [CAP_LEN_W-1:0] lms_first,
+    input  logic [CAP_LEN_W-1:0] lms_count,
+    output logic                 lms_busy,   // a block is being requested or streamed
 
     hdp_pass_if.master pass,
 
@@ -36,7 +42,8 @@ module hdp_solve_pass
     PS_FILL,
     PS_REQUEST,
     PS_WAIT,
-    PS_WRITE
+    PS_WRITE,
+    PS_LMS_REQUEST
   } state_e;
 
   // Same layout as the lane type of the pass interface, which cannot be named from here.
@@ -64,6 +71,8 @@ module hdp_solve_pass
   hdp_cfloat_t [CORR_LANES-1:0] results;
   logic run_basis_on_x;
   logic run_with_ep;
+  logic [CAP_LEN_W-1:0] run_first;
+  logic [CAP_LEN_W-1:0] run_count;
 
   // ENTRY SEQUENCE
   entry_e next_entry;
@@ -112,9 +121,13 @@ module hdp_solve_pass
         state <= PS_IDLE;
       end else begin
         unique case (state)
-          PS_IDLE: if (start) state <= PS_FILL;
+          PS_IDLE: begin
+            if (start) state <= PS_FILL;
+            else if (lms_start) state <= PS_LMS_REQUEST;
+          end
           PS_FILL: if ((32'(lane) == CORR_LANES - 1) || (next_entry == EN_END)) state <= PS_REQUEST;
-          PS_REQUEST: if (pass.ready) state <= PS_WAIT;
+          PS_REQUEST: if (pass.req && pass.ready) state <= PS_WAIT;
+          PS_LMS_REQUEST: if (pass.req && pass.ready) state <= PS_IDLE;
           PS_WAIT: if (pass.done) state <= PS_WRITE;
           PS_WRITE: begin
             if (32'(write_lane) == CORR_LANES - 1 && !(lanes[write_lane[LANE_W-1:0]].op ==
@@ -142,6 +155,8 @@ module hdp_solve_pass
         index_b <= '0;
         run_basis_on_x <= basis_on_x;
         run_with_ep <= with_ep;
+        run_first <= lms_first;
+        run_count <= lms_count;
         lane <= '0;
         lanes <= '0;
       end
@@ -177,10 +192,13 @@ module hdp_solve_pass
   end
 
   // PASS REQUEST
-  assign pass.req = (state == PS_REQUEST) && !in_flight;
+  assign pass.req = (state inside {PS_REQUEST, PS_LMS_REQUEST}) && !in_flight;
   assign pending = in_flight;
+  assign lms_busy = (state == PS_LMS_REQUEST) || in_flight;
   assign pass.basis_on_x = run_basis_on_x;
-  assign pass.count = len;
+  assign pass.lms = state == PS_LMS_REQUEST;
+  assign pass.first = (state == PS_LMS_REQUEST) ? run_first : '0;
+  assign pass.count = (state == PS_LMS_REQUEST) ? run_count : len;
   assign pass.lane = lanes;
 
   // WORKING STORE WRITE

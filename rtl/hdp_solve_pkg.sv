@@ -11,6 +11,13 @@ package hdp_solve_pkg;
   localparam logic [WS_ADDR_W-1:0] ADDR_EP_NUM = {ROW_P, 5'd28};
   localparam logic [WS_ADDR_W-1:0] ADDR_EP_DEN = {ROW_P, 5'd29};
 
+  // Table adaptation reuses the matrix rows: D in rows 0 and 1, F0 and then F in rows 2 and 3, and
+  // the per-sample rings of the update loop in row 6.
+  localparam logic [WS_ROW_W-1:0] ROW_LMS_D = 5'd0;
+  localparam logic [WS_ROW_W-1:0] ROW_LMS_F = 5'd2;
+  localparam logic [WS_ROW_W-1:0] ROW_LMS_RING = 5'd6;
+  localparam int unsigned LMS_RING_W = 2;  // four entries per ring, indexed by sample
+
   // An operation issued in cycle t has its result in the working store from cycle t + WRITE_AFTER_ISSUE + 1
   localparam int unsigned WRITE_AFTER_ISSUE = hdp_pkg::LAT_CFMA + 3;
 
@@ -29,7 +36,8 @@ package hdp_solve_pkg;
     UK_STORE  = 4'd7,  // ROW_P into the shadow copy
     UK_DONE_OK = 4'd8,
     UK_DONE_SINGULAR = 4'd9,
-    UK_DONE_ROLLED_BACK = 4'd10
+    UK_DONE_ROLLED_BACK = 4'd10,
+    UK_LMS    = 4'd11  // LMS update loop, frame schedule of hdp_solve_lms
   } ukind_e;
 
   typedef enum logic [1:0] {
@@ -42,7 +50,8 @@ package hdp_solve_pkg;
   typedef enum logic [1:0] {
     AM_RC       = 2'd0,  // row and column selected separately
     AM_NODE_TAP = 2'd1,  // node * 4 + tap
-    AM_KM       = 2'd2   // fixed row, column k * M + tap
+    AM_KM       = 2'd2,  // fixed row, column k * M + tap
+    AM_NODE     = 2'd3   // table node i in the row pair starting at an even row
   } addr_mode_e;
 
   typedef enum logic [3:0] {
@@ -58,7 +67,8 @@ package hdp_solve_pkg;
     CK_EP_PREV  = 4'd9,
     CK_CONV     = 4'd10,
     CK_QCOEF    = 4'd11,  // q coefficient of order k + 1, power i_hi
-    CK_NODE     = 4'd12   // node i_hi / 63
+    CK_NODE     = 4'd12,  // node i_hi / 63
+    CK_FLOOR    = 4'd13   // VERIFY_FLOOR
   } const_e;
 
   typedef enum logic [3:0] {
@@ -70,7 +80,8 @@ package hdp_solve_pkg;
     BD_N_DEC   = 4'd5,  // K M - 1
     BD_KO_DEC  = 4'd6,  // K - 1
     BD_KO_SUB2 = 4'd7,  // K - 2
-    BD_NODES   = 4'd8   // 64 M - 1
+    BD_NODES   = 4'd8,  // 64 M - 1
+    BD_LUT_DEC = 4'd9   // LUT_NODES - 1
   } bound_e;
 
   typedef enum logic [1:0] {
@@ -134,6 +145,7 @@ package hdp_solve_pkg;
     logic [UPC_W-1:0] target;  // branch and loop target
     logic flag;  // JSET and JNEXT: count down; PASS: EP lane; TABLE: replica
     logic basis_on_x;
+    logic lut;  // LOAD, TABLE and STORE: gain-table copy and stage
   } uinstr_t;
 
   typedef enum logic [3:0] {
@@ -147,7 +159,8 @@ package hdp_solve_pkg;
     SS_TABLE,
     SS_STORE,
     SS_FINISH,
-    SS_ABORT
+    SS_ABORT,
+    SS_LMS
   } solve_state_e;
 
 endpackage

@@ -5,6 +5,7 @@ module hdp_solve_seq
 #(
     parameter int unsigned POLY_ORDER = 5,
     parameter int unsigned MEMORY_DEPTH = 3,
+    parameter int unsigned LUT_NODES = 32,
     parameter int unsigned ITER_W = 9
 ) (
     input logic clk,
@@ -36,16 +37,19 @@ module hdp_solve_seq
     output logic        [        5:0] node,
     output logic        [        1:0] tap,
 
-    output logic [      ITER_W-1:0] move_index,
-    output logic [             5:0] move_node,
-    output logic [             1:0] move_tap,
-    output logic [COEF_INDEX_W-1:0] load_index,
-    output logic [COEF_INDEX_W-1:0] store_index,
-    output logic                    table_replica,
-    output logic                    pass_start,
-    output logic                    load_pending,
-    output logic                    store_rd_en,
-    output logic                    store_wr_en
+    output logic [ITER_W-1:0] move_index,
+    output logic [       5:0] move_node,
+    output logic [       1:0] move_tap,
+    output logic [NODE_W-1:0] load_index,
+    output logic [NODE_W-1:0] store_index,
+    output logic              table_replica,
+    output logic              table_lut,
+    output logic              pass_start,
+    output logic              load_pending,
+    output logic              store_rd_en,
+    output logic              store_wr_en,
+    output logic              lms_start,
+    input  logic              lms_finished
 );
 
   localparam int unsigned NUM_COEFS = POLY_ORDER * MEMORY_DEPTH;
@@ -56,12 +60,14 @@ module hdp_solve_seq
   // MICROCODE
   logic [UPC_W-1:0] upc;
   logic [UPC_W-1:0] upc_solve;
+  logic [UPC_W-1:0] upc_lms;
   uinstr_t rom_instr;
 
   hdp_solve_ucode u_ucode (
       .upc(upc),
       .instr(rom_instr),
-      .upc_solve(upc_solve)
+      .upc_solve(upc_solve),
+      .upc_lms(upc_lms)
   );
 
   // LOOP NEST
@@ -78,6 +84,7 @@ module hdp_solve_seq
       BD_KO_DEC: bound_value = bound_t'(POLY_ORDER - 1);
       BD_KO_SUB2: bound_value = bound_t'(POLY_ORDER - 2);
       BD_NODES: bound_value = bound_t'(POLY_NODES * MEMORY_DEPTH - 1);
+      BD_LUT_DEC: bound_value = bound_t'(LUT_NODES - 1);
       default: bound_value = '0;
     endcase
   endfunction
@@ -113,10 +120,9 @@ module hdp_solve_seq
   assign job_start = job_req && (state == SS_IDLE);
 
   always_comb begin
-    unique case (state)
-      SS_LOAD, SS_STORE: move_last = move_index == ITER_W'(NUM_COEFS - 1);
-      default: move_last = move_index == ITER_W'(POLY_NODES * MEMORY_DEPTH - 1);
-    endcase
+    if (ui.lut) move_last = move_index == ITER_W'(LUT_NODES - 1);
+    else if (state inside {SS_LOAD, SS_STORE}) move_last = move_index == ITER_W'(NUM_COEFS - 1);
+    else move_last = move_index == ITER_W'(POLY_NODES * MEMORY_DEPTH - 1);
     unique case (ui.branch)
       BR_SINGULAR: branch_taken = flag_singular;
       BR_ROSE: branch_taken = flag_rose;
@@ -135,9 +141,11 @@ module hdp_solve_seq
       pass_start <= 1'b0;
       load_pending <= 1'b0;
       store_wr_en <= 1'b0;
+      lms_start <= 1'b0;
     end else begin
       done <= 1'b0;
       pass_start <= 1'b0;
+      lms_start <= 1'b0;
       load_pending <= store_rd_en;
       store_wr_en <= state == SS_STORE;
 
@@ -156,6 +164,10 @@ module hdp_solve_seq
                 end
                 JOB_EP: begin
                   upc   <= '0;
+                  state <= SS_DECODE;
+                end
+                JOB_LMS: begin
+                  upc   <= upc_lms;
                   state <= SS_DECODE;
                 end
                 default: begin
@@ -178,6 +190,10 @@ module hdp_solve_seq
               UK_LOAD: state <= SS_LOAD;
               UK_TABLE: state <= SS_TABLE;
               UK_STORE: state <= SS_STORE;
+              UK_LMS: begin
+                lms_start <= 1'b1;
+                state <= SS_LMS;
+              end
               default: begin
                 unique case (rom_instr.kind)
                   UK_DONE_SINGULAR: status <= ST_SINGULAR;
@@ -213,6 +229,8 @@ module hdp_solve_seq
 
           SS_STORE: if (move_last) state <= SS_DRAIN;
 
+          SS_LMS: if (lms_finished) state <= SS_DRAIN;
+
           SS_FINISH: begin
             done  <= 1'b1;
             state <= SS_IDLE;
@@ -238,9 +256,12 @@ module hdp_solve_seq
   // instruction, which waits on nothing else after TABLE.
   always_ff @(posedge clk) begin
     if (state == SS_DECODE) ui <= rom_instr;
-    if (state == SS_DECODE && rom_instr.kind == UK_TABLE) table_replica <= rom_instr.flag;
-    load_index  <= move_index[COEF_INDEX_W-1:0];
-    store_index <= move_index[COEF_INDEX_W-1:0];
+    if (state == SS_DECODE && rom_instr.kind == UK_TABLE) begin
+      table_replica <= rom_instr.flag;
+      table_lut <= rom_instr.lut;
+    end
+    load_index  <= move_index[NODE_W-1:0];
+    store_index <= move_index[NODE_W-1:0];
   end
 
   // LOOP AND ELEMENT COUNTERS

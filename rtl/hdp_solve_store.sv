@@ -12,18 +12,21 @@ module hdp_solve_store
 
     input logic [NUM_CHANNELS-1:0] clear,
     input logic [NUM_CHANNELS-1:0] poly_active,
+    input logic [NUM_CHANNELS-1:0] lut_active,
     input logic                    job_busy,
 
     // engine access, active copy read and shadow copy write
-    input  logic                           rd_en,
-    input  logic        [        CH_W-1:0] rd_channel,
-    input  logic        [COEF_INDEX_W-1:0] rd_index,
-    output hdp_cfloat_t                    rd_data,
-    output logic                           rd_identity,  // with rd_data
-    input  logic                           wr_en,
-    input  logic        [        CH_W-1:0] wr_channel,
-    input  logic        [COEF_INDEX_W-1:0] wr_index,
-    input  hdp_cfloat_t                    wr_data,
+    input  logic                     rd_en,
+    input  logic                     rd_lut,       // table copy, else polynomial copy
+    input  logic        [  CH_W-1:0] rd_channel,
+    input  logic        [NODE_W-1:0] rd_index,
+    output hdp_cfloat_t              rd_data,
+    output logic                     rd_identity,  // with rd_data
+    input  logic                     wr_en,
+    input  logic                     wr_lut,
+    input  logic        [  CH_W-1:0] wr_channel,
+    input  logic        [NODE_W-1:0] wr_index,
+    input  hdp_cfloat_t              wr_data,
 
     hdp_win_if.slave win
 );
@@ -36,24 +39,34 @@ module hdp_solve_store
   localparam logic [9:0] WIN_LUT_SHADOW = 10'h100;
   localparam logic [9:0] WIN_END = 10'h180;
 
-  // The stage bit is kept in the address so that table copies can join later. The one-channel
-  // build has no channel bits, so the cast drops the always-zero channel.
-  function automatic logic [ADDR_W-1:0] store_addr(input logic [CH_W-1:0] channel, input logic copy,
+  // The one-channel build has no channel bits, so the cast drops the always-zero channel.
+  function automatic logic [ADDR_W-1:0] store_addr(input logic [CH_W-1:0] channel, input logic lut,
+                                                   input logic copy,
                                                    input logic [ENTRY_W-1:0] entry);
-    store_addr = ADDR_W'({channel, 1'b0, copy, entry});
+    store_addr = ADDR_W'({channel, lut, copy, entry});
   endfunction
 
   // IDENTITY FLAGS
-  // Table copies are never written by the solver, so they always read as identity.
   logic [NUM_CHANNELS-1:0][1:0] poly_identity;
+  logic [NUM_CHANNELS-1:0][1:0] lut_identity;
+  logic wr_copy;
+  logic rd_copy;
+
+  assign wr_copy = wr_lut ? !lut_active[wr_channel] : !poly_active[wr_channel];
+  assign rd_copy = rd_lut ? lut_active[rd_channel] : poly_active[rd_channel];
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       poly_identity <= '1;
+      lut_identity  <= '1;
     end else begin
-      if (wr_en) poly_identity[wr_channel][!poly_active[wr_channel]] <= 1'b0;
+      if (wr_en && !wr_lut) poly_identity[wr_channel][wr_copy] <= 1'b0;
+      if (wr_en && wr_lut) lut_identity[wr_channel][wr_copy] <= 1'b0;
       for (int channel = 0; channel < NUM_CHANNELS; channel++) begin
-        if (clear[channel]) poly_identity[channel] <= '1;
+        if (clear[channel]) begin
+          poly_identity[channel] <= '1;
+          lut_identity[channel]  <= '1;
+        end
       end
     end
   end
@@ -81,8 +94,10 @@ module hdp_solve_store
     win_entry = win_poly ? {1'b0, win_offset[5:1]} : win_offset[6:1];
     win_mapped = (32'(win_channel) < NUM_CHANNELS) &&
         ((win_poly && (32'(win_entry) < NUM_COEFS)) || (win_lut && (32'(win_entry) < LUT_NODES)));
-    win_copy = poly_active[win_channel[CH_W-1:0]] ^ win_shadow;
-    win_identity = win_lut || poly_identity[win_channel[CH_W-1:0]][win_copy];
+    win_copy = (win_lut ? lut_active[win_channel[CH_W-1:0]] : poly_active[win_channel[CH_W-1:0]])
+        ^ win_shadow;
+    win_identity = win_lut ? lut_identity[win_channel[CH_W-1:0]][win_copy] :
+        poly_identity[win_channel[CH_W-1:0]][win_copy];
   end
 
   // RAM PORT
@@ -98,13 +113,13 @@ module hdp_solve_store
     if (wr_en) begin
       ram_en   = 1'b1;
       ram_we   = 1'b1;
-      ram_addr = store_addr(wr_channel, !poly_active[wr_channel], ENTRY_W'(wr_index));
+      ram_addr = store_addr(wr_channel, wr_lut, wr_copy, ENTRY_W'(wr_index));
     end else if (rd_en) begin
       ram_en   = 1'b1;
-      ram_addr = store_addr(rd_channel, poly_active[rd_channel], ENTRY_W'(rd_index));
+      ram_addr = store_addr(rd_channel, rd_lut, rd_copy, ENTRY_W'(rd_index));
     end else if (win_accept && !job_busy && win_mapped && !win_identity) begin
       ram_en   = 1'b1;
-      ram_addr = store_addr(win_channel[CH_W-1:0], win_copy, win_entry);
+      ram_addr = store_addr(win_channel[CH_W-1:0], win_lut, win_copy, win_entry);
     end
   end
 
@@ -122,7 +137,9 @@ module hdp_solve_store
 
   // ENGINE READ
   always_ff @(posedge clk) begin
-    if (rd_en) rd_identity <= poly_identity[rd_channel][poly_active[rd_channel]];
+    if (rd_en)
+      rd_identity <= rd_lut ? lut_identity[rd_channel][rd_copy] :
+        poly_identity[rd_channel][rd_copy];
   end
 
   assign rd_data = ram_rdata;

@@ -72,4 +72,5 @@ rtl/hdp_solve_tofix.sv
 rtl/hdp_solve_pass.sv
 rtl/hdp_solve_store.sv
 rtl/hdp_solve_seq.sv
+rtl/hdp_solve_lms.sv
 rtl/hdp_top.sv

@@ -16,21 +16,23 @@ INSTR_FIELDS = [("kind", 4), ("a", OPERAND_W), ("a_conj", 1), ("a_real", 1), ("b
                 ("b_neg", 1), ("b_real", 1), ("c", OPERAND_W), ("c_first_zero", 1),
                 ("d", OPERAND_W), ("write", 1), ("wb", 2), ("cmp", 3), ("k_lo", 4), ("k_hi", 4),
                 ("k_down", 1), ("i_lo", 4), ("i_hi", 4), ("pad", 1), ("branch", 3),
-                ("target", 8), ("flag", 1), ("basis_on_x", 1)]
+                ("target", 8), ("flag", 1), ("basis_on_x", 1), ("lut", 1)]
 INSTR_W = sum(width for _, width in INSTR_FIELDS)
 
 KIND = dict(VEC=0, JSET=1, JNEXT=2, BRANCH=3, PASS=4, LOAD=5, TABLE=6, STORE=7, DONE_OK=8,
-            DONE_SINGULAR=9, DONE_ROLLED_BACK=10)
+            DONE_SINGULAR=9, DONE_ROLLED_BACK=10, LMS=11)
 SEL = dict(FIX=0, I=1, J=2, K=3)
-MODE = dict(RC=0, NODE_TAP=1, KM=2)
+MODE = dict(RC=0, NODE_TAP=1, KM=2, NODE=3)
 CONST = dict(ZERO=0, ONE=1, HALF=2, NEG_ONE=3, LAMBDA=4, SINGULAR=5, MIN_NORM=6, EP_BASE=7,
-             MARGIN=8, EP_PREV=9, CONV=10, QCOEF=11, NODE=12)
-BOUND = dict(ZERO=0, J=1, J_INC=2, J_DEC=3, K_INC=4, N_DEC=5, KO_DEC=6, KO_SUB2=7, NODES=8)
+             MARGIN=8, EP_PREV=9, CONV=10, QCOEF=11, NODE=12, FLOOR=13)
+BOUND = dict(ZERO=0, J=1, J_INC=2, J_DEC=3, K_INC=4, N_DEC=5, KO_DEC=6, KO_SUB2=7, NODES=8,
+             LUT_DEC=9)
 WB = dict(NONE=0, RSQRT=1, RECIP=2)
 CMP = dict(NONE=0, SING_GE=1, DEN=2, ROSE=3, CLOSE=4)
 BRANCH = dict(ALWAYS=0, SINGULAR=1, ROSE=2, NOT_VERIFY=3, ILA=4)
 
 ROW_P, ROW_INV, ROW_D, ROW_T = 28, 29, 30, 31
+ROW_LMS_D, ROW_LMS_F = 0, 2
 
 
 def pack(fields, values):
@@ -62,6 +64,11 @@ NODE_TAP = {"mode": MODE["NODE_TAP"]}
 
 def km(row):
     return {"mode": MODE["KM"], "row": row}
+
+
+def node(row):
+    """Table node i in rows row and row + 1."""
+    return {"mode": MODE["NODE"], "row": row}
 
 
 class Program:
@@ -137,6 +144,8 @@ def rose_check(prog):
     scalar = ("ZERO", "ZERO")
     prog.vec("limit = base * margin + base", a=const("EP_BASE"), b=const("MARGIN"),
              c=const("EP_BASE"), d=ws(*limit), i=scalar)
+    prog.vec("limit = limit + floor", a=ws(*limit), b=const("ONE"), c=const("FLOOR"),
+             d=ws(*limit), i=scalar)
     prog.vec("rose when ep > limit", a=ws(ROW_P, 31), b=ws(*limit), c=const("ZERO"), i=scalar,
              cmp="ROSE")
 
@@ -255,6 +264,27 @@ def build():
     convert(prog, replica=0)
     prog.emit("store coefficients", kind=KIND["STORE"])
     prog.emit("done ok", kind=KIND["DONE_OK"])
+
+    # JOB_LMS
+    prog.label("lms")
+    prog.emit("pass: EP only", kind=KIND["PASS"], flag=1, pad=1)
+    error_power(prog)
+    prog.branch("NOT_VERIFY", "lms_close")
+    rose_check(prog)
+    prog.branch("ROSE", "rolled_back")
+    prog.label("lms_close")
+    close_check(prog)
+    every_node = ("ZERO", "LUT_DEC")
+    prog.emit("load active table copy", kind=KIND["LOAD"], lut=1)
+    prog.vec("D(i) = 0", a=const("ZERO"), b=const("ZERO"), c=const("ZERO"), d=node(ROW_LMS_D),
+             i=every_node)
+    prog.emit("update loop", kind=KIND["LMS"])
+    prog.vec("F(i) = D(i) + F0(i)", a=node(ROW_LMS_D), b=const("ONE"), c=node(ROW_LMS_F),
+             d=node(ROW_LMS_F), i=every_node)
+    prog.emit("table writes, gain table", kind=KIND["TABLE"], lut=1)
+    prog.emit("store table", kind=KIND["STORE"], lut=1)
+    prog.emit("done ok", kind=KIND["DONE_OK"])
+
     prog.label("singular")
     prog.emit("done singular", kind=KIND["DONE_SINGULAR"])
     prog.label("rolled_back")
@@ -296,10 +326,12 @@ def write_ucode(prog, path):
              "(",
              "    input  logic [UPC_W-1:0] upc,",
              "    output uinstr_t          instr,",
-             "    output logic [UPC_W-1:0] upc_solve  // entry of JOB_SOLVE, JOB_EP starts at 0",
+             "    output logic [UPC_W-1:0] upc_solve,  // entry of JOB_SOLVE, JOB_EP starts at 0",
+             "    output logic [UPC_W-1:0] upc_lms  // entry of JOB_LMS",
              ");",
              "",
              f"  assign upc_solve = {UPC_BITS}'d{prog.labels['solve']};",
+             f"  assign upc_lms = {UPC_BITS}'d{prog.labels['lms']};",
              "",
              "  // PROGRAM",
              "  always_comb begin",
@@ -365,7 +397,8 @@ def main():
     prog = build()
     write_ucode(prog, ROOT / "rtl" / "hdp_solve_ucode.sv")
     write_rom(ROOT / "rtl" / "hdp_solve_rom.sv")
-    print(f"{len(prog.code)} microinstructions of {INSTR_W} bits, solve at {prog.labels['solve']}")
+    print(f"{len(prog.code)} microinstructions of {INSTR_W} bits, solve at {prog.labels['solve']}, "
+          f"lms at {prog.labels['lms']}")
     return 0
 
 

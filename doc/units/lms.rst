@@ -33,10 +33,11 @@ one cycle after the last push. The fields are
 
 The solver requests passes of ``LMS_BLOCK`` = 16 samples (the last pass of a sweep takes the rest of
 ``len``) into a sample FIFO of two blocks, and asks for the next block whenever a block's worth of
-room is free. The update loop starts once the first block has arrived. A pass returns its first
-sample within about 60 cycles, against 304 cycles for a block in the loop, so the FIFO never runs
-empty while samples remain. The bound checker asserts that it never does, because the update delay
-below holds only for an uninterrupted loop.
+room is free. One LMS pass is outstanding at a time, so the first two blocks are asked for back to
+back and every later one when the FIFO has fallen to 16 entries. The update loop starts once the
+first block has arrived. A pass returns its first sample within about 60 cycles, against 304 cycles
+for a block in the loop, so the FIFO never runs empty while samples remain. The bound checker
+asserts that it never does, because the update delay below holds only for an uninterrupted loop.
 
 Formats
 -------
@@ -102,6 +103,38 @@ With it the updates need neither a stall nor forwarding, and the table reads of 
 the updates issued two frames or more before it. Slots 7 to 18 of every frame issue nothing. The loop runs
 len·sweeps frames and four more to finish the last samples.
 
+Implementation
+~~~~~~~~~~~~~~
+
+The loop is one microinstruction of the solver. Its issue logic is ``hdp_solve_lms``, which holds the
+sample FIFO (32 entries of ``hdp_lms_sample_t`` in flops), asks for the blocks through
+``hdp_solve_pass`` and steps a slot counter through the frame. Slots 0 to 6 are decoded into a
+registered operation that enters the FMA pipeline of the solver one cycle later, with its sample
+operands in place of the constants. Every operation uses the pipeline, the working store and the
+write-back of the other programs.
+
+A sample is popped in slot 15 of the frame before its own, converted in two register stages and
+shifted into the first of five age registers at the frame boundary. Age k holds the sample whose step
+of frame offset k issues in the current frame. The loop therefore starts in slot 15 of a frame that
+issues nothing, and ends after slot 6 of its last frame.
+
+During LMS the working store holds:
+
+=====  ==========================================================================
+Rows   Contents
+=====  ==========================================================================
+0, 1   D, node i at word 32·row + column = i
+2, 3   F0 from the load, then F, which is written over F0
+6      the rings of T0, T1, E1, E and G, four words each from columns 0, 4, 8, 12
+       and 16, indexed by the sample number modulo 4
+=====  ==========================================================================
+
+Four words per ring keep every ring read clear of the write of a later sample, so the
+read-after-write check of the bound checker holds for them. The table reads of T0 and T1 are the only
+reads that may meet an update in flight, as the update delay requires, and the checker leaves them
+out. It asserts instead that two updates of one node issue at least 18 cycles apart, that the FIFO is
+never popped while empty and that a sample never arrives at a full FIFO.
+
 Result
 ------
 
@@ -119,23 +152,85 @@ channel is then in FAULT until CLEAR.
 Cycle cost
 ----------
 
-The cost of one LMS job, from the job request to ``done``, is about
+The cost of one LMS job, from the job request to ``done``, is
 
-  EP pass (len + M + 33) + load (N) + loop (19 (len·sweeps + 4) + first block) + result (3 N + 40)
+  EP pass + 19 (len·sweeps + 3) + 5 N + first block + 283
 
-cycles. The unit bench measures it. The table below gives the measured figures.
+cycles, and 65 more when ``job.verify`` asks for the rise test. The EP pass is counted from its
+request to its ``done`` (len + M + 33 cycles with hdp_corr). The frame term counts every frame but
+the last, which stops after slot 6. The five node loops are the load, the zeroing of D, F, the table
+writes and the store. The first block is counted from the accept of the first LMS pass to its
+``done``. The fixed part holds the EP program, the close test, the drain of every instruction, the
+last frame and the start of the loop.
+
+The unit bench measures the cost and holds every job without an abort to the formula, exactly. Its
+correlator answers the EP pass ``len`` + 31 cycles after the request and starts an LMS pass 40 cycles
+after the accept, with one idle cycle in five between samples.
 
 .. list-table::
    :header-rows: 1
 
-   * - len, sweeps, LUT_NODES
+   * - len
+     - sweeps
+     - LUT_NODES
+     - EP pass
+     - First block
      - Measured cycles
-   * - 1024, 4, 32
-     - to be measured
+   * - 1024
+     - 4
+     - 16
+     - 1,055
+     - 61
+     - 79,360
+   * - 1024
+     - 4
+     - 32
+     - 1,055
+     - 61
+     - 79,440
+   * - 1024
+     - 4
+     - 64
+     - 1,055
+     - 61
+     - 79,600
+   * - 200
+     - 2
+     - 32
+     - 231
+     - 61
+     - 8,392
+
+The frames are 98 % of the cost at len 1024 and four sweeps.
 
 Verification
 ------------
 
-The unit bench of the solver runs LMS jobs against a NumPy reference of the steps above built on
-softfloat's ``f32_mulAdd``, and compares every table node bit for bit. The top-level tests compare
-the table read back through the coefficient window with the transaction-level model.
+The unit bench of the solver runs LMS jobs against a reference of the steps above built on
+softfloat's ``f32_mulAdd`` (``dv/unit/solve/lms_reference.py``). A stand-in for hdp_corr answers
+the LMS passes from a synthetic aligned capture. Every table write is compared bit for bit, and so
+is every float of the stored copy, read through the coefficient window. ``dv/unit/solve`` runs at
+LUT_NODES = 32, ``dv/unit/solve_lut16`` at 16 and ``dv/unit/solve_km28`` at 64.
+
+=============================  ==================================================================
+Test                           Checks
+=============================  ==================================================================
+lms_matches_reference          len 1024 with four sweeps from identity, then the result made
+                               active and adapted again (len 200, a short last block per sweep),
+                               the blocks of every sweep, the cycle cost, identity after CLEAR
+lms_step_sizes                 mu 2^-1, 2^-3, 2^-12 and 2^-31, one and four sweeps, a sample at
+                               full scale on the last node (node N-2, frac 4096) and one with the
+                               widest x and e, every FMA of the loop against softfloat
+lms_rise_rolls_back            a rise gives ROLLED_BACK with no pass, table write or store, no
+                               rise goes on
+rise_test_with_floor           EP above ep_base (1 + VERIFY_MARGIN) but within VERIFY_FLOOR is no
+                               rise for EP, SOLVE and LMS jobs, and a rise without the floor
+lms_abort_in_loop              abort between passes, in a pass and in the table writes, each
+lms_abort_in_pass              followed by a full job
+lms_abort_in_table_writes
+lms_fifo_holds_two_blocks      a first pass 150 cycles late, the spacing of the later blocks
+lms_window_busy                window error during the job, both copies after it, node N unmapped
+=============================  ==================================================================
+
+The top-level tests compare the table read back through the coefficient window with the
+transaction-level model.

@@ -4,8 +4,10 @@ Solver (hdp_solve)
 The solver is one binary32 complex fused multiply-add pipeline run by a microcode ROM. Every
 arithmetic step of a job (equilibration, Cholesky, the triangular solves, the conversion to tables,
 error power, reciprocals and square roots) is a loop nest of complex FMAs issued at one per clock.
-Correlation sums come from hdp_corr over the pass interface, table values leave on the table-write
-interface, and the float coefficients live in a per-channel coefficient store.
+The LMS update of the gain table is one more instruction, whose issue logic runs a fixed frame
+schedule on the same pipeline (``units/lms.rst``). Correlation sums and LMS samples come from hdp_corr
+over the pass interface, table values leave on the table-write interface, and the float coefficients
+and tables live in a per-channel coefficient store.
 
 Arithmetic
 ----------
@@ -57,17 +59,19 @@ instruction names three operands, a destination, two loop ranges (``k`` outer, `
 optional modifiers:
 
 * operands come from the working store or from a constant (1, 1/2, -1, lambda, the singular
-  threshold, the smallest normal, EP base, VERIFY_MARGIN, the previous EP, CONV_THRESHOLD, a basis
-  coefficient or a node envelope),
+  threshold, the smallest normal, EP base, VERIFY_MARGIN, VERIFY_FLOOR, the previous EP,
+  CONV_THRESHOLD, a basis coefficient or a node envelope),
 * working-store addresses are built from ``i``, ``j``, ``k`` or a fixed row and column, from
-  ``node * 4 + tap`` or from ``k * M + tap``,
+  ``node * 4 + tap``, from ``k * M + tap`` or from a table node ``i`` in a pair of rows,
 * ``a`` can be conjugated, ``b`` negated, and either can drop its imaginary part,
 * the write-back can replace the result by a reciprocal or reciprocal-square-root seed,
 * a compare on ``a`` and ``b`` can set the singular, EP-denominator, rise or close flag.
 
 Other instructions set or step the column counter ``j``, branch on a flag, the job mode or
-``job.verify``, run correlation passes, load the active coefficients, write tables, store the
-coefficients and finish the job. The three finishing kinds give OK, SINGULAR and ROLLED_BACK.
+``job.verify``, run correlation passes, run the LMS update loop, load the active coefficients, write
+tables, store the coefficients and finish the job. LOAD, TABLE and STORE carry a flag that makes them
+work on the gain-table copy and stage, node by node. The three finishing kinds give OK, SINGULAR and
+ROLLED_BACK.
 
 Working store
 -------------
@@ -97,6 +101,9 @@ has 1,024 words in eight.
    * - 31
      - scratch vector; column 28 is the pivot scratch
 
+An LMS job uses no matrix, so its table change D, the table F and the rings of the update loop take
+rows 0 to 6 (``units/lms.rst``), and its EP uses the columns of rows 28 and 29 as above.
+
 Hazards
 -------
 
@@ -111,15 +118,18 @@ The schedule guarantees this in two ways, and no interlock is needed:
 * an accumulating loop (flag ``pad``) stretches every ``k`` pass to at least 18 cycles, so the same
   accumulator is never read before its previous update is written.
 
-The bound checker ``hdp_solve_chk`` asserts that no issued read hits a write still in flight.
+The LMS update loop overlaps the steps of five samples and keeps its reads safe by its frame
+schedule instead. The bound checker ``hdp_solve_chk`` asserts that no issued read hits a write still
+in flight, except the table reads of the LMS loop, which are meant to miss the latest updates.
+
 
 Programs
 --------
 
 ``JOB_SOLVE`` runs as follows.
 
-1. With ``job.verify``, one EP-only pass and the EP program. When EP exceeds
-   ``ep_base * (1 + VERIFY_MARGIN)`` the job ends with ROLLED_BACK and writes nothing.
+1. With ``job.verify``, one EP-only pass, the EP program and the rise test. The job ends with
+   ROLLED_BACK and writes nothing when EP exceeds the limit below.
 2. The active polynomial copy of the channel (identity when its flag is set) is converted into the
    replica tables.
 3. Correlation passes fill the lower triangle of R with ``conj(R(a, b))``, p and the EP sums. Four
@@ -136,8 +146,17 @@ Programs
    copy.
 
 ``JOB_EP`` runs step 4 on one EP-only pass, then the rise test when ``job.verify`` is set and the
-close test. ``JOB_LMS`` and every other job kind finish at once with BAD_COMMAND, because table
-adaptation is not built yet.
+close test.
+
+``JOB_LMS`` runs step 4 on one EP-only pass, the rise test when ``job.verify`` is set (ROLLED_BACK
+and nothing written on a rise) and the close test, which the sequencer uses for table convergence.
+It then loads the active table copy of the channel into F0, zeroes D, runs the update loop with
+``job.sweeps`` and mu = 2^-``job.exponent``, forms F = cfma(D, 1, F0), writes all LUT_NODES nodes
+into the shadow bank of the gain table and stores F in the shadow table copy. The steps are
+specified in ``units/lms.rst``. Every other job kind finishes at once with BAD_COMMAND.
+
+The rise test of every job computes ``limit = fma(ep_base, VERIFY_MARGIN, ep_base)``, then
+``limit = limit + VERIFY_FLOOR``, each rounded once in binary32, and counts a rise when EP > limit.
 
 SINGULAR rule
 -------------
@@ -158,9 +177,10 @@ Coefficient store and window
 ----------------------------
 
 The store is one ``hdp_ram_sp`` of 64-bit words, addressed by channel, stage, copy and entry. Copy
-b mirrors bank b, so the shadow copy is the one whose bank is not active. Each polynomial copy has
-an identity flag, set by reset and ``bank.clear``, and cleared when the solver writes that copy.
-Table copies are never written by the solver and always read as identity.
+b of a stage mirrors bank b of that stage (``bank.poly_active``, ``bank.lut_active``), so the shadow
+copy is the one whose bank is not active. Every copy, polynomial and table, has an identity flag that
+reset and ``bank.clear`` set and the first store into that copy clears. A load of an identity copy
+gives the identity, and so does a window read.
 
 .. list-table::
    :header-rows: 1
@@ -184,7 +204,8 @@ Cycle counts
 ------------
 
 Measured in the unit bench, from the job request to ``done``, with lambda = 2^-20 and 1,024
-samples. The bench correlator answers each pass ``count + 30`` cycles after accepting it.
+samples. The bench correlator answers each pass ``count + 30`` cycles after accepting it. The cost of
+LMS jobs is given in ``units/lms.rst``.
 
 .. list-table::
    :header-rows: 1
@@ -244,13 +265,17 @@ which of the two figures holds.
      - +23
      - -310
    * - ``hdp_solve``
-     - 27,756
-     - 14,345
-     - +12
-     - -327
+     - 40,700
+     - 16,393
+     - +24
+     - -261
 
 Of the solver area, 4,128 um2 are the fifteen 128 x 64 register-file tiles of the working store and
-6,708 um2 the two 2048 x 39 macros of the coefficient store.
+6,708 um2 the two 2048 x 39 macros of the coefficient store. The LMS loop takes about 12,900 cells
+and 2,048 um2, most of it the sample FIFO (32 x 93 flops) and its read multiplexer, and its own paths
+keep at least 335 ps of slack in the netlist. Outside the FMA, the worst netlist paths run from the
+working store through the float-to-fixed conversion of the table writes (-214 ps), which the LMS
+logic does not touch.
 
 Abort
 -----
@@ -263,15 +288,18 @@ which the abort is seen, and no further pass is requested. The job keeps ``busy`
   its ``done``,
 * every FMA operation that was issued has written its result.
 
+An LMS job stops its update loop and its block requests in the same way, and an LMS pass that was
+accepted streams to its end into a FIFO that no longer takes samples.
+
 The stream of an accepted pass still reads the capture memories, so the sequencer keeps the solver,
 and with it the capture buffer lease, until that pass has ended. ``done`` comes two cycles after the
-abort when no pass is outstanding, and two cycles after the pass ``done`` otherwise, so at most one
-pass later. An abort in the cycle of a pass ``done``
-needs no wait, and the next job requests its passes as usual. An abort before the store step leaves
-the shadow copy and its identity flag as they were. An abort during the store step, or during the
-shadow-table writes, leaves the shadow copy or bank partly written with its identity flag cleared.
-Such a copy is never staged, because the command completes with FAULT, and the channel stays in FAULT
-until CLEAR sets identity in every copy and bank of the channel.
+abort when nothing is outstanding, up to 20 cycles after it while FMA results are in flight, and two
+cycles after the pass ``done`` when a pass is outstanding, so at most one pass later. An abort in the
+cycle of a pass ``done`` needs no wait, and the next job requests its passes as usual. An abort
+before the store step leaves the shadow copy and its identity flag as they were. An abort during the
+store step, or during the shadow-table writes, leaves the shadow copy or bank partly written with its
+identity flag cleared. Such a copy is never staged, because the command completes with FAULT, and the
+channel stays in FAULT until CLEAR sets identity in every copy and bank of the channel.
 
 Verification
 ------------
@@ -289,5 +317,9 @@ target of p from the replica tables that the solver last wrote, so the second fi
 has a condition number of at most 1e3), the tables with the coefficients (2 LSB), zero and
 single-tone captures with SINGULAR and no write, EP, rise and close, the rolled-back SOLVE, aborts in
 a pass, in the cycle a pass is accepted, in the cycle a pass returns and in the table writes (each
-followed by a full job), the window, and every FMA of a solve against softfloat.
-``dv/unit/solve_km28`` runs the same tests at order 7 and depth 4.
+followed by a full job), the window, and every FMA of a solve against softfloat. The LMS tests of
+the same bench are listed in ``units/lms.rst``. ``dv/unit/solve_km28`` runs the solve tests and most
+LMS tests at order 7, depth 4 and 64 table nodes, and adds ``two_pass_well_conditioned``, a two_pass
+case on a milder amplifier whose equilibrated second-fit matrix has a condition number of about 520.
+The older ``two_pass_matches_numpy`` case gives about 4,300 there and stays a known failure of the
+1e-3 check. ``dv/unit/solve_lut16`` runs the LMS tests with 16 table nodes.

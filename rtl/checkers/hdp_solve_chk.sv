@@ -1,4 +1,4 @@
-// Job, pass and working-store hazard checks of hdp_solve.
+// Job, pass, working-store hazard and LMS loop checks of hdp_solve.
 module hdp_solve_chk
   import hdp_pkg::*;
   import hdp_solve_pkg::*;
@@ -21,7 +21,13 @@ module hdp_solve_chk
     input logic [WS_ADDR_W-1:0] addr_c,
     input logic                 write_d,
     input logic [WS_ADDR_W-1:0] addr_d,
-    input logic                 ws_we
+    input logic                 ws_we,
+    input logic                 pass_lms,
+    input logic                 lms_update,
+    input logic                 lms_pop,
+    input logic                 lms_fifo_empty,
+    input logic                 lms_fifo_full,
+    input logic                 sample_valid
 );
 
   localparam int unsigned WRITE_DELAY = WRITE_AFTER_ISSUE;
@@ -64,6 +70,31 @@ module hdp_solve_chk
       addr_c, pending_valid, pending_addr
   ));
 
+  // LMS UPDATE LOOP
+  // Updates of D issued and not yet in the working store
+  logic [WRITE_DELAY-1:0] update_valid;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) update_valid <= '0;
+    else update_valid <= {update_valid[WRITE_DELAY-2:0], issue && lms_update};
+  end
+
+  update_spacing :
+  assert property (@(posedge clk) disable iff (!rst_n) issue && lms_update |-> !hits_pending(
+      addr_d, update_valid, pending_addr
+  ));
+
+  fifo_never_dry :
+  assert property (@(posedge clk) disable iff (!rst_n) lms_pop |-> !lms_fifo_empty);
+
+  fifo_never_overrun :
+  assert property (@(posedge clk) disable iff (!rst_n) sample_valid |-> !lms_fifo_full);
+
+  lms_pass_request_stable :
+  assert property (@(posedge clk) disable iff (!rst_n) pass_req && !pass_ready |=> $stable(
+      pass_lms
+  ));
+
   // JOB HANDSHAKE
   ready_only_when_idle :
   assert property (@(posedge clk) disable iff (!rst_n) job_ready |-> !job_busy);
@@ -101,14 +132,21 @@ bind hdp_solve hdp_solve_chk u_solve_chk (
     .pass_req(pass.req),
     .pass_ready(pass.ready),
     .pass_basis_on_x(pass.basis_on_x),
-    .issue(issue),
-    .read_a(!ui.a.from_const),
-    .read_b(!ui.b.from_const),
-    .read_c(!ui.c.from_const && !(ui.c_first_zero && (loop_k == k_first))),
-    .addr_a(addr_a),
-    .addr_b(addr_b),
-    .addr_c(addr_c),
-    .write_d(ui.write),
-    .addr_d(addr_d),
-    .ws_we(ws_write)
+    .issue(issue || lms_issue),
+    .read_a(lms_issue ? !lms_a_sample && !lms_table_read : !ui.a.from_const),
+    .read_b(lms_issue ? !lms_b_sample : !ui.b.from_const),
+    .read_c(lms_issue ? !lms_c_sample :
+                !ui.c.from_const && !(ui.c_first_zero && (loop_k == k_first))),
+    .addr_a(lms_issue ? lms_addr_a : addr_a),
+    .addr_b(lms_issue ? lms_addr_b : addr_b),
+    .addr_c(lms_issue ? lms_addr_c : addr_c),
+    .write_d(lms_issue || ui.write),
+    .addr_d(lms_issue ? lms_addr_d : addr_d),
+    .ws_we(ws_write),
+    .pass_lms(pass.lms),
+    .lms_update(lms_update),
+    .lms_pop(lms_pop),
+    .lms_fifo_empty(lms_fifo_empty),
+    .lms_fifo_full(lms_fifo_full),
+    .sample_valid(pass.sample_valid)
 );

@@ -17,6 +17,7 @@ module hdp_solve_tb
     input  logic [CAP_LEN_W-1:0] job_len,
     input  logic                 job_mode,
     input  logic [          5:0] job_exponent,
+    input  logic [          7:0] job_sweeps,
     input  logic                 job_verify,
     input  logic [     FP_W-1:0] job_ep_base,
     input  logic [     FP_W-1:0] job_ep_prev,
@@ -32,10 +33,14 @@ module hdp_solve_tb
     output logic                                     pass_req,
     input  logic                                     pass_ready,
     output logic                                     pass_basis_on_x,
+    output logic                                     pass_lms,
+    output logic [                    CAP_LEN_W-1:0] pass_first,
     output logic [                    CAP_LEN_W-1:0] pass_count,
     output logic [CORR_LANES*(2+2*COEF_INDEX_W)-1:0] pass_lane,
     input  logic                                     pass_done,
     input  logic [            CORR_LANES*2*FP_W-1:0] pass_result,
+    input  logic                                     pass_sample_valid,
+    input  logic [      $bits(hdp_lms_sample_t)-1:0] pass_sample,
 
     output logic                 tbl_valid,
     output logic                 tbl_replica,
@@ -47,6 +52,7 @@ module hdp_solve_tb
 
     input logic [NUM_CHANNELS-1:0] bank_clear,
     input logic [NUM_CHANNELS-1:0] bank_poly_active,
+    input logic [NUM_CHANNELS-1:0] bank_lut_active,
 
     input  logic                    win_req,
     input  logic [CHANNEL_W+10-1:0] win_addr,
@@ -56,7 +62,8 @@ module hdp_solve_tb
 
     input logic [FP_W-1:0] conv_threshold,
     input logic [FP_W-1:0] singular_threshold,
-    input logic [FP_W-1:0] verify_margin
+    input logic [FP_W-1:0] verify_margin,
+    input logic [FP_W-1:0] verify_floor
 );
 
   hdp_cfg_if #(.NUM_CHANNELS(NUM_CHANNELS)) cfg ();
@@ -72,6 +79,7 @@ module hdp_solve_tb
     cfg.glob.conv_threshold = conv_threshold;
     cfg.glob.singular_threshold = singular_threshold;
     cfg.glob.verify_margin = verify_margin;
+    cfg.glob.verify_floor = verify_floor;
     cfg.chan = '0;
   end
 
@@ -84,6 +92,7 @@ module hdp_solve_tb
     job.job.len = job_len;
     job.job.mode = hdp_solve_mode_e'(job_mode);
     job.job.exponent = job_exponent;
+    job.job.sweeps = job_sweeps;
     job.verify = job_verify;
     job.ep_base = job_ep_base;
     job.ep_prev = job_ep_prev;
@@ -103,10 +112,14 @@ module hdp_solve_tb
   assign pass_req = pass.req;
   assign pass.ready = pass_ready;
   assign pass_basis_on_x = pass.basis_on_x;
+  assign pass_lms = pass.lms;
+  assign pass_first = pass.first;
   assign pass_count = pass.count;
   assign pass_lane = pass.lane;
   assign pass.done = pass_done;
   assign pass.result = pass_result;
+  assign pass.sample_valid = pass_sample_valid;
+  assign pass.sample = pass_sample;
 
   // TABLE WRITES
   assign tbl_valid = tbl_wr.valid;
@@ -130,7 +143,7 @@ module hdp_solve_tb
     bank.sample_index = '0;
     bank.lut_swapped = '0;
     bank.poly_swapped = '0;
-    bank.lut_active = '0;
+    bank.lut_active = bank_lut_active;
     bank.clear = bank_clear;
     bank.poly_active = bank_poly_active;
   end

@@ -2,6 +2,7 @@
 
 import math
 import os
+import random
 import sys
 
 import numpy as np
@@ -16,6 +17,7 @@ from fp_vectors import ref_fma, same_result  # noqa: E402
 
 POLY_ORDER = int(os.environ.get("SOLVE_POLY_ORDER", "5"))
 MEMORY_DEPTH = int(os.environ.get("SOLVE_MEMORY_DEPTH", "3"))
+LUT_NODES = int(os.environ.get("SOLVE_LUT_NODES", "32"))
 NUM_COEFS = POLY_ORDER * MEMORY_DEPTH
 NODES = 64
 CAPTURE_LEN = 1024
@@ -25,7 +27,8 @@ PASS_OVERHEAD = 30  # the correlator takes count + 30 cycles per pass
 CLOCK_PS = 2713
 JOB_SOLVE, JOB_LMS, JOB_EP = 2, 3, 4
 MODE_ILA, MODE_TWO_PASS = 0, 1
-ST_OK, ST_ROLLED_BACK, ST_BAD_COMMAND, ST_SINGULAR, ST_FAULT = 0, 1, 2, 11, 15
+ST_OK, ST_ROLLED_BACK, ST_SINGULAR, ST_FAULT = 0, 1, 11, 15
+STAGE_POLY, STAGE_LUT = 0, 1
 LAMBDA_EXP = 20
 SINGULAR_THRESHOLD = 2.0**-14
 COEF_ONE = 2**15
@@ -114,15 +117,15 @@ def replica(signal, tables):
 
 
 # CAPTURES
-def postdistort(y):
+def postdistort(y, gain=0.3, turn=0.2, memory=0.05):
     """A smooth inverse of a compressing amplifier, with a little memory."""
     r = np.abs(y)
-    x = y * (1 + 0.3 * r**2) * np.exp(-0.2j * r**2)
-    x[1:] -= 0.05 * y[:-1]
+    x = y * (1 + gain * r**2) * np.exp(-1j * turn * r**2)
+    x[1:] -= memory * y[:-1]
     return x
 
 
-def capture(kind, seed):
+def capture(kind, seed, **amplifier):
     rng = np.random.default_rng(seed)
     n = np.arange(CAPTURE_LEN)
     if kind == "zero":
@@ -133,7 +136,7 @@ def capture(kind, seed):
         return x, x.copy()
     # The basis is orthogonal for a uniform envelope, so the observation gets one.
     y = rng.uniform(0, 0.95, CAPTURE_LEN) * np.exp(2j * np.pi * rng.uniform(0, 1, CAPTURE_LEN))
-    return postdistort(y), y
+    return postdistort(y, **amplifier), y
 
 
 class Correlator:
@@ -172,10 +175,16 @@ class Bench:
     def __init__(self, dut):
         self.dut = dut
         self.correlator = None
+        self.lms_stream = None  # the analysis samples that LMS passes return
+        self.lms_passes = []  # (first, count, accept cycle, done cycle) of every LMS pass
+        self.lms_latency = 40  # cycles from the accept to the first sample
+        self.lms_gaps = random.Random(11)
         self.pass_busy = False
+        self.lms_pass_busy = False
         self.abort_at = None  # ("accept" or "done", pass number): abort in that cycle of the pass
         self.pass_done_cycles = []
         self.table_writes = []
+        self.lut_writes = []  # (channel, node, value, cycle) of gain-table writes
         self.replica_tables = np.zeros((MEMORY_DEPTH, NODES), dtype=complex)
         self.fma_checked = 0
         self.fma_bad = []
@@ -186,7 +195,8 @@ class Bench:
         for name in ("job_req", "job_kind", "job_channel", "job_len", "job_mode", "job_exponent",
                      "job_verify", "job_ep_base", "job_ep_prev", "job_ep_prev_valid",
                      "job_abort", "pass_ready", "pass_done", "pass_result", "bank_clear",
-                     "bank_poly_active", "win_req", "win_addr"):
+                     "bank_poly_active", "win_req", "win_addr", "job_sweeps", "bank_lut_active",
+                     "verify_floor", "pass_sample_valid", "pass_sample"):
             getattr(dut, name).value = 0
         dut.conv_threshold.value = f32_bits(1e-3)
         dut.singular_threshold.value = f32_bits(SINGULAR_THRESHOLD)
@@ -217,6 +227,10 @@ class Bench:
             if not int(dut.pass_req.value):
                 continue
             dut.pass_ready.value = 1
+            if int(dut.pass_lms.value):
+                await self.serve_lms_pass()
+                continue
+            assert int(dut.pass_first.value) == 0, "a correlation pass names a first sample"
             abort_pulse = self.abort_in("accept")
             lanes = int(dut.pass_lane.value)
             count = int(dut.pass_count.value)
@@ -249,6 +263,35 @@ class Bench:
             self.correlator.passes += 1
             self.correlator.pass_cycles += count + PASS_OVERHEAD + 1
 
+    async def serve_lms_pass(self):
+        """Stands in for hdp_corr: pushes samples first .. first + count - 1 after a latency, with
+        idle cycles between some of them, and gives done one cycle after the last push."""
+        dut = self.dut
+        first, count = int(dut.pass_first.value), int(dut.pass_count.value)
+        assert int(dut.pass_lane.value) == 0, "an LMS pass asks for sums"
+        self.lms_passes.append((first, count, self.cycle))
+        self.pass_busy = True
+        self.lms_pass_busy = True
+        await FallingEdge(dut.clk)
+        dut.pass_ready.value = 0
+        for _ in range(self.lms_latency - 1):
+            await FallingEdge(dut.clk)
+        for index in range(first, first + count):
+            while self.lms_gaps.random() < 0.2:
+                dut.pass_sample_valid.value = 0
+                await FallingEdge(dut.clk)
+            dut.pass_sample.value = pack_sample(self.lms_stream[index])
+            dut.pass_sample_valid.value = 1
+            await FallingEdge(dut.clk)
+        dut.pass_sample_valid.value = 0
+        dut.pass_done.value = 1
+        self.pass_done_cycles.append(self.cycle)
+        self.lms_passes[-1] += (self.cycle,)
+        await FallingEdge(dut.clk)
+        dut.pass_done.value = 0
+        self.pass_busy = False
+        self.lms_pass_busy = False
+
     async def watch_tables(self):
         dut = self.dut
         while True:
@@ -259,7 +302,12 @@ class Bench:
             value = complex(signed18(data & 0x3FFFF), signed18(data >> 18))
             replica_write = int(dut.tbl_replica.value)
             tap, node = int(dut.tbl_tap.value), int(dut.tbl_node.value)
-            assert int(dut.tbl_stage.value) == 0, "table write outside the polynomial stage"
+            stage = int(dut.tbl_stage.value)
+            if stage == STAGE_LUT:
+                assert not replica_write and tap == 0, "gain-table write to the replica or a tap"
+                self.lut_writes.append((int(dut.tbl_channel.value), node, value, self.cycle))
+                continue
+            assert stage == STAGE_POLY, f"table write to stage {stage}"
             self.table_writes.append((replica_write, tap, node, value, self.cycle,
                                       int(dut.tbl_channel.value)))
             if replica_write:
@@ -282,17 +330,19 @@ class Bench:
                     self.fma_bad.append(f"{a:08x} {b:08x} {c:08x} -> {y:08x}")
 
     async def request_job(self, kind, channel=0, mode=MODE_ILA, verify=0, ep_base=0.0,
-                          ep_prev=0.0, ep_prev_valid=0):
+                          ep_prev=0.0, ep_prev_valid=0, length=CAPTURE_LEN, exponent=LAMBDA_EXP,
+                          sweeps=0):
         """Presents a job until it is accepted and returns the cycle of the request."""
         dut = self.dut
         await FallingEdge(dut.clk)
         dut.job_kind.value = kind
         dut.job_channel.value = channel
-        dut.job_len.value = CAPTURE_LEN
+        dut.job_len.value = length
         dut.job_mode.value = mode
-        dut.job_exponent.value = LAMBDA_EXP
+        dut.job_exponent.value = exponent
+        dut.job_sweeps.value = sweeps
         dut.job_verify.value = verify
-        dut.job_ep_base.value = f32_bits(ep_base)
+        dut.job_ep_base.value = ep_base if isinstance(ep_base, int) else f32_bits(ep_base)
         dut.job_ep_prev.value = f32_bits(ep_prev)
         dut.job_ep_prev_valid.value = ep_prev_valid
         dut.job_req.value = 1
@@ -339,6 +389,17 @@ class Bench:
             values.append(complex(bits_f32(re), bits_f32(im)))
         return np.array(values)
 
+    async def read_table(self, channel, shadow):
+        """Bit pairs (re, im) of every node of a table copy, through the window."""
+        base = channel * 1024 + (0x100 if shadow else 0x080)
+        values = []
+        for node in range(LUT_NODES):
+            re, err_re = await self.window_read(base + 2 * node)
+            im, err_im = await self.window_read(base + 2 * node + 1)
+            assert not err_re and not err_im, "window error with no job running"
+            values.append((re, im))
+        return values
+
     def writes(self, replica_write, since=0):
         return [w for w in self.table_writes if w[0] == replica_write and w[4] >= since]
 
@@ -352,6 +413,15 @@ def written_tables(writes):
 
 def relative_error(got, want):
     return np.linalg.norm(got - want) / np.linalg.norm(want)
+
+
+def pack_sample(sample):
+    """hdp_lms_sample_t: x_q, x_i (18 bits), e_q, e_i (19 bits), node (6), frac (13), MSB first."""
+    word = 0
+    for name, width in (("x_q", 18), ("x_i", 18), ("e_q", 19), ("e_i", 19), ("node", 6),
+                        ("frac", 13)):
+        word = (word << width) | (sample[name] & ((1 << width) - 1))
+    return word
 
 
 # TESTS
@@ -403,9 +473,13 @@ async def ila_matches_lstsq(dut):
 @cocotb.test()
 async def two_pass_matches_numpy(dut):
     """The second fit takes its target from the replica tables that the first fit wrote."""
+    await check_two_pass(dut, seed=6)
+
+
+async def check_two_pass(dut, seed, **amplifier):
     bench = Bench(dut)
     await bench.start()
-    x, y = capture("pa", seed=6)
+    x, y = capture("pa", seed=seed, **amplifier)
     bench.correlator = Correlator(x, y)
     status, _, _, _, cycles = await bench.run_job(JOB_SOLVE, channel=2, mode=MODE_TWO_PASS)
     assert status == ST_OK, f"status {status}"
@@ -591,14 +665,6 @@ async def ep_job_and_verify(dut):
     assert status == ST_ROLLED_BACK and rose == 1
     assert not bench.writes(0), "a rolled-back solve wrote a table"
     assert not bench.writes(1), "a rolled-back solve loaded the replica"
-
-
-@cocotb.test()
-async def lms_is_refused(dut):
-    bench = Bench(dut)
-    await bench.start()
-    status, _, _, _, cycles = await bench.run_job(JOB_LMS)
-    assert status == ST_BAD_COMMAND and cycles < 10
 
 
 @cocotb.test()

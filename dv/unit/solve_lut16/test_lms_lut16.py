@@ -1,0 +1,14 @@
+"""The LMS tests of dv/unit/solve with a 16-node gain table."""
+
+import os
+import sys
+
+os.environ["SOLVE_LUT_NODES"] = "16"
+sys.path.insert(0, os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", "solve"))
+
+from test_lms import (  # noqa: E402,F401
+    lms_abort_in_loop,
+    lms_matches_reference,
+    lms_rise_rolls_back,
+    lms_step_sizes,
+)
