@@ -14,7 +14,7 @@ interface hdp_job_if;
   logic done;  // pulse, one per accepted job, also after an abort
   hdp_status_e status;
   logic [FP_W-1:0] ep;
-  logic ep_rose;  // ep > ep_base * (1 + VERIFY_MARGIN)
+  logic ep_rose;  // ep > fma(ep_base, VERIFY_MARGIN, ep_base) + VERIFY_FLOOR
   logic ep_close;  // |ep - ep_prev| < CONV_THRESHOLD
   logic busy;  // a job is running
 

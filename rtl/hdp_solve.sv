@@ -26,11 +26,10 @@ module hdp_solve
   localparam int unsigned WS_PHYS_W = $clog2(WS_DEPTH);
   localparam int unsigned STORE_CH_W = NUM_CHANNELS > 1 ? $clog2(NUM_CHANNELS) : 1;
   localparam int unsigned ITER_W = 9;
-  localparam int unsigned OUTSTANDING_W = 5;
   localparam logic [FP_W-1:0] FP_HALF = 32'h3F00_0000;
   localparam logic [FP_W-1:0] FP_NEG_ONE = 32'hBF80_0000;
   localparam logic [FP_W-1:0] FP_MIN_NORMAL = 32'h0080_0000;
-  localparam logic [FP_W-1:0] SIGN_BIT = 32'h8000_0000;
+  localparam logic [FP_W-1:0] FP_RANGE_LIMIT = 32'h4080_0000;
 
   typedef logic signed [BOUND_W-1:0] bound_t;
 
@@ -129,6 +128,7 @@ module hdp_solve
       CK_QCOEF: const_value = q_coef;
       CK_NODE: const_value = node_env;
       CK_FLOOR: const_value = floor;
+      CK_RANGE: const_value = FP_RANGE_LIMIT;
       default: const_value = FLOAT_ZERO;
     endcase
   endfunction
@@ -312,153 +312,61 @@ module hdp_solve
   );
 
   // OPERAND STAGE
-  logic op_valid;
-  logic op_a_const;
-  logic op_a_real;
-  logic op_a_conj;
-  logic op_b_const;
-  logic op_b_real;
-  logic op_b_neg;
-  logic op_c_const;
-  logic op_c_zero;
-  logic op_write;
-  writeback_e op_wb;
-  compare_e op_cmp;
-  hdp_cfloat_t op_const_a;
-  hdp_cfloat_t op_const_b;
-  hdp_cfloat_t op_const_c;
-  logic [WS_ADDR_W-1:0] op_addr_d;
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) op_valid <= 1'b0;
-    else op_valid <= issue || lms_issue;
-  end
-
-  // Loop operands from the sample pipeline take the place of the constants.
-  always_ff @(posedge clk) begin
-    if (lms_issue) begin
-      op_a_const <= lms_a_sample;
-      op_a_real <= 1'b0;
-      op_a_conj <= lms_a_conj;
-      op_b_const <= lms_b_sample;
-      op_b_real <= 1'b0;
-      op_b_neg <= lms_b_neg;
-      op_c_const <= lms_c_sample;
-      op_write <= 1'b1;
-      op_wb <= WB_NONE;
-      op_cmp <= CMP_NONE;
-      op_c_zero <= 1'b0;
-      op_const_a <= lms_value_a;
-      op_const_b <= lms_value_b;
-      op_const_c <= lms_value_c;
-      op_addr_d <= lms_addr_d;
-    end else begin
-      op_a_const <= ui.a.from_const;
-      op_a_real <= ui.a_real;
-      op_a_conj <= ui.a_conj;
-      op_b_const <= ui.b.from_const;
-      op_b_real <= ui.b_real;
-      op_b_neg <= ui.b_neg;
-      op_c_const <= ui.c.from_const;
-      op_write <= ui.write;
-      op_wb <= ui.wb;
-      op_cmp <= ui.cmp;
-      op_c_zero <= ui.c_first_zero && (loop_k == k_first);
-      op_const_a <= '{im: FLOAT_ZERO, re: const_a};
-      op_const_b <= '{im: FLOAT_ZERO, re: const_b};
-      op_const_c <= '{im: FLOAT_ZERO, re: const_c};
-      op_addr_d <= addr_d;
-    end
-  end
-
-  hdp_cfloat_t operand_a;
-  hdp_cfloat_t operand_b;
-  hdp_cfloat_t operand_c;
-
-  always_comb begin
-    operand_a = op_a_const ? op_const_a : ws_data_a;
-    if (op_a_real) operand_a.im = FLOAT_ZERO;
-    operand_b = op_b_const ? op_const_b : ws_data_b;
-    if (op_b_real) operand_b.im = FLOAT_ZERO;
-    if (op_b_neg) operand_b = '{im: operand_b.im ^ SIGN_BIT, re: operand_b.re ^ SIGN_BIT};
-    operand_c = op_c_const ? op_const_c : ws_data_c;
-    if (op_c_zero) operand_c = '0;
-  end
-
-  // COMPARE
-  function automatic logic fp_less(input logic [FP_W-1:0] x, input logic [FP_W-1:0] y);
-    logic x_nan;
-    logic y_nan;
-    x_nan = (x[30:23] == 8'hFF) && (x[22:0] != '0);
-    y_nan = (y[30:23] == 8'hFF) && (y[22:0] != '0);
-    if (x_nan || y_nan) fp_less = 1'b0;
-    else if ((x[30:0] == '0) && (y[30:0] == '0)) fp_less = 1'b0;
-    else if (x[31] != y[31]) fp_less = x[31];
-    else if (x[31]) fp_less = x[30:0] > y[30:0];
-    else fp_less = x[30:0] < y[30:0];
-  endfunction
-
-  function automatic logic fp_nan(input logic [FP_W-2:0] magnitude);
-    fp_nan = (magnitude[30:23] == 8'hFF) && (magnitude[22:0] != '0);
-  endfunction
-
+  logic job_start;
   logic flag_singular;
   logic flag_den_ok;
   logic flag_rose;
   logic flag_close;
-  logic job_start;
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      flag_singular <= 1'b0;
-      flag_den_ok <= 1'b0;
-      flag_rose <= 1'b0;
-      flag_close <= 1'b0;
-    end else if (job_start) begin
-      flag_singular <= 1'b0;
-      flag_den_ok <= 1'b0;
-      flag_rose <= 1'b0;
-      flag_close <= 1'b0;
-    end else if (op_valid) begin
-      unique case (op_cmp)
-        CMP_SING_GE: begin
-          if (fp_nan(operand_a.re[FP_W-2:0]) || fp_less(operand_a.re, operand_b.re))
-            flag_singular <= 1'b1;
-        end
-        CMP_DEN:   flag_den_ok <= fp_less(operand_b.re, operand_a.re);
-        CMP_ROSE:  flag_rose <= fp_less(operand_b.re, operand_a.re);
-        CMP_CLOSE: flag_close <= fp_less({1'b0, operand_a.re[30:0]}, operand_b.re);
-        default:   ;
-      endcase
-    end
-  end
-
-  // COMPLEX FMA
   logic fma_in_valid;
   logic fma_conj;
   hdp_cfloat_t fma_a;
   hdp_cfloat_t fma_b;
   hdp_cfloat_t fma_c;
-  logic fma_out_valid;
-  hdp_cfloat_t fma_y;
   logic [WS_ADDR_W-1:0] fma_addr_d;
   logic fma_write;
   writeback_e fma_wb;
 
-  always_ff @(posedge clk) begin
-    if (!rst_n) fma_in_valid <= 1'b0;
-    else fma_in_valid <= op_valid;
-  end
+  hdp_solve_operand u_operand (
+      .clk(clk),
+      .rst_n(rst_n),
+      .job_start(job_start),
+      .issue(issue),
+      .ui(ui),
+      .c_zero(ui.c_first_zero && (loop_k == k_first)),
+      .const_a(const_a),
+      .const_b(const_b),
+      .const_c(const_c),
+      .addr_d(addr_d),
+      .lms_issue(lms_issue),
+      .lms_a_sample(lms_a_sample),
+      .lms_b_sample(lms_b_sample),
+      .lms_c_sample(lms_c_sample),
+      .lms_value_a(lms_value_a),
+      .lms_value_b(lms_value_b),
+      .lms_value_c(lms_value_c),
+      .lms_a_conj(lms_a_conj),
+      .lms_b_neg(lms_b_neg),
+      .lms_addr_d(lms_addr_d),
+      .ws_data_a(ws_data_a),
+      .ws_data_b(ws_data_b),
+      .ws_data_c(ws_data_c),
+      .flag_singular(flag_singular),
+      .flag_den_ok(flag_den_ok),
+      .flag_rose(flag_rose),
+      .flag_close(flag_close),
+      .fma_in_valid(fma_in_valid),
+      .fma_conj(fma_conj),
+      .fma_a(fma_a),
+      .fma_b(fma_b),
+      .fma_c(fma_c),
+      .fma_addr_d(fma_addr_d),
+      .fma_write(fma_write),
+      .fma_wb(fma_wb)
+  );
 
-  always_ff @(posedge clk) begin
-    fma_conj <= op_a_conj;
-    fma_a <= operand_a;
-    fma_b <= operand_b;
-    fma_c <= operand_c;
-    fma_addr_d <= op_addr_d;
-    fma_write <= op_write;
-    fma_wb <= op_wb;
-  end
+  // COMPLEX FMA
+  logic fma_out_valid;
+  hdp_cfloat_t fma_y;
 
   hdp_cfma u_cfma (
       .clk(clk),
@@ -473,74 +381,48 @@ module hdp_solve
   );
 
   // WRITE-BACK
-  logic [LAT_CFMA-1:0][WS_ADDR_W-1:0] wb_addr_pipe;
-  logic [LAT_CFMA-1:0] wb_write_pipe;
-  logic [LAT_CFMA-1:0][1:0] wb_mode_pipe;
-
-  always_ff @(posedge clk) begin
-    wb_addr_pipe  <= {wb_addr_pipe[LAT_CFMA-2:0], fma_addr_d};
-    wb_write_pipe <= {wb_write_pipe[LAT_CFMA-2:0], fma_write};
-    wb_mode_pipe  <= {wb_mode_pipe[LAT_CFMA-2:0], fma_wb};
-  end
-
-  writeback_e wb_mode;
-  hdp_cfloat_t wb_result;
-  logic signed [9:0] seed_exp;
-
-  always_comb begin
-    wb_mode = writeback_e'(wb_mode_pipe[LAT_CFMA-1]);
-    rsqrt_index = {~fma_y.re[23], fma_y.re[22:17]};
-    recip_index = fma_y.re[22:17];
-    seed_exp = '0;
-    wb_result = fma_y;
-    unique case (wb_mode)
-      WB_RSQRT: begin
-        seed_exp  = 10'sd126 - ((10'(fma_y.re[30:23]) - 10'sd127) >>> 1);
-        wb_result = '{im: FLOAT_ZERO, re: {1'b0, seed_exp[7:0], rsqrt_frac}};
-      end
-      WB_RECIP: begin
-        seed_exp = 10'sd253 - 10'(fma_y.re[30:23]);
-        if (seed_exp < 10'sd1) wb_result = '{im: FLOAT_ZERO, re: FLOAT_ZERO};
-        else wb_result = '{im: FLOAT_ZERO, re: {fma_y.re[31], seed_exp[7:0], recip_frac}};
-      end
-      default: ;
-    endcase
-  end
-
-  logic wb_write;
-  logic [WS_ADDR_W-1:0] wb_addr;
-  logic wb_done;  // the result is in the working store
-
-  assign wb_write = fma_out_valid && wb_write_pipe[LAT_CFMA-1];
-  assign wb_addr  = wb_addr_pipe[LAT_CFMA-1];
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) wb_done <= 1'b0;
-    else wb_done <= fma_out_valid;
-  end
-
-  // Ops issued and not yet written; an instruction starts only when this is zero.
-  logic [OUTSTANDING_W-1:0] outstanding;
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) outstanding <= '0;
-    else outstanding <= outstanding + OUTSTANDING_W'(issue || lms_issue) - OUTSTANDING_W'(wb_done);
-  end
-
-  // EP REGISTER
+  logic outstanding_zero;
   logic [FP_W-1:0] ep_value;
-
-  always_ff @(posedge clk) begin
-    if (wb_write && (wb_addr == ADDR_EP)) ep_value <= flag_den_ok ? wb_result.re : FLOAT_ZERO;
-  end
-
-  // COEFFICIENT STORE
   logic store_rd_en;
   hdp_cfloat_t store_rd_data;
   logic store_rd_identity;
-  logic store_wr_en;
   logic load_pending;
   logic [NODE_W-1:0] load_index;
+  logic pass_we;
+  logic [WS_ADDR_W-1:0] pass_addr;
+  hdp_cfloat_t pass_data;
+
+  hdp_solve_writeback u_writeback (
+      .clk(clk),
+      .rst_n(rst_n),
+      .fma_in_write(fma_write),
+      .fma_in_addr_d(fma_addr_d),
+      .fma_in_wb(fma_wb),
+      .fma_out_valid(fma_out_valid),
+      .fma_y(fma_y),
+      .rsqrt_index(rsqrt_index),
+      .recip_index(recip_index),
+      .rsqrt_frac(rsqrt_frac),
+      .recip_frac(recip_frac),
+      .issue(issue || lms_issue),
+      .outstanding_zero(outstanding_zero),
+      .flag_den_ok(flag_den_ok),
+      .ep_value(ep_value),
+      .pass_we(pass_we),
+      .pass_addr(pass_addr),
+      .pass_data(pass_data),
+      .load_pending(load_pending),
+      .load_lut(ui.lut),
+      .load_index(load_index),
+      .store_rd_data(store_rd_data),
+      .store_rd_identity(store_rd_identity),
+      .ws_we(ws_we),
+      .ws_wr_addr(ws_wr_addr),
+      .ws_wr_data(ws_wr_data)
+  );
+
+  // COEFFICIENT STORE
+  logic store_wr_en;
   logic [NODE_W-1:0] store_index;
 
   hdp_solve_store #(
@@ -571,9 +453,6 @@ module hdp_solve
   // PASSES
   logic pass_start;
   logic pass_finished;
-  logic pass_we;
-  logic [WS_ADDR_W-1:0] pass_addr;
-  hdp_cfloat_t pass_data;
   logic pass_pending;
   logic cancel;
   logic lms_start;
@@ -607,24 +486,6 @@ module hdp_solve
   );
 
   // WORKING STORE WRITE PORT
-  always_comb begin
-    ws_we = wb_write;
-    ws_wr_addr = wb_addr;
-    ws_wr_data = wb_result;
-    if (pass_we) begin
-      ws_we = 1'b1;
-      ws_wr_addr = pass_addr;
-      ws_wr_data = pass_data;
-    end else if (load_pending) begin
-      ws_we = 1'b1;
-      ws_wr_addr = ui.lut ? {ROW_LMS_F[WS_ROW_W-1:1], load_index} :
-          {ROW_P, load_index[COEF_INDEX_W-1:0]};
-      if (!store_rd_identity) ws_wr_data = store_rd_data;
-      else if (ui.lut || (load_index == '0)) ws_wr_data = '{im: FLOAT_ZERO, re: FLOAT_ONE};
-      else ws_wr_data = '0;
-    end
-  end
-
   // The port is registered because it fans out to every register-file tile of the three copies.
   // A write in the cycle of an abort is dropped. FMA results still in flight are written before the
   // aborted job gives its done, so the store is idle once the job has ended.
@@ -639,53 +500,24 @@ module hdp_solve
   end
 
   // TABLE WRITES
-  logic table_read_q;
-  logic table_out_valid;
-  logic [5:0] table_node_q;
-  logic [5:0] table_node_out;
-  logic [1:0] table_tap_q;
-  logic [1:0] table_tap_out;
   logic table_replica;
   logic table_lut;
-  logic signed [COEF_W-1:0] fixed_re;
-  logic signed [COEF_W-1:0] fixed_im;
 
-  hdp_solve_tofix u_tofix_re (
-      .clk  (clk),
-      .value(ws_data_a.re),
-      .fixed(fixed_re)
+  hdp_solve_table u_table (
+      .clk(clk),
+      .rst_n(rst_n),
+      .read(state == SS_TABLE),
+      .cancel(cancel),
+      .lut(ui.lut),
+      .lut_node(move_lut_node),
+      .node(move_node),
+      .tap(move_tap),
+      .value(ws_data_a),
+      .replica(table_replica),
+      .stage_lut(table_lut),
+      .channel(run_channel),
+      .tbl_wr(tbl_wr)
   );
-
-  hdp_solve_tofix u_tofix_im (
-      .clk  (clk),
-      .value(ws_data_a.im),
-      .fixed(fixed_im)
-  );
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      table_read_q <= 1'b0;
-      table_out_valid <= 1'b0;
-    end else begin
-      table_read_q <= (state == SS_TABLE) && !cancel;
-      table_out_valid <= table_read_q && !cancel;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    table_node_q <= ui.lut ? move_lut_node : move_node;
-    table_tap_q <= ui.lut ? 2'd0 : move_tap;
-    table_node_out <= table_node_q;
-    table_tap_out <= table_tap_q;
-  end
-
-  assign tbl_wr.valid = table_out_valid;
-  assign tbl_wr.replica = table_replica;
-  assign tbl_wr.channel = run_channel;
-  assign tbl_wr.stage = table_lut ? STAGE_LUT : STAGE_POLY;
-  assign tbl_wr.tap = table_tap_out;
-  assign tbl_wr.node = table_node_out;
-  assign tbl_wr.data = '{q: fixed_im, i: fixed_re};
 
   // SEQUENCER
   hdp_solve_seq #(
@@ -705,7 +537,7 @@ module hdp_solve
       .status(job.status),
       .state(state),
       .ui(ui),
-      .outstanding_zero(outstanding == '0),
+      .outstanding_zero(outstanding_zero),
       .pass_finished(pass_finished),
       .pass_pending(pass_pending),
       .flag_singular(flag_singular),

@@ -68,7 +68,8 @@ package hdp_solve_pkg;
     CK_CONV     = 4'd10,
     CK_QCOEF    = 4'd11,  // q coefficient of order k + 1, power i_hi
     CK_NODE     = 4'd12,  // node i_hi / 63
-    CK_FLOOR    = 4'd13   // VERIFY_FLOOR
+    CK_FLOOR    = 4'd13,  // VERIFY_FLOOR
+    CK_RANGE    = 4'd14   // 4.0, the first magnitude outside the 18-bit table range
   } const_e;
 
   typedef enum logic [3:0] {
@@ -95,7 +96,8 @@ package hdp_solve_pkg;
     CMP_SING_GE = 3'd1,  // singular unless a >= b
     CMP_DEN     = 3'd2,  // EP denominator usable when a > b
     CMP_ROSE    = 3'd3,  // a > b
-    CMP_CLOSE   = 3'd4   // |a| < b
+    CMP_CLOSE   = 3'd4,  // |a| < b
+    CMP_RANGE   = 3'd5   // singular unless |a.re| < b and |a.im| < b
   } compare_e;
 
   typedef enum logic [2:0] {

@@ -41,7 +41,7 @@ module hdp_solve_ucode
       8'd24: instr = 131'h05c0000c0000170000003a76000000000;  // limit = base * margin + base
       8'd25: instr = 131'h0003a74880001d0000003a76000000000;  // limit = limit + floor
       8'd26: instr = 131'h000387c0074e900000000000300000000;  // rose when ep > limit
-      8'd27: instr = 131'h1800000000000000000000000000014e0;  // branch rose rolled_back
+      8'd27: instr = 131'h1800000000000000000000000000014f0;  // branch rose rolled_back
       8'd28: instr = 131'h280000000000000000000000000000000;  // load active coefficients
       8'd29: instr = 131'h06c000004700000ea0803a8200602c000;  // c(l,m) = sum_k Q(k,l) a(k,m)
       8'd30: instr = 131'h0023a0088000100000010002066040000;  // g = c(K,m)
@@ -56,7 +56,7 @@ module hdp_solve_ucode
       8'd39: instr = 131'h00038780074e000e1e00387a000000000;  // recip = recip * e + recip
       8'd40: instr = 131'h00038700070f10000000387e000000000;  // ep = num * recip
       8'd41: instr = 131'h0004081b0000100000000000100028000;  // singular unless R(i,i) >= min normal
-      8'd42: instr = 131'h180000000000000000000000000000cd8;  // branch singular singular
+      8'd42: instr = 131'h180000000000000000000000000000ce8;  // branch singular singular
       8'd43: instr = 131'h000408188000100000003c82800028000;  // d = seed(R(i,i))
       8'd44: instr = 131'h0003c8000790100000003e82000028000;  // t = y * y
       8'd45: instr = 131'h0004081007d0510000003e82000028000;  // t = 1 - x * t
@@ -73,7 +73,7 @@ module hdp_solve_ucode
       8'd56: instr = 131'h080000000000000000000000000000000;  // j = 0
       8'd57: instr = 131'h0008182008304010400041020030ac000;  // A(i,j) -= L(i,k) conj(L(j,k))
       8'd58: instr = 131'h0008101a8000100000000000100088000;  // singular unless pivot >= threshold
-      8'd59: instr = 131'h180000000000000000000000000000cd8;  // branch singular singular
+      8'd59: instr = 131'h180000000000000000000000000000ce8;  // branch singular singular
       8'd60: instr = 131'h000810188000100000003b02800088000;  // inv(j) = seed(pivot)
       8'd61: instr = 131'h0003b0000760100000003e72000088000;  // t = y * y
       8'd62: instr = 131'h0008101007ce510000003e72000088000;  // t = 1 - x * t
@@ -101,7 +101,7 @@ module hdp_solve_ucode
       8'd84: instr = 131'h300000000000000000000000000000004;  // table writes, replica 1
       8'd85: instr = 131'h200000000000000000000000000000002;  // passes: R, p on x
       8'd86: instr = 131'h0004081b0000100000000000100028000;  // singular unless R(i,i) >= min normal
-      8'd87: instr = 131'h180000000000000000000000000000cd8;  // branch singular singular
+      8'd87: instr = 131'h180000000000000000000000000000ce8;  // branch singular singular
       8'd88: instr = 131'h000408188000100000003c82800028000;  // d = seed(R(i,i))
       8'd89: instr = 131'h0003c8000790100000003e82000028000;  // t = y * y
       8'd90: instr = 131'h0004081007d0510000003e82000028000;  // t = 1 - x * t
@@ -118,7 +118,7 @@ module hdp_solve_ucode
       8'd101: instr = 131'h080000000000000000000000000000000;  // j = 0
       8'd102: instr = 131'h0008182008304010400041020030ac000;  // A(i,j) -= L(i,k) conj(L(j,k))
       8'd103: instr = 131'h0008101a8000100000000000100088000;  // singular unless pivot >= threshold
-      8'd104: instr = 131'h180000000000000000000000000000cd8;  // branch singular singular
+      8'd104: instr = 131'h180000000000000000000000000000ce8;  // branch singular singular
       8'd105: instr = 131'h000810188000100000003b02800088000;  // inv(j) = seed(pivot)
       8'd106: instr = 131'h0003b0000760100000003e72000088000;  // t = y * y
       8'd107: instr = 131'h0008101007ce510000003e72000088000;  // t = 1 - x * t
@@ -159,18 +159,20 @@ module hdp_solve_ucode
       8'd142: instr = 131'h05c0000c0000170000003a76000000000;  // limit = base * margin + base
       8'd143: instr = 131'h0003a74880001d0000003a76000000000;  // limit = limit + floor
       8'd144: instr = 131'h000387c0074e900000000000300000000;  // rose when ep > limit
-      8'd145: instr = 131'h1800000000000000000000000000014e0;  // branch rose rolled_back
+      8'd145: instr = 131'h1800000000000000000000000000014f0;  // branch rose rolled_back
       8'd146: instr = 131'h064000098000000e1f003a7a000000000;  // diff = ep - ep_prev
       8'd147: instr = 131'h0003a78d0000100000000000400000000;  // close when |diff| < conv
       8'd148: instr = 131'h280000000000000000000000000000001;  // load active table copy
       8'd149: instr = 131'h040000080000100000030002000048000;  // D(i) = 0
       8'd150: instr = 131'h580000000000000000000000000000000;  // update loop
       8'd151: instr = 131'h00300008800000c100030402000048000;  // F(i) = D(i) + F0(i)
-      8'd152: instr = 131'h300000000000000000000000000000001;  // table writes, gain table
-      8'd153: instr = 131'h380000000000000000000000000000001;  // store table
-      8'd154: instr = 131'h400000000000000000000000000000000;  // done ok
-      8'd155: instr = 131'h480000000000000000000000000000000;  // done singular
-      8'd156: instr = 131'h500000000000000000000000000000000;  // done rolled back
+      8'd152: instr = 131'h0030400f0000100000000000500048000;  // singular unless |F(i)| < 4 in both parts
+      8'd153: instr = 131'h180000000000000000000000000000ce8;  // branch singular singular
+      8'd154: instr = 131'h300000000000000000000000000000001;  // table writes, gain table
+      8'd155: instr = 131'h380000000000000000000000000000001;  // store table
+      8'd156: instr = 131'h400000000000000000000000000000000;  // done ok
+      8'd157: instr = 131'h480000000000000000000000000000000;  // done singular
+      8'd158: instr = 131'h500000000000000000000000000000000;  // done rolled back
       default: instr = '0;
     endcase
   end

@@ -73,4 +73,7 @@ rtl/hdp_solve_pass.sv
 rtl/hdp_solve_store.sv
 rtl/hdp_solve_seq.sv
 rtl/hdp_solve_lms.sv
+rtl/hdp_solve_operand.sv
+rtl/hdp_solve_writeback.sv
+rtl/hdp_solve_table.sv
 rtl/hdp_top.sv

@@ -24,11 +24,11 @@ KIND = dict(VEC=0, JSET=1, JNEXT=2, BRANCH=3, PASS=4, LOAD=5, TABLE=6, STORE=7, 
 SEL = dict(FIX=0, I=1, J=2, K=3)
 MODE = dict(RC=0, NODE_TAP=1, KM=2, NODE=3)
 CONST = dict(ZERO=0, ONE=1, HALF=2, NEG_ONE=3, LAMBDA=4, SINGULAR=5, MIN_NORM=6, EP_BASE=7,
-             MARGIN=8, EP_PREV=9, CONV=10, QCOEF=11, NODE=12, FLOOR=13)
+             MARGIN=8, EP_PREV=9, CONV=10, QCOEF=11, NODE=12, FLOOR=13, RANGE=14)
 BOUND = dict(ZERO=0, J=1, J_INC=2, J_DEC=3, K_INC=4, N_DEC=5, KO_DEC=6, KO_SUB2=7, NODES=8,
              LUT_DEC=9)
 WB = dict(NONE=0, RSQRT=1, RECIP=2)
-CMP = dict(NONE=0, SING_GE=1, DEN=2, ROSE=3, CLOSE=4)
+CMP = dict(NONE=0, SING_GE=1, DEN=2, ROSE=3, CLOSE=4, RANGE=5)
 BRANCH = dict(ALWAYS=0, SINGULAR=1, ROSE=2, NOT_VERIFY=3, ILA=4)
 
 ROW_P, ROW_INV, ROW_D, ROW_T = 28, 29, 30, 31
@@ -281,6 +281,9 @@ def build():
     prog.emit("update loop", kind=KIND["LMS"])
     prog.vec("F(i) = D(i) + F0(i)", a=node(ROW_LMS_D), b=const("ONE"), c=node(ROW_LMS_F),
              d=node(ROW_LMS_F), i=every_node)
+    prog.vec("singular unless |F(i)| < 4 in both parts", a=node(ROW_LMS_F),
+             b=const("RANGE"), c=const("ZERO"), i=every_node, cmp="RANGE")
+    prog.branch("SINGULAR", "singular")
     prog.emit("table writes, gain table", kind=KIND["TABLE"], lut=1)
     prog.emit("store table", kind=KIND["STORE"], lut=1)
     prog.emit("done ok", kind=KIND["DONE_OK"])

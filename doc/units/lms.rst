@@ -8,13 +8,14 @@ counts as part of the PA, so the table sees a PA whose characteristic has only a
 update runs offline on the aligned capture, on the solver's complex FMA pipeline, and the result is
 staged in the shadow bank of the gain table like a polynomial candidate.
 
-An LMS job of channel ``ch`` with step exponent ``e`` (mu = 2^-e) and ``sweeps`` runs in four steps:
+An LMS job of channel ``ch`` with step exponent ``e`` (mu = 2^-e) and ``sweeps`` runs in five steps:
 
 1. EP of the capture and the rise test, exactly as for SOLVE (``units/solver.rst``).
 2. The active table copy of the channel is loaded (identity reads as 1.0 at every node).
 3. The update loop sweeps the aligned capture ``sweeps`` times and accumulates the table change D.
-4. The new table F = F0 + D is converted to fixed point, written into the shadow bank of the gain
-   table and stored in the shadow table copy.
+4. The new table F = F0 + D is formed and checked against the 18-bit table range.
+5. F is converted to fixed point, written into the shadow bank of the gain table and stored in the
+   shadow table copy.
 
 Sample stream
 -------------
@@ -139,13 +140,31 @@ Result
 ------
 
 After the loop, F[k] = cfma(D[k], 1, F0[k]) for every node k = 0 .. N-1. Every real and imaginary
-part is multiplied by 2^15, rounded to nearest even and saturated to 18 bits (infinity saturates, NaN
-gives zero), and written into the shadow bank of the gain table, node by node, all N nodes, because
-the table flops are not reset. F is stored in the shadow table copy of the coefficient store, whose
-identity flag is cleared. The command then stages the table candidate with the EP of step 1 as its
-baseline.
+part is multiplied by 2^15, rounded to nearest even and saturated to 18 bits, and written into the
+shadow bank of the gain table, node by node, all N nodes, because the table flops are not reset. F is
+stored in the shadow table copy of the coefficient store, whose identity flag is cleared. The command
+then stages the table candidate with the EP of step 1 as its baseline.
 
-An LMS that ends with ROLLED_BACK (step 1) writes nothing. An abort stops the job as for SOLVE. An
+Range check
+~~~~~~~~~~~
+
+Before any table write, one compare per node reads F[k] and sets the singular flag when its real or
+imaginary part is NaN, infinite or of magnitude 4.0 or more. The job then ends with SINGULAR and
+writes neither the shadow bank nor the shadow table copy, so the sequencer stages nothing. A part of
+magnitude just below 4 (for example 4 - 2^-16) is in range and saturates to 2^17 - 1 in the table.
+
+The check is needed because the loop is unstable for large steps. With the update delay, the change
+of one node follows D(s+1) = D(s) + lambda (d - D(s-5)) with lambda = mu |X|^2 W^2, which diverges
+for lambda above about 0.285. At full scale and mu = 2^-1, lambda reaches 0.5, D overflows binary32
+and turns NaN, and without the check the NaN parts would stage a table of zeros. The specification
+therefore allows mu exponents of 4 to 31 only. The check still catches a loop that diverges at a
+smaller step, because the sample format holds references of magnitude up to 4 and the unit bench
+drives the job directly.
+
+The compare is ``CMP_RANGE`` against the constant 4.0 (``CK_RANGE``). Infinity and NaN have the
+largest magnitude codes, so one unsigned compare of bits 30..0 of each part covers them.
+
+An LMS that ends with ROLLED_BACK (step 1) or SINGULAR (step 4) writes nothing. An abort stops the job as for SOLVE. An
 abort in step 4 leaves the shadow bank or copy partly written with its identity flag cleared, and the
 channel is then in FAULT until CLEAR.
 
@@ -154,14 +173,20 @@ Cycle cost
 
 The cost of one LMS job, from the job request to ``done``, is
 
-  EP pass + 19 (len·sweeps + 3) + 5 N + first block + 283
+  EP pass + 19 (len·sweeps + 3) + 6 N + first block + 305
 
 cycles, and 65 more when ``job.verify`` asks for the rise test. The EP pass is counted from its
 request to its ``done`` (len + M + 33 cycles with hdp_corr). The frame term counts every frame but
-the last, which stops after slot 6. The five node loops are the load, the zeroing of D, F, the table
-writes and the store. The first block is counted from the accept of the first LMS pass to its
-``done``. The fixed part holds the EP program, the close test, the drain of every instruction, the
-last frame and the start of the loop.
+the last, which stops after slot 6. The six node loops are the load, the zeroing of D, F, the range
+check, the table writes and the store. The first block is counted from the accept of the first LMS
+pass to its ``done``. The fixed part holds the EP program, the close test, the drain of every
+instruction, the last frame and the start of the loop.
+
+A job that the range check ends with SINGULAR skips the table writes and the store and costs
+
+  EP pass + 19 (len·sweeps + 3) + 4 N + first block + 301
+
+cycles, with the same 65 for the rise test.
 
 The unit bench measures the cost and holds every job without an abort to the formula, exactly. Its
 correlator answers the EP pass ``len`` + 31 cycles after the request and starts an LMS pass 40 cycles
@@ -181,27 +206,29 @@ after the accept, with one idle cycle in five between samples.
      - 16
      - 1,055
      - 61
-     - 79,360
+     - 79,398
    * - 1024
      - 4
      - 32
      - 1,055
      - 61
-     - 79,440
+     - 79,494
    * - 1024
      - 4
      - 64
      - 1,055
      - 61
-     - 79,600
+     - 79,686
    * - 200
      - 2
      - 32
      - 231
      - 61
-     - 8,392
+     - 8,446
 
-The frames are 98 % of the cost at len 1024 and four sweeps.
+The frames are 98 % of the cost at len 1024 and four sweeps. The diverging job of the bench
+(len 1024, four sweeps, mu 2^-1, LUT_NODES = 32, first block 57) ends with SINGULAR after 79,422
+cycles.
 
 Verification
 ------------
@@ -220,7 +247,15 @@ lms_matches_reference          len 1024 with four sweeps from identity, then the
                                the blocks of every sweep, the cycle cost, identity after CLEAR
 lms_step_sizes                 mu 2^-1, 2^-3, 2^-12 and 2^-31, one and four sweeps, a sample at
                                full scale on the last node (node N-2, frac 4096) and one with the
-                               widest x and e, every FMA of the loop against softfloat
+                               widest x and e, every FMA of the loop against softfloat (the two
+                               largest steps leave the table range and end with SINGULAR)
+lms_divergence_is_singular     mu 2^-1 on a capture at full scale, len 1024 and four sweeps, whose
+                               last two nodes turn NaN, ends with SINGULAR with no table write and
+                               the shadow copy of an earlier job kept, every FMA against softfloat,
+                               then mu 2^-4 on the same envelopes stays in range
+lms_range_edges                node 0 of F at 4 - 2^-16 (saturates), at -(4 - 2^-16) (rounds to
+                               -2^17), at 4.0 and at -4.0 in the imaginary part, from an earlier
+                               result made active, and the cost of both endings
 lms_rise_rolls_back            a rise gives ROLLED_BACK with no pass, table write or store, no
                                rise goes on
 rise_test_with_floor           EP above ep_base (1 + VERIFY_MARGIN) but within VERIFY_FLOOR is no

@@ -53,19 +53,46 @@ The sequencer ``hdp_solve_seq`` steps through the program, runs the loop nest of
 the element counters of LOAD, TABLE and STORE, and waits for passes and for the FMA pipeline to
 drain. The datapath in ``hdp_solve`` turns its indices into working-store addresses.
 
+The solver is split into these modules:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Module
+     - Contents
+   * - ``hdp_solve``
+     - job registers, address generators and constants, working store, complex FMA, write port
+   * - ``hdp_solve_seq``
+     - microcode sequencer, loop nest and element counters (``hdp_solve_ucode``)
+   * - ``hdp_solve_operand``
+     - operand register and selection, flag compares, FMA input register
+   * - ``hdp_solve_writeback``
+     - result pipeline, seed write-back, outstanding count, EP register, write select
+   * - ``hdp_solve_table``
+     - float-to-fixed conversion (``hdp_solve_tofix``) and the table-write interface
+   * - ``hdp_solve_pass``
+     - correlation and LMS pass requests, pass results into the working store
+   * - ``hdp_solve_lms``
+     - issue logic and sample FIFO of the LMS update loop
+   * - ``hdp_solve_store``
+     - coefficient store, identity flags and the readback window
+   * - ``hdp_solve_rom``
+     - seed, basis and node constants
+
 ``scripts/gen_solve_roms.py`` assembles the programs into ``rtl/hdp_solve_ucode.sv`` and writes the
 seed, basis and node constants into ``rtl/hdp_solve_rom.sv``. Both files are committed. A ``VEC``
 instruction names three operands, a destination, two loop ranges (``k`` outer, ``i`` inner) and
 optional modifiers:
 
-* operands come from the working store or from a constant (1, 1/2, -1, lambda, the singular
+* operands come from the working store or from a constant (1, 1/2, -1, 4, lambda, the singular
   threshold, the smallest normal, EP base, VERIFY_MARGIN, VERIFY_FLOOR, the previous EP,
   CONV_THRESHOLD, a basis coefficient or a node envelope),
 * working-store addresses are built from ``i``, ``j``, ``k`` or a fixed row and column, from
   ``node * 4 + tap``, from ``k * M + tap`` or from a table node ``i`` in a pair of rows,
 * ``a`` can be conjugated, ``b`` negated, and either can drop its imaginary part,
 * the write-back can replace the result by a reciprocal or reciprocal-square-root seed,
-* a compare on ``a`` and ``b`` can set the singular, EP-denominator, rise or close flag.
+* a compare on ``a`` and ``b`` can set the singular, EP-denominator, rise or close flag, and the
+  range compare sets the singular flag when either part of ``a`` is not below ``b`` in magnitude.
 
 Other instructions set or step the column counter ``j``, branch on a flag, the job mode or
 ``job.verify``, run correlation passes, run the LMS update loop, load the active coefficients, write
@@ -151,9 +178,10 @@ close test.
 ``JOB_LMS`` runs step 4 on one EP-only pass, the rise test when ``job.verify`` is set (ROLLED_BACK
 and nothing written on a rise) and the close test, which the sequencer uses for table convergence.
 It then loads the active table copy of the channel into F0, zeroes D, runs the update loop with
-``job.sweeps`` and mu = 2^-``job.exponent``, forms F = cfma(D, 1, F0), writes all LUT_NODES nodes
-into the shadow bank of the gain table and stores F in the shadow table copy. The steps are
-specified in ``units/lms.rst``. Every other job kind finishes at once with BAD_COMMAND.
+``job.sweeps`` and mu = 2^-``job.exponent`` and forms F = cfma(D, 1, F0). The range check over every
+node of F ends the job with SINGULAR when a part is not finite or of magnitude 4 or more. Otherwise
+the job writes all LUT_NODES nodes into the shadow bank of the gain table and stores F in the shadow
+table copy. The steps are specified in ``units/lms.rst``. Every other job kind finishes at once with BAD_COMMAND.
 
 The rise test of every job computes ``limit = fma(ep_base, VERIFY_MARGIN, ep_base)``, then
 ``limit = limit + VERIFY_FLOOR``, each rounded once in binary32, and counts a rise when EP > limit.
@@ -163,7 +191,8 @@ SINGULAR rule
 
 A job ends with SINGULAR, and writes neither a table nor the store, when a diagonal entry of R is
 not at least the smallest normal number (zero, negative, subnormal or NaN) or when a pivot of
-``R' + lambda I`` is below ``SINGULAR_THRESHOLD``. The threshold must be larger than lambda.
+``R' + lambda I`` is below ``SINGULAR_THRESHOLD``. The threshold must be larger than lambda. An LMS
+job ends with SINGULAR when its adapted table leaves the 18-bit table range (``units/lms.rst``).
 
 Conversion and float-to-fixed
 -----------------------------
@@ -269,6 +298,11 @@ which of the two figures holds.
      - 16,393
      - +24
      - -261
+
+These figures were taken before the range check of table adaptation and the split of the
+datapath into ``hdp_solve_operand``, ``hdp_solve_writeback`` and ``hdp_solve_table``, and synthesis
+has not been run again since. The split moves no register, and the check adds two 31-bit compares
+to the operand stage.
 
 Of the solver area, 4,128 um2 are the fifteen 128 x 64 register-file tiles of the working store and
 6,708 um2 the two 2048 x 39 macros of the coefficient store. The LMS loop takes about 12,900 cells

@@ -27,7 +27,10 @@ module hdp_solve_chk
     input logic                 lms_pop,
     input logic                 lms_fifo_empty,
     input logic                 lms_fifo_full,
-    input logic                 sample_valid
+    input logic                 sample_valid,
+    input logic                 flag_singular,
+    input logic                 table_write,
+    input logic                 store_write
 );
 
   localparam int unsigned WRITE_DELAY = WRITE_AFTER_ISSUE;
@@ -95,6 +98,13 @@ module hdp_solve_chk
       pass_lms
   ));
 
+  // SINGULAR JOBS
+  no_table_write_when_singular :
+  assert property (@(posedge clk) disable iff (!rst_n) table_write |-> !flag_singular);
+
+  no_store_write_when_singular :
+  assert property (@(posedge clk) disable iff (!rst_n) store_write |-> !flag_singular);
+
   // JOB HANDSHAKE
   ready_only_when_idle :
   assert property (@(posedge clk) disable iff (!rst_n) job_ready |-> !job_busy);
@@ -148,5 +158,8 @@ bind hdp_solve hdp_solve_chk u_solve_chk (
     .lms_pop(lms_pop),
     .lms_fifo_empty(lms_fifo_empty),
     .lms_fifo_full(lms_fifo_full),
-    .sample_valid(pass.sample_valid)
+    .sample_valid(pass.sample_valid),
+    .flag_singular(flag_singular),
+    .table_write(tbl_wr.valid),
+    .store_write(store_wr_en)
 );

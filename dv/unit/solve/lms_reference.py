@@ -1,5 +1,8 @@
 """Per-entry LMS of the gain table in binary32, step by step as doc/units/lms.rst defines it."""
 
+import math
+import struct
+
 import softfloatpy as sf
 
 SIGN = 0x8000_0000
@@ -138,3 +141,14 @@ def rise_limit(base, margin, floor):
 
 def f32_greater(a, b):
     return bool(sf.f32_lt(to_sf(b), to_sf(a)))
+
+
+TABLE_LIMIT = 4.0
+
+
+def in_table_range(table):
+    """Every part of F is finite and of magnitude below 4, the 18-bit table range."""
+    def part_ok(bits):
+        value = struct.unpack("<f", struct.pack("<I", bits))[0]
+        return math.isfinite(value) and abs(value) < TABLE_LIMIT
+    return all(part_ok(part) for pair in table for part in pair)

@@ -11,6 +11,7 @@ from cocotb.triggers import FallingEdge
 import lms_reference as ref
 from test_solve import (
     CAPTURE_LEN,
+    COEF_MAX,
     JOB_EP,
     JOB_LMS,
     JOB_SOLVE,
@@ -18,6 +19,7 @@ from test_solve import (
     ST_FAULT,
     ST_OK,
     ST_ROLLED_BACK,
+    ST_SINGULAR,
     Bench,
     Correlator,
     capture,
@@ -30,19 +32,23 @@ IDENTITY = [(ref.ONE, 0)] * LUT_NODES
 X_MAX = 2**17 - 1
 E_MAX = 2**18 - 1
 VERIFY_MARGIN = f32_bits(0.1)
-# Fixed part of the cost of an LMS job, and what the rise test adds (units/lms.rst, Cycle cost)
-LMS_FIXED_CYCLES = 283
+# Cost of an LMS job (units/lms.rst, Cycle cost): node loops and fixed part of a job that writes the
+# table and of one that ends with SINGULAR, and what the rise test adds
+LMS_NODE_LOOPS = 6
+LMS_FIXED_CYCLES = 305
+LMS_SINGULAR_NODE_LOOPS = 4
+LMS_SINGULAR_FIXED_CYCLES = 301
 LMS_RISE_CYCLES = 65
 
 
-def lms_samples(length, seed, full_scale_at=None):
+def lms_samples(length, seed, full_scale_at=None, amplitudes=(0.02, 0.98)):
     """Analysis samples of an aligned capture: x_al in Q15, e = x_al - y~ from a PA whose gain sags
     and turns with the envelope, and the gain-table envelope of x_al. Sample full_scale_at is at full
     scale on the last node, and the one after it has the widest x and e of the sample format."""
     rng = np.random.default_rng(seed)
     samples = []
     for index in range(length):
-        amplitude = rng.uniform(0.02, 0.98)
+        amplitude = rng.uniform(*amplitudes)
         phase = rng.uniform(0, 2 * math.pi)
         x = amplitude * complex(math.cos(phase), math.sin(phase))
         if index == full_scale_at:
@@ -64,6 +70,15 @@ def lms_samples(length, seed, full_scale_at=None):
             node, frac = LUT_NODES - 2, 4096
         samples.append(dict(x_i=x_i, x_q=x_q, e_i=e_i, e_q=e_q, node=node, frac=frac))
     return samples
+
+
+def single_step_samples(length, e_i, e_q):
+    """x = 1 on node 0 with error (e_i, e_q) in the first sample, and x = 0 in the rest. The first
+    sample sees D = 0 and the others add exact zeros, so with mu = 2^-1 node 0 of F is
+    F0 + (e_i + j e_q) 2^-16 and every other node keeps F0."""
+    first = dict(x_i=2**15, x_q=0, e_i=e_i, e_q=e_q, node=0, frac=0)
+    rest = dict(x_i=0, x_q=0, e_i=0, e_q=0, node=0, frac=0)
+    return [first] + [dict(rest) for _ in range(length - 1)]
 
 
 def same_bits(got, want):
@@ -91,43 +106,55 @@ async def setup(dut, seed, length=CAPTURE_LEN, full_scale_at=None):
 
 
 async def run_lms(bench, channel, length, sweeps, mu_exp, start_table, **job):
-    """Runs one LMS job and checks every table write and the stored copy against the reference."""
+    """Runs one LMS job and checks its table writes and the stored copy against the reference. A
+    table that the reference finds outside the table range must end the job with SINGULAR, with no
+    table write and the shadow copy as it was. Returns the reference table, the cycles and EP."""
     dut = bench.dut
+    delta = ref.update_loop(bench.lms_stream[:length], sweeps, mu_exp, LUT_NODES)
+    table = ref.final_table(delta, start_table)
+    in_range = ref.in_table_range(table)
+    if not in_range:
+        shadow_before = await bench.read_table(channel, shadow=True)
+
     since = bench.cycle
     passes_before = len(bench.lms_passes)
     pass_cycles_before = bench.correlator.pass_cycles
     status, ep, rose, close, cycles = await bench.run_job(
         JOB_LMS, channel=channel, length=length, sweeps=sweeps, exponent=mu_exp, **job)
-    assert status == ST_OK, f"status {status} of an LMS job"
-
-    delta = ref.update_loop(bench.lms_stream[:length], sweeps, mu_exp, LUT_NODES)
-    table = ref.final_table(delta, start_table)
-
     writes = [w for w in bench.lut_writes if w[3] >= since]
-    assert [w[1] for w in writes] == list(range(LUT_NODES)), "gain-table writes not node by node"
-    assert all(w[0] == channel for w in writes), "a gain-table write names another channel"
-    for node, (_, _, value, _) in enumerate(writes):
-        want = complex(ref.to_fixed(table[node][0]), ref.to_fixed(table[node][1]))
-        assert value == want, f"node {node}: table write {value}, reference {want}"
 
-    stored = await bench.read_table(channel, shadow=True)
-    assert same_bits(stored, table), (
-        f"shadow table copy differs, first node "
-        f"{next(k for k in range(LUT_NODES) if stored[k] != table[k])}")
+    if in_range:
+        assert status == ST_OK, f"status {status} of an LMS job"
+        assert [w[1] for w in writes] == list(range(LUT_NODES)), "gain-table writes not node by node"
+        assert all(w[0] == channel for w in writes), "a gain-table write names another channel"
+        for node, (_, _, value, _) in enumerate(writes):
+            want = complex(ref.to_fixed(table[node][0]), ref.to_fixed(table[node][1]))
+            assert value == want, f"node {node}: table write {value}, reference {want}"
+        stored = await bench.read_table(channel, shadow=True)
+        assert same_bits(stored, table), (
+            f"shadow table copy differs, first node "
+            f"{next(k for k in range(LUT_NODES) if stored[k] != table[k])}")
+    else:
+        assert status == ST_SINGULAR, f"status {status} of an LMS job out of the table range"
+        assert not writes, f"{len(writes)} gain-table writes from an LMS out of the table range"
+        stored = await bench.read_table(channel, shadow=True)
+        assert stored == shadow_before, "an LMS out of the table range changed the shadow copy"
 
     job_passes = bench.lms_passes[passes_before:]
     blocks = [(first, count) for first, count, _, _ in job_passes]
     assert blocks == expected_blocks(length, sweeps), "LMS passes are not the blocks of the sweeps"
 
-    # cost of units/lms.rst: EP pass, frames, five node loops, first block and a fixed part
+    # cost of units/lms.rst: EP pass, frames, the node loops, first block and a fixed part
     ep_pass = bench.correlator.pass_cycles - pass_cycles_before
     first_block = job_passes[0][3] - job_passes[0][2] + 1
     frames = LMS_FRAME * (length * sweeps + 3)
-    fixed = cycles - ep_pass - frames - 5 * LUT_NODES - first_block
-    dut._log.info(f"LMS len {length}, sweeps {sweeps}, mu 2^-{mu_exp}, N {LUT_NODES}: "
-                  f"{cycles} cycles from request to done (EP pass {ep_pass}, frames {frames}, "
-                  f"first block {first_block}, fixed {fixed})")
-    want = LMS_FIXED_CYCLES + (LMS_RISE_CYCLES if job.get("verify") else 0)
+    node_loops = (LMS_NODE_LOOPS if in_range else LMS_SINGULAR_NODE_LOOPS) * LUT_NODES
+    fixed = cycles - ep_pass - frames - node_loops - first_block
+    dut._log.info(f"LMS len {length}, sweeps {sweeps}, mu 2^-{mu_exp}, N {LUT_NODES}: status "
+                  f"{status}, {cycles} cycles from request to done (EP pass {ep_pass}, frames "
+                  f"{frames}, first block {first_block}, fixed {fixed})")
+    want = (LMS_FIXED_CYCLES if in_range else LMS_SINGULAR_FIXED_CYCLES)
+    want += LMS_RISE_CYCLES if job.get("verify") else 0
     assert fixed == want, f"fixed part {fixed}, units/lms.rst gives {want}"
     return table, cycles, ep
 
@@ -290,3 +317,59 @@ async def lms_fifo_holds_two_blocks(dut):
     gaps = np.diff(accepts)
     # after the two blocks that fill the FIFO, a block is asked for about every 16 frames
     assert all(gap >= LMS_BLOCK * LMS_FRAME - 2 * LMS_FRAME for gap in gaps[2:]), gaps
+
+
+@cocotb.test()
+async def lms_divergence_is_singular(dut):
+    """mu 2^-1 on a capture at full scale drives the loop unstable until the last two nodes are NaN.
+    The job ends with SINGULAR, writes no table node and leaves the shadow copy of an earlier job, and
+    every FMA of the diverging loop still matches softfloat."""
+    bench = await setup(dut, seed=30, length=128)
+    channel = 3
+    await run_lms(bench, channel, 128, 1, 9, IDENTITY)
+    kept = await bench.read_table(channel, shadow=True)
+    assert kept != IDENTITY, "the first job left an identity shadow copy"
+
+    bench.lms_stream = lms_samples(CAPTURE_LEN, 31, amplitudes=(0.99, 1.0))
+    diverged = ref.final_table(ref.update_loop(bench.lms_stream, 4, 1, LUT_NODES), IDENTITY)
+    non_finite = sum(1 for pair in diverged for part in pair if part & 0x7F80_0000 == 0x7F80_0000)
+    dut._log.info(f"mu 2^-1: {non_finite} of {2 * LUT_NODES} parts of F are not finite")
+    assert non_finite, "the reference loop did not overflow"
+
+    cocotb.start_soon(bench.check_fmas())
+    bench.lut_writes.clear()
+    await run_lms(bench, channel, CAPTURE_LEN, 4, 1, IDENTITY)
+    assert await bench.read_table(channel, shadow=True) == kept, "the shadow copy changed"
+    assert not bench.fma_bad, f"{len(bench.fma_bad)} FMAs differ, first {bench.fma_bad[:5]}"
+
+    # the smallest step of the specification on the same envelopes stays in range
+    await run_lms(bench, channel, 128, 4, 4, IDENTITY)
+
+
+@cocotb.test()
+async def lms_range_edges(dut):
+    """Node 0 of F set just below and at magnitude 4 in either part, from an earlier job's table made
+    active. 4 - 2^-16 rounds to 2^17 and saturates, -(4 - 2^-16) rounds to -2^17, and 4.0 or -4.0
+    end the job with SINGULAR."""
+    bench = await setup(dut, seed=32, length=16)
+    channel = 2
+    below = 3 * 2**16 - 1  # 1 + below 2^-16 = 4 - 2^-16
+
+    bench.lms_stream = single_step_samples(16, below, 0)
+    first, _, _ = await run_lms(bench, channel, 16, 1, 1, IDENTITY)
+    assert first[0][0] == 0x407F_FFC0 and ref.to_fixed(first[0][0]) == COEF_MAX
+    dut.bank_lut_active.value = 1 << channel
+    await FallingEdge(dut.clk)
+    active = await bench.read_table(channel, shadow=False)
+    assert active == first, "the committed table does not read back"
+
+    # both parts just below 4 in magnitude: written, the imaginary part rounds to the negative limit
+    bench.lms_stream = single_step_samples(16, 0, -(2**18 - 1))
+    both, _, _ = await run_lms(bench, channel, 16, 1, 1, active)
+    assert ref.to_fixed(both[0][1]) == -COEF_MAX - 1
+
+    # one LSB of F0 more, and exactly -4 in the imaginary part
+    for e_i, e_q in ((1, 0), (0, -(2**18))):
+        bench.lms_stream = single_step_samples(16, e_i, e_q)
+        await run_lms(bench, channel, 16, 1, 1, active)
+        assert await bench.read_table(channel, shadow=True) == both, "the shadow copy changed"

@@ -14,6 +14,7 @@ import cocotb  # noqa: E402
 from test_lms import (  # noqa: E402,F401
     lms_abort_in_table_writes,
     lms_matches_reference,
+    lms_range_edges,
     lms_rise_rolls_back,
     lms_step_sizes,
 )

@@ -8,7 +8,9 @@ sys.path.insert(0, os.path.join(os.path.dirname(os.path.abspath(__file__)), ".."
 
 from test_lms import (  # noqa: E402,F401
     lms_abort_in_loop,
+    lms_divergence_is_singular,
     lms_matches_reference,
+    lms_range_edges,
     lms_rise_rolls_back,
     lms_step_sizes,
 )
