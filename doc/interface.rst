@@ -290,7 +290,8 @@ LMS ch stage=lut mu sweeps
    its baseline. When any real or imaginary part of the adapted table is not finite or lies outside the
    18-bit table range (magnitude 4 or more), LMS completes with SINGULAR, writes nothing and stages
    nothing. The lower bound of 4 on the mu exponent keeps the update loop stable with its update delay
-   for every envelope up to full scale (``units/lms.rst``). The lease ends when the command completes with OK or ROLLED_BACK.
+   for every envelope up to full scale (``units/lms.rst``). The lease ends when the command completes
+   with OK, SINGULAR or ROLLED_BACK.
 
 COMMIT ch at
    Allowed in every state but FAULT. NOTHING_STAGED when neither stage holds a staged candidate. For
