@@ -103,6 +103,7 @@ module seq_wrap
           conv_threshold: '0,
           singular_threshold: '0,
           verify_margin: '0,
+          verify_floor: '0,
           align_min_peak: '0,
           wait_timeout: wait_timeout,
           lease_timeout: lease_timeout,

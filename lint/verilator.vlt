@@ -9,10 +9,6 @@ lint_off -rule UNUSEDPARAM -file "*rtl/hdp_pkg.sv"
 lint_off -rule SYMRSVDWORD -file "*rtl/hdp_cmd_if.sv" -match "*'compl'*"
 lint_off -rule SYMRSVDWORD -file "*rtl/hdp_job_if.sv" -match "*'abort'*"
 
-// The sequencer tracks the arm and the active banks through its own state, so these interface members
-// are for the bound checkers and the testbench.
+// The sequencer tracks the arm through its own state, so this interface member is for the bound
+// checkers and the testbench.
 lint_off -rule UNUSEDSIGNAL -file "*rtl/hdp_bank_if.sv" -match "*'armed'*"
-lint_off -rule UNUSEDSIGNAL -file "*rtl/hdp_bank_if.sv" -match "*'lut_active'*"
-
-// The sweeps field of a job is read only by table adaptation, which is not built.
-lint_off -rule UNUSEDSIGNAL -file "*rtl/hdp_job_if.sv" -match "*'job'*"

@@ -31,7 +31,7 @@ module hdp_seq_check
   localparam logic [CAP_LEN_W-1:0] LEN_MIN = CAP_LEN_W'(CAP_LEN_MIN);
   localparam logic [CAP_LEN_W-1:0] LEN_MAX = CAP_LEN_W'(CAP_LEN_MAX);
   localparam logic [6:0] WIN_MAX = 7'(ALIGN_WIN_MAX);
-  localparam logic [5:0] MU_EXPONENT_MAX = 6'd31;
+  localparam logic [5:0] MU_EXPONENT_MAX = 6'(LMS_MU_EXP_MAX);
 
   // COMMAND FIELDS
   hdp_opcode_e opcode;
@@ -125,7 +125,9 @@ module hdp_seq_check
           end
         end
         OP_LMS: begin
-          // Table adaptation is not built, so an LMS that passes every check is refused.
+          job_fields.kind = JOB_LMS;
+          job_fields.len = capture_len;
+          job_fields.sweeps = arg_sweeps;
           if (state == CH_IDLE || (state == CH_POLY && !converged)) begin
             status = ST_NOT_CONVERGED;
           end else if (poly_staged) begin
@@ -137,7 +139,9 @@ module hdp_seq_check
           end else if (stale) begin
             status = ST_STALE_CAPTURE;
           end else begin
-            status = ST_BAD_COMMAND;
+            finish = 1'b0;
+            lease = !lease_held;
+            job = lease_held;
           end
         end
         OP_COMMIT: begin

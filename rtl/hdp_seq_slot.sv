@@ -206,7 +206,7 @@ module hdp_seq_slot
   assign lease_lost = (phase_q == PH_LEASE) && !lease_capture && !capture_valid;
   assign job_abandon = (phase_q == PH_JOB) && fault_now && !engine_owned;
   assign job_finished = (phase_q == PH_JOB) && job_done && !fault_now;
-  assign measured = (job_q.kind inside {JOB_SOLVE, JOB_EP}) && (job_status != ST_FAULT);
+  assign measured = (job_q.kind inside {JOB_SOLVE, JOB_LMS, JOB_EP}) && (job_status != ST_FAULT);
   assign rose = measured && verify && job_ep_rose;
   assign tag_drop = (phase_q == PH_TAG) && !tag_issued &&
       (fault_now || (!rollback_q && timer_q == '0));
@@ -277,7 +277,7 @@ module hdp_seq_slot
               end
             end
             default: begin
-              lease_release = rose || (job_q.kind == JOB_SOLVE);
+              lease_release = rose || (job_q.kind inside {JOB_SOLVE, JOB_LMS});
               start_rollback = rose;
               finish = !rose;
               finish_status = job_status;
@@ -423,15 +423,16 @@ module hdp_seq_slot
 
       // EP and verification
       if (job_finished && measured) live_ep_q <= job_ep;
+      // The solver runs its close test only on a job that completes, so a SINGULAR fit records
+      // the EP but leaves the converged flag as it was.
       if (verified) begin
         unverified_q <= 1'b0;
         if (unverified_stage_q == STAGE_POLY) begin
-          // The solver runs its close test only on a fit that completes, so a SINGULAR result
-          // records the EP but leaves the converged flag as it was.
           if (kept_ep_poly_valid_q && job_status == ST_OK) converged_q <= job_ep_close;
           kept_ep_poly_valid_q <= 1'b1;
         end else begin
-          if (kept_ep_lut_valid_q && state_q inside {CH_TABLE, CH_TRACKING}) begin
+          if (kept_ep_lut_valid_q && job_status == ST_OK &&
+              state_q inside {CH_TABLE, CH_TRACKING}) begin
             state_q <= job_ep_close ? CH_TRACKING : CH_TABLE;
           end
           kept_ep_lut_valid_q <= 1'b1;
@@ -447,7 +448,13 @@ module hdp_seq_slot
           opcode == OP_SOLVE) begin
         shadow_poly_q <= SHADOW_EMPTY;
       end
-      if (finish && opcode == OP_LMS && shadow_lut_q == SHADOW_STAGED) shadow_lut_q <= SHADOW_EMPTY;
+      if (job_finished && job_q.kind == JOB_LMS && !rose && job_status == ST_OK) begin
+        shadow_lut_q <= SHADOW_STAGED;
+      end
+      if (finish && finish_status != ST_OK && shadow_lut_q == SHADOW_STAGED &&
+          opcode == OP_LMS) begin
+        shadow_lut_q <= SHADOW_EMPTY;
+      end
 
       // commit
       if (commit_applied) begin
@@ -508,7 +515,8 @@ module hdp_seq_slot
       capture_trig_q <= hdp_trig_e'(cmd_q.param[0]);
     end
     if (checking && (check_lease || check_job) && opcode == OP_ALIGN) align_win_q <= arg_win;
-    if (job_finished && job_q.kind == JOB_SOLVE && !rose && job_status == ST_OK) begin
+    if (job_finished && job_q.kind inside {JOB_SOLVE, JOB_LMS} && !rose &&
+        job_status == ST_OK) begin
       candidate_ep_q <= job_ep;
     end
     if (commit_applied) unverified_base_q <= candidate_ep_q;

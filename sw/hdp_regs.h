@@ -19,6 +19,7 @@
 #define HDP_LEASE_TIMEOUT       0x040u
 #define HDP_ALIGN_CORR_LEN      0x044u
 #define HDP_ALIGN_MIN_PEAK      0x048u
+#define HDP_VERIFY_FLOOR        0x04Cu
 
 #define HDP_ID_VALUE            0x48445031u
 
@@ -30,6 +31,7 @@
 #define HDP_LEASE_TIMEOUT_RESET      0x00010000u
 #define HDP_ALIGN_CORR_LEN_RESET     256u
 #define HDP_ALIGN_MIN_PEAK_RESET     0x3F000000u
+#define HDP_VERIFY_FLOOR_RESET       0x00000000u
 #define HDP_SETTLE_RESET             256u
 #define HDP_CFR_THRESHOLD_RESET      0x80008000u
 #define HDP_CFR_WINDOW_RESET         0x00000404u
@@ -132,7 +134,9 @@
 #define HDP_STAGE_LUT              1u
 #define HDP_SOLVE_ILA              (0u << 4)
 #define HDP_SOLVE_TWO_PASS         (1u << 4)
-#define HDP_EXPONENT(e)            (((e) & 0x3Fu) << 8)
+#define HDP_EXPONENT(e)            (((e) & 0x3Fu) << 8)   /* lambda or mu = 2^-e */
+#define HDP_LAMBDA_EXPONENT_MAX    63u
+#define HDP_MU_EXPONENT_MAX        31u
 #define HDP_AT_NOW                 0u
 #define HDP_AT_SAMPLE              1u
 #define HDP_AT_NEXT_TDD            2u
@@ -141,6 +145,7 @@
 #define HDP_TRIG_NOW               0u
 #define HDP_TRIG_TDD_ON            1u
 #define HDP_LMS_SWEEPS(n)          ((n) & 0xFFu)
+#define HDP_LMS_SWEEPS_MAX         255u
 #define HDP_COMMIT_AHEAD_MAX       (1u << 24)
 
 /* Status codes */

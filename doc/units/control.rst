@@ -83,19 +83,44 @@ stable from the request until ``done``.
 Signal             Rule
 =================  ===============================================================================
 ``req``            high until ``ready``; never withdrawn, also when the channel faults meanwhile
-``job``            stable from ``req`` to ``done``; ``sweeps`` is zero, LMS jobs are never issued
+``job``            stable from ``req`` to ``done``; ``len`` is the last CAPTURE length of the
+                   channel, ``sweeps`` is argument B [7:0] for LMS and zero otherwise
 ``verify``         the channel has an unverified commit, so the rise test applies
 ``ep_base``        baseline of the unverified commit
-``ep_prev``        EP of the kept version before it, valid with ``ep_prev_valid``
+``ep_prev``        EP of the last kept version of the unverified commit's own stage, valid with
+                   ``ep_prev_valid`` when that version has one
 ``abort``          high while the job runs and its channel is in FAULT, until ``done``
 ``done``           one per accepted job; ``status`` with it, and ``ep``, ``ep_rose`` and
                    ``ep_close`` from the solver
 =================  ===============================================================================
 
-A SOLVE or EP job that ends with any status but FAULT has measured EP, which becomes the live EP. With
-``verify`` set, ``ep_rose`` starts the rollback, otherwise the commit counts as verified and its EP is
-recorded for the convergence test. The converged flag follows ``ep_close`` only when the fit ended
-with OK, because the solver runs its close test after the fit.
+A SOLVE, LMS or EP job that ends with any status but FAULT has measured EP, which becomes the live EP.
+With ``verify`` set, ``ep_rose`` starts the rollback, otherwise the commit counts as verified and its
+EP is recorded for the convergence test of its stage. A verified polynomial commit sets the converged
+flag from ``ep_close``, a verified table commit moves TABLE to TRACKING when ``ep_close`` is set and
+TRACKING to TABLE when it is not. Either test needs an EP of the kept version before, and counts only
+when the job ended with OK, because a SINGULAR fit ends before the solver's close test.
+
+Table adaptation
+~~~~~~~~~~~~~~~~
+
+LMS runs like SOLVE on the other stage. Once its checks pass it takes the lease if needed and issues
+``JOB_LMS`` with the mu exponent and sweeps of the command. With an unverified commit the solver
+measures it first, and a rise rolls that commit back and completes with ROLLED_BACK. An LMS that
+completes with OK stages the table candidate with the job's EP as baseline. Both end the lease.
+
+A COMMIT with the table candidate staged arms ``arm_lut`` alone, at ``now``, ``sample`` or
+``next_tdd`` as for a polynomial. On the last flip the table version increments, POLY becomes TABLE,
+and the commit is the unverified commit with stage LUT. The round counter counts polynomial commits
+only. A rollback of a table commit arms ``arm_lut`` at ``now``, empties the table shadow, restores the
+table version and restores the state the commit found, so the first table commit rolled back returns
+the channel to POLY.
+
+The kept EP of each stage is held in its own register, so ``ep_prev`` follows the stage of the
+unverified commit. In TABLE and TRACKING that stage is always the table, because SOLVE is refused
+there. An LMS in POLY that measures an unverified polynomial commit therefore tests it against the
+polynomial history. The table register starts invalid after reset and CLEAR, so table version 0 never
+has an EP and the first test compares the second kept table version with the first.
 
 Completions
 ~~~~~~~~~~~
@@ -137,8 +162,13 @@ We made these choices and ask for them to be folded into the interface specifica
   above ``NUM_CHANNELS`` reads zero without PSLVERR.
 * A failed SOLVE clears the staged polynomial flag whatever its status (also STATE, FAULT and
   NO_CAPTURE). A failed COMMIT (NOTHING_STAGED, LATE, TIMEOUT, FAULT) keeps the candidate staged.
-* LMS is checked in this order: NOT_CONVERGED, STATE, NO_CAPTURE, NOT_ALIGNED, STALE_CAPTURE, then
-  BAD_COMMAND. It starts no job, does not verify an unverified commit and does not end the lease.
+* A failed LMS clears the staged table flag whatever its status. A refused LMS does not verify an
+  unverified commit and does not end the lease.
+* An LMS that ends with OK or ROLLED_BACK ends the lease, and so does one that ends with any other
+  solver status except FAULT. The solver returns no other status for LMS.
+* An LMS in POLY that measures an unverified polynomial commit updates the converged flag from that
+  test. When the flag falls, the LMS still completes with OK and its table candidate can be committed,
+  because the checks were passed at dispatch. A later LMS in POLY then completes with NOT_CONVERGED.
 * CAPTURE and ALIGN remember their settings for VERIFY once they pass their dispatch checks, whatever
   the result of their job. CLEAR keeps these settings.
 * An ALIGN_RANGE result keeps the capture and the lease and clears the aligned flag.
@@ -154,8 +184,8 @@ We made these choices and ask for them to be folded into the interface specifica
   is already in FAULT clears it as usual.
 * The version that identity commits (version 0 after reset or CLEAR) never gets an EP, so the first
   convergence test compares the second and first kept polynomial versions.
-* A table test that passes moves TABLE to TRACKING and one that fails moves TRACKING back to TABLE. A
-  later polynomial test may clear the converged flag. Neither can happen in this release.
+* A later polynomial test (a fourth round in POLY, say) may clear the converged flag.
+* The converged flag does not change in TABLE and TRACKING.
 * A COMMIT tag must enter within WAIT_TIMEOUT cycles after the arm cycle, so a WAIT_TIMEOUT of zero
   times out every COMMIT.
 * STATUS bit 20 (commit armed) is set from the arm cycle until the last flip, for COMMIT and rollback.
@@ -173,6 +203,9 @@ The bound checkers ``hdp_seq_chk`` and ``hdp_regs_chk`` run in every simulation.
 * at most one channel holds the lease and only the owner starts buffer jobs,
 * an engine request holds its fields until accepted, and no solver job of a channel runs while its
   commit is armed,
+* a channel never holds two staged candidates, an LMS job starts only in POLY once converged, in
+  TABLE or in TRACKING with no polynomial candidate staged, and a SOLVE job only in IDLE or POLY with
+  no table candidate staged (either may also start after the channel entered FAULT),
 * no ``clear`` goes out in the cycle a trip of its channel rises,
 * the APB rules (ready and error only in the access phase and never in reset, stable address and data
   while waiting), the window request handshake and the interrupt level.
@@ -183,28 +216,50 @@ Unit bench
 ``dv/unit/control`` runs both units in ``hdp_control_tb`` against Python models of the three engines,
 the ingress (one valid sample per cycle, tags and flips a fixed delay later) and the two windows. The
 capture model ends its job with CAPTURE_ABORT when its channel trips, as the capture unit does. The
-channel count is set with ``CONTROL_CHANNELS`` (default 4) and each count builds in its own folder.
+solver model returns the status and EP that the test gives it and decides ``ep_rose`` and
+``ep_close`` as the solver does, from the job's baseline and history and from VERIFY_MARGIN,
+VERIFY_FLOOR and CONV_THRESHOLD (softfloat arithmetic). A test can force either flag. The TDD flag of
+the ingress model is low for the first 64 of every 256 samples. The channel count is set with
+``CONTROL_CHANNELS`` (default 4) and each count builds in its own folder.
 
 .. code-block:: sh
 
    make test BENCHES=dv/unit/control
    make test BENCHES=dv/unit/control SIM=verilator CONTROL_CHANNELS=8
 
-=========================  ===========================================================================
-Test                       Checks
-=========================  ===========================================================================
-test_registers             reset values, read-only and unmapped addresses, clamps, pulse port
-test_windows               wait states, window writes and refused accesses with PSLVERR
-test_bringup_and_rollback  lease, check order, VERIFY steps and baseline, rollback, STALE_CAPTURE
-test_convergence           three rounds, EP of the previous kept version, LMS refused
-test_solve_outcomes        SINGULAR, rollback by SOLVE to IDLE, CAPTURE_ABORT, ALIGN_RANGE
-test_errors_and_queue      BAD_CHANNEL, every BAD_COMMAND field, LATE, TIMEOUT, overflow, full FIFO
-test_fault                 trip in a capture and in a commit, FAULT refusals, CLEAR
-test_lease_interleave      every channel interleaved, lease timeout, queued command keeps the lease
-test_same_cycle_records    two commits flipping in one cycle, lower channel first (two or more channels)
-test_reset_midway          reset with commands queued and running, nothing comes back
-test_reset_in_access       reset in the completion cycle of a read
-=========================  ===========================================================================
+============================  ========================================================================
+Test                          Checks
+============================  ========================================================================
+test_registers                reset values, read-only and unmapped addresses, clamps, VERIFY_FLOOR,
+                              pulse port
+test_windows                  wait states, window writes and refused accesses with PSLVERR
+test_bringup_and_rollback     lease, check order, VERIFY steps and baseline, rollback, STALE_CAPTURE
+test_convergence              three rounds, EP of the previous kept version, LMS job fields, CLEAR
+test_solve_outcomes           SINGULAR, rollback by SOLVE to IDLE, CAPTURE_ABORT, ALIGN_RANGE
+test_errors_and_queue         BAD_CHANNEL, every BAD_COMMAND field, LATE, TIMEOUT, overflow, full FIFO
+test_fault                    trip in a capture and in a commit, FAULT refusals, CLEAR
+test_lease_interleave         every channel interleaved, lease timeout, queued command keeps the lease
+test_same_cycle_records       two commits flipping in one cycle, lower channel first (two or more
+                              channels)
+test_reset_midway             reset with commands queued and running, nothing comes back
+test_reset_in_access          reset in the completion cycle of a read
+test_table_flow               LMS, table commits at next_tdd, sample and now, POLY to TABLE, rollback
+                              to POLY, table rounds to TRACKING and back, a table commit measured by
+                              LMS, LMS rollback, SOLVE refused in TABLE, TRACKING and with a table
+                              candidate, CLEAR in TRACKING
+test_lms_refusals             every LMS refusal in check order, STATE with a polynomial candidate,
+                              refusals keep the lease and verify nothing, table TIMEOUT, a failed LMS
+                              drops the table candidate
+test_lms_verifies_polynomial  LMS that measures an unverified polynomial commit: converged flag,
+                              rollback; a trip in TABLE
+test_lms_fault                trip during LMS, lease held until the solver's ``done``, waiting channel
+                              served after it
+test_verify_floor             VERIFY_FLOOR in the rise test of VERIFY and SOLVE, EP exactly at the
+                              limit kept
+============================  ========================================================================
+
+With ``CONTROL_CHANNELS=1`` test_same_cycle_records is reported as skipped, because it needs two
+channel slots.
 
 Proofs
 ~~~~~~
@@ -228,9 +283,11 @@ Task         Method                      Properties
                                          agree with its pointers, and at most one held record is taken a cycle
 ===========  ==========================  ====================================================================
 
-The ``queue`` proof states the whole queue content (each entry's number is its slot's dispatch
-number plus the count of older entries of that slot), which makes it 1-inductive. The ``system``
-environment keeps WAIT_TIMEOUT and LEASE_TIMEOUT below 4, the sample index and the EP at zero and
-argument B below 256, because these only steer single commands. The bounded depth is set by the
+The ``queue`` proof states the whole queue content (each entry's number is its slot's dispatch number
+plus the count of older entries of that slot), which makes it 1-inductive. The ``system`` environment
+keeps WAIT_TIMEOUT and LEASE_TIMEOUT below 4, the sample index and the EP at zero and argument B below
+256, because these only steer single commands. Its thresholds, VERIFY_MARGIN and VERIFY_FLOOR are zero
+and the solver's flags are free. Twelve cycles cannot reach a converged channel, so LMS jobs and the
+table states are covered by the checker and the unit bench only. The bounded depth is set by the
 solver time, which roughly triples with every further cycle. That the FIFO hands records out in the
 order they were written is checked by the unit bench and not by a proof.

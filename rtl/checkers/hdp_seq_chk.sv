@@ -37,6 +37,10 @@ module hdp_seq_chk
     input logic [NUM_CHANNELS-1:0] clear,
     input logic [NUM_CHANNELS-1:0] plim_trip,
 
+    input hdp_chan_status_t [NUM_CHANNELS-1:0] status,
+    input logic             [NUM_CHANNELS-1:0] poly_staged,
+    input logic             [NUM_CHANNELS-1:0] lut_staged,
+
     input logic     [ENGINES-1:0] job_req,
     input logic     [ENGINES-1:0] job_ready,
     input hdp_job_t [ENGINES-1:0] job
@@ -144,6 +148,27 @@ module hdp_seq_chk
     assert property (clear[c] |-> !(plim_trip[c] && !$past(plim_trip[c])));
   end
 
+  // CANDIDATES AND SOLVER JOBS
+  // A job may start in FAULT, because a request is never withdrawn once raised.
+  for (genvar c = 0; c < NUM_CHANNELS; c++) begin : g_stage
+    logic solver_start;
+    hdp_chan_state_e state;
+
+    assign solver_start = job_req[ENGINE_SOLVE] && job_ready[ENGINE_SOLVE] &&
+        job[ENGINE_SOLVE].channel == CHANNEL_W'(c);
+    assign state = status[c].state;
+
+    a_one_candidate :
+    assert property (!(poly_staged[c] && lut_staged[c]));
+    a_lms_allowed :
+    assert property (solver_start && job[ENGINE_SOLVE].kind == JOB_LMS |->
+                     !poly_staged[c] && (state inside {CH_TABLE, CH_TRACKING, CH_FAULT} ||
+                                         (state == CH_POLY && status[c].converged)));
+    a_solve_allowed :
+    assert property (solver_start && job[ENGINE_SOLVE].kind == JOB_SOLVE |->
+                     !lut_staged[c] && state inside {CH_IDLE, CH_POLY, CH_FAULT});
+  end
+
 endmodule
 
 bind hdp_seq hdp_seq_chk #(
@@ -175,6 +200,9 @@ bind hdp_seq hdp_seq_chk #(
     .armed(bank.armed),
     .clear(bank.clear),
     .plim_trip(plim_trip),
+    .status(cmd.status),
+    .poly_staged(cmd.poly_staged),
+    .lut_staged(cmd.lut_staged),
     .job_req({solve_job.req, align_job.req, cap_job.req}),
     .job_ready({solve_job.ready, align_job.ready, cap_job.ready}),
     .job({solve_job.job, align_job.job, cap_job.job})

@@ -46,6 +46,7 @@ module hdp_control_tb
     output logic [        3*7-1:0] eng_win,
     output logic [            2:0] eng_mode,
     output logic [        3*6-1:0] eng_exponent,
+    output logic [        3*8-1:0] eng_sweeps,
     output logic [            2:0] eng_verify,
     output logic [     3*FP_W-1:0] eng_ep_base,
     output logic [     3*FP_W-1:0] eng_ep_prev,
@@ -78,6 +79,9 @@ module hdp_control_tb
     output logic [                      31:0] pulse_data,
     output logic [                      31:0] glob_wait_timeout,
     output logic [                      31:0] glob_lease_timeout,
+    output logic [                  FP_W-1:0] glob_conv_threshold,
+    output logic [                  FP_W-1:0] glob_verify_margin,
+    output logic [                  FP_W-1:0] glob_verify_floor,
     output logic [              CAP_ADDR_W:0] glob_corr_len,
     output logic [       16*NUM_CHANNELS-1:0] chan_settle,
     output logic [CFR_WIN_W*NUM_CHANNELS-1:0] chan_cfr_window,
@@ -168,6 +172,7 @@ module hdp_control_tb
     assign eng_win[7*e+:7] = job[e].job.win;
     assign eng_mode[e] = job[e].job.mode;
     assign eng_exponent[6*e+:6] = job[e].job.exponent;
+    assign eng_sweeps[8*e+:8] = job[e].job.sweeps;
     assign eng_verify[e] = job[e].verify;
     assign eng_ep_base[FP_W*e+:FP_W] = job[e].ep_base;
     assign eng_ep_prev[FP_W*e+:FP_W] = job[e].ep_prev;
@@ -209,6 +214,9 @@ module hdp_control_tb
   assign pulse_data = pulse_wr.data;
   assign glob_wait_timeout = cfg.glob.wait_timeout;
   assign glob_lease_timeout = cfg.glob.lease_timeout;
+  assign glob_conv_threshold = cfg.glob.conv_threshold;
+  assign glob_verify_margin = cfg.glob.verify_margin;
+  assign glob_verify_floor = cfg.glob.verify_floor;
   assign glob_corr_len = cfg.glob.align_corr_len;
 
 endmodule

@@ -4,6 +4,8 @@ import os
 import struct
 
 import cocotb
+import pytest
+import softfloatpy as sf
 from cocotb.clock import Clock
 from cocotb.triggers import ClockCycles, ReadOnly, RisingEdge
 
@@ -22,6 +24,7 @@ ID, BUILD, CMD_WORD0, CMD_WORD1 = 0x000, 0x004, 0x010, 0x014
 QUEUE_STATUS, COMPLETION, IRQ_STATUS, IRQ_ENABLE = 0x018, 0x01C, 0x020, 0x024
 CONV_THRESHOLD, SINGULAR_THRESHOLD, VERIFY_MARGIN = 0x030, 0x034, 0x038
 WAIT_TIMEOUT, LEASE_TIMEOUT, ALIGN_CORR_LEN, ALIGN_MIN_PEAK = 0x03C, 0x040, 0x044, 0x048
+VERIFY_FLOOR = 0x04C
 CH_STATUS, CH_EP, CH_SNAP_STATUS, CH_SNAP_EP = 0x00, 0x04, 0x08, 0x0C
 CH_LOOP_DELAY, CH_SETTLE, CH_CFR_THRESHOLD, CH_CFR_WINDOW = 0x10, 0x14, 0x18, 0x1C
 CH_PULSE_ADDR, CH_PULSE_DATA, CH_PLIM_THRESHOLD, CH_PLIM_CONFIG = 0x20, 0x24, 0x28, 0x2C
@@ -42,6 +45,31 @@ def f32(value):
     return struct.unpack("<I", struct.pack("<f", value))[0]
 
 
+def f32_value(bits):
+    return struct.unpack("<f", struct.pack("<I", bits))[0]
+
+
+def soft(bits):
+    return sf.Float32.from_bytes(bits.to_bytes(4, "big"))
+
+
+def hard(value):
+    return int.from_bytes(value.to_bytes(), "big")
+
+
+def rise_limit(base, margin, floor):
+    """The solver's rise limit, fma(base, margin, base) + floor in binary32."""
+    return hard(sf.f32_add(sf.f32_mul_add(soft(base), soft(margin), soft(base)), soft(floor)))
+
+
+def ep_rose(ep, base, margin, floor):
+    return f32_value(ep) > f32_value(rise_limit(base, margin, floor))
+
+
+def ep_close(ep, previous, threshold):
+    return abs(f32_value(hard(sf.f32_sub(soft(ep), soft(previous))))) < f32_value(threshold)
+
+
 def as_int(signal):
     """Signal value with unknown bits read as zero, for fields that are don't-care."""
     text = str(signal.value)
@@ -53,14 +81,20 @@ def field(signal, low, width):
 
 
 class Engines:
-    """Capture, alignment and solver with scripted results: (status, ep, rose, close, cycles)."""
+    """Capture, alignment and solver with scripted results: (status, ep, rose, close, cycles).
+
+    The solver decides rose and close from the EP it is given, the job's baseline and history and
+    the registers, as the solver does, unless the test forces them.
+    """
 
     def __init__(self, dut):
         self.dut = dut
         self.script = {CAPTURE_ENGINE: [], ALIGN_ENGINE: [], SOLVE_ENGINE: []}
         self.jobs = []
+        self.cycle = 0
+        self.abort_cycles = 0  # cycles a solver job runs on after its abort
 
-    def queue(self, engine, status="OK", ep=0.0, rose=0, close=0, cycles=10):
+    def queue(self, engine, status="OK", ep=0.0, rose=None, close=None, cycles=10):
         self.script[engine].append((status, ep, rose, close, cycles))
 
     def accept(self, engine):
@@ -71,19 +105,31 @@ class Engines:
                    trig=field(d.eng_trig, engine, 1), win=field(d.eng_win, 7 * engine, 7),
                    mode=field(d.eng_mode, engine, 1),
                    exponent=field(d.eng_exponent, 6 * engine, 6),
+                   sweeps=field(d.eng_sweeps, 8 * engine, 8),
                    verify=field(d.eng_verify, engine, 1),
                    ep_base=field(d.eng_ep_base, 32 * engine, 32),
                    ep_prev=field(d.eng_ep_prev, 32 * engine, 32),
-                   ep_prev_valid=field(d.eng_ep_prev_valid, engine, 1))
+                   ep_prev_valid=field(d.eng_ep_prev_valid, engine, 1),
+                   accepted=self.cycle, done=None)
         self.jobs.append(job)
-        result = self.script[engine].pop(0) if self.script[engine] else ("OK", 0.0, 0, 0, 10)
-        return [job, result, result[4]]
+        status, ep, rose, close, cycles = (self.script[engine].pop(0) if self.script[engine]
+                                           else ("OK", 0.0, None, None, 10))
+        if engine == SOLVE_ENGINE:
+            if rose is None:
+                rose = job["verify"] and ep_rose(f32(ep), job["ep_base"],
+                                                 as_int(d.glob_verify_margin),
+                                                 as_int(d.glob_verify_floor))
+            if close is None:
+                close = job["ep_prev_valid"] and ep_close(f32(ep), job["ep_prev"],
+                                                          as_int(d.glob_conv_threshold))
+        return [job, (status, ep, int(bool(rose)), int(bool(close)), cycles), cycles]
 
     async def run(self):
         d = self.dut
         running = [None, None, None]
         while True:
             await ReadOnly()
+            self.cycle += 1
             if not as_int(d.rst_n):
                 running = [None, None, None]
             request = as_int(d.eng_req)
@@ -98,14 +144,15 @@ class Engines:
                         accepted |= 1 << engine
                     continue
                 running[engine][2] -= 1
-                if (abort >> engine) & 1:
+                if (abort >> engine) & 1 and running[engine][1][0] != "FAULT":
                     running[engine][1] = ("FAULT", 0.0, 0, 0, 0)
-                    running[engine][2] = 0
+                    running[engine][2] = self.abort_cycles if engine == SOLVE_ENGINE else 0
                 elif engine == CAPTURE_ENGINE and (trip >> running[engine][0]["channel"]) & 1:
                     # the capture sees the trip itself, before the abort
                     running[engine][1] = ("CAPTURE_ABORT", 0.0, 0, 0, 0)
                     running[engine][2] = 0
                 if running[engine][2] <= 0:
+                    running[engine][0]["done"] = self.cycle
                     finished.append((engine, running[engine][1]))
                     running[engine] = None
             await RisingEdge(d.clk)
@@ -124,7 +171,13 @@ class Engines:
 
 
 class Ingress:
-    """Sample counters, commit tags and bank flips of every channel, one valid sample a cycle."""
+    """Sample counters, commit tags and bank flips of every channel, one valid sample a cycle.
+
+    The TDD flag of sample i is low for the first TDD_LOW samples of every TDD_PERIOD.
+    """
+
+    TDD_PERIOD = 256
+    TDD_LOW = 64
 
     def __init__(self, dut, channels):
         self.dut = dut
@@ -135,6 +188,11 @@ class Ingress:
         self.arms = []
         self.clears = []
         self.flips = []
+        self.tags = []
+
+    @classmethod
+    def tdd_rise(cls, index):
+        return index % cls.TDD_PERIOD == cls.TDD_LOW
 
     async def run(self):
         d = self.dut
@@ -164,11 +222,13 @@ class Ingress:
                     self.arms.append((c, dict(armed[c])))
                 elif armed[c] is not None:
                     due = armed[c]["at"] == 0 or (
-                        armed[c]["at"] == 1 and self.sample_index[c] == armed[c]["sample"])
+                        armed[c]["at"] == 1 and self.sample_index[c] == armed[c]["sample"]) or (
+                        armed[c]["at"] == 2 and self.tdd_rise(self.sample_index[c]))
                     if (disarm >> c) & 1:
                         armed[c] = None
                     elif due and not self.tag_blocked[c]:
                         tags |= 1 << c
+                        self.tags.append((c, self.sample_index[c], armed[c]["at"]))
                         pending.append((cycle + self.swap_delay, c, armed[c]["lut"],
                                         armed[c]["poly"]))
                         armed[c] = None
@@ -351,7 +411,8 @@ async def test_registers(dut):
     for addr, value in [(CONV_THRESHOLD, 0x3A800000), (SINGULAR_THRESHOLD, 0x37800000),
                         (VERIFY_MARGIN, 0x3E800000), (WAIT_TIMEOUT, 0x00100000),
                         (LEASE_TIMEOUT, 0x00010000), (ALIGN_CORR_LEN, 256),
-                        (ALIGN_MIN_PEAK, 0x3F000000), (QUEUE_STATUS, 0), (COMPLETION, 0),
+                        (ALIGN_MIN_PEAK, 0x3F000000), (VERIFY_FLOOR, 0), (QUEUE_STATUS, 0),
+                        (COMPLETION, 0),
                         (IRQ_STATUS, 0), (IRQ_ENABLE, 0), (CMD_WORD0, 0)]:
         assert await env.read(addr) == value, hex(addr)
     for c in range(n):
@@ -381,6 +442,11 @@ async def test_registers(dut):
     assert int(dut.glob_lease_timeout.value) == 77
     await env.write(ALIGN_CORR_LEN, 1000)
     assert await env.read(ALIGN_CORR_LEN) == 1000
+    await env.write(VERIFY_FLOOR, 0xBF812345)
+    assert await env.read(VERIFY_FLOOR) == 0xBF812345
+    assert int(dut.glob_verify_floor.value) == 0xBF812345
+    assert await env.read(VERIFY_MARGIN) == 0x3E800000
+    assert await env.read(ALIGN_MIN_PEAK) == 0x3F000000
     await env.write(chan(n - 1, CH_SETTLE), 0xFFFF1234)
     assert await env.read(chan(n - 1, CH_SETTLE)) == 0x1234
     assert field(dut.chan_settle, 16 * (n - 1), 16) == 0x1234
@@ -535,9 +601,17 @@ async def test_convergence(dut):
         s = await env.status(ch)
         assert (s["converged"], s["round"]) == (converged, number), (number, s)
 
-    # LMS passes every check and is refused because table adaptation is not built
-    await env.run("LMS", ch, 6, LMS_ARG, 4, expect="BAD_COMMAND")
+    # the converged channel adapts its table on the last VERIFY capture
+    engines.queue(SOLVE_ENGINE, ep=0.0502)
+    await env.run("LMS", ch, 6, LMS_ARG, 4, expect="OK")
+    job = engines.jobs[-1]
+    assert (job["kind"], job["len"], job["exponent"], job["sweeps"]) == (JOBS["LMS"], 512, 9, 4), job
+    assert (job["verify"], job["ep_prev_valid"]) == (0, 0), job
+    s = await env.status(ch)
+    assert (s["state"], s["round"], s["converged"], s["lut"], s["lease"]) == (
+        STATES["POLY"], 3, 1, 1, 0), s
     await env.run("CLEAR", ch, 7, expect="OK")
+    assert (await env.status(ch))["lut"] == 0
     await env.run("LMS", ch, 8, LMS_ARG, 4, expect="NOT_CONVERGED")
 
 
@@ -789,6 +863,9 @@ async def test_lease_interleave(dut):
 
 @cocotb.test(skip=int(os.environ.get("CONTROL_CHANNELS", "4")) < 2)
 async def test_same_cycle_records(dut):
+    # A test picked by name runs even when marked skip, so the build is checked here as well.
+    if len(dut.plim_trip) < 2:
+        pytest.skip("two channel slots are needed")
     env = await bench(dut)
     ingress = env.ingress
     await env.stage_polynomial(1)
