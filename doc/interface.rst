@@ -352,7 +352,10 @@ measured.
   Three rounds of CAPTURE, ALIGN, SOLVE, COMMIT and VERIFY therefore give the test two chances. The
   version that identity commits (version 0 after reset or CLEAR) never gets an EP. A SOLVE that ends
   with SINGULAR records the EP it measured for the active version but does not run the test, so it
-  never changes the converged flag.
+  never changes the converged flag. An LMS in POLY that measures an unverified polynomial commit runs
+  the polynomial test as SOLVE would. When that test clears the converged flag the LMS still completes
+  and stages its table, because its checks were made at dispatch, and a later LMS in POLY completes
+  with NOT_CONVERGED. The converged flag does not change in TABLE and TRACKING.
 * Table convergence. Every kept table version gets one EP in the same way, and the same test on
   successive kept table versions moves TABLE to TRACKING when it passes and TRACKING to TABLE when it
   fails. Table version 0, the identity table that the polynomial rounds ran with, never gets an EP, so
