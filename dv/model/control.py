@@ -2,6 +2,11 @@ import struct
 from dataclasses import dataclass, field
 from enum import IntEnum
 
+import softfloatpy as sf
+
+from .build import STAGE_LUT, STAGE_POLY
+from .lms import adapt, identity_words, lms_samples
+
 # ENCODINGS
 
 
@@ -58,7 +63,6 @@ ALIGN_WIN_MAX = 64
 QUEUE_DEPTH = 16
 COMPL_DEPTH = 16
 COMMIT_AHEAD_MAX = 1 << 24
-TABLE_ADAPTATION_BUILT = False
 
 
 def f32_bits(value):
@@ -195,6 +199,7 @@ GLOBAL_REGS = [
     Reg("LEASE_TIMEOUT", 0x040, "RW", 0x00010000),
     Reg("ALIGN_CORR_LEN", 0x044, "RW", 256, 0x1FFF),
     Reg("ALIGN_MIN_PEAK", 0x048, "RW", 0x3F000000),
+    Reg("VERIFY_FLOOR", 0x04C, "RW", 0),
 ]
 
 CHANNEL_REGS = [
@@ -326,6 +331,8 @@ def decode_status(word):
 
 # SEQUENCER MODEL
 
+UNKNOWN = "unknown"  # a table whose contents the model was not given the samples for
+
 
 @dataclass
 class Outcome:
@@ -340,6 +347,7 @@ class Outcome:
     singular: bool = False
     commit: str = "ok"  # ok, timeout
     fault: bool = False  # power limit trips while the command runs
+    aligned: tuple = None  # x_al I, Q and y~ I, Q of the capture an LMS adapts from
 
 
 @dataclass
@@ -356,9 +364,14 @@ class ChannelState:
     lut_version: int = 0
     shadow_previous: bool = False
     unverified: bool = False
+    unverified_stage: int = STAGE_POLY
     unverified_baseline: float = 0.0
     unverified_prev_state: State = State.IDLE
     kept_eps: dict = field(default_factory=dict)
+    kept_table_eps: dict = field(default_factory=dict)
+    lut_banks: list = field(default_factory=lambda: [None, None])  # None while the identity flag is set
+    lut_select: int = 0
+    last_lms: object = None
     ep: float = 0.0
     snap_status: int = 0
     snap_ep: float = 0.0
@@ -381,16 +394,22 @@ class Buffer:
     versions: tuple = None
 
 
+def f32(value):
+    return sf.Float32.from_float(float(value))
+
+
 class ControlModel:
-    """Transaction-level model of dispatch checks, channel states, EP rules and the lease.
+    """Transaction-level model of dispatch checks, channel states, EP rules, the lease and the gain table.
 
     Commands are executed one at a time in the order of the channel's completions; the caller
     interleaves channels as it likes because the rules of one channel only meet those of another
     through the capture buffer."""
 
-    def __init__(self, channels=4, verify_margin=0.25, conv_threshold=2.0 ** -10):
+    def __init__(self, channels=4, verify_margin=0.25, conv_threshold=2.0 ** -10, nodes=32, verify_floor=0.0):
         self.channels = channels
+        self.nodes = nodes
         self.verify_margin = verify_margin
+        self.verify_floor = verify_floor
         self.conv_threshold = conv_threshold
         self.reset()
 
@@ -415,13 +434,28 @@ class ControlModel:
         b = self.buffer
         return b.valid and b.channel == ch
 
+    # Gain-table copies
+
+    def table_copy(self, ch, active=True):
+        """Binary32 (re, im) words of a table copy as the window reads them, or UNKNOWN."""
+        c = self.chan[ch]
+        bank = c.lut_banks[c.lut_select if active else 1 - c.lut_select]
+        if bank is None:
+            return identity_words(self.nodes)
+        return bank
+
     # EP, verification and convergence
+
+    def rise_limit(self, baseline):
+        """fma(baseline, VERIFY_MARGIN, baseline) + VERIFY_FLOOR in binary32."""
+        limit = sf.f32_mul_add(f32(baseline), f32(self.verify_margin), f32(baseline))
+        return sf.f32_add(limit, f32(self.verify_floor)).to_float()
 
     def _measure(self, c, ep):
         """First EP of a capture: verification of an unverified commit, then convergence."""
         c.ep = ep
         if c.unverified:
-            if ep > c.unverified_baseline * (1.0 + self.verify_margin):
+            if ep > self.rise_limit(c.unverified_baseline):
                 self._rollback(c)
                 return True
             c.unverified = False
@@ -430,15 +464,29 @@ class ControlModel:
             c.kept_eps[version] = ep
             if version - 1 in c.kept_eps and version - 1 > 0:
                 c.converged = abs(ep - c.kept_eps[version - 1]) < self.conv_threshold
+        version = c.lut_version
+        if version > 0 and version not in c.kept_table_eps:
+            c.kept_table_eps[version] = ep
+            if version - 1 in c.kept_table_eps:
+                close = abs(ep - c.kept_table_eps[version - 1]) < self.conv_threshold
+                if c.state == State.TABLE and close:
+                    c.state = State.TRACKING
+                elif c.state == State.TRACKING and not close:
+                    c.state = State.TABLE
         return False
 
     def _rollback(self, c):
         c.unverified = False
         c.shadow_previous = False
-        c.poly_version -= 1
-        c.round -= 1
+        if c.unverified_stage == STAGE_LUT:
+            c.kept_table_eps.pop(c.lut_version, None)
+            c.lut_version -= 1
+            c.lut_select ^= 1
+        else:
+            c.kept_eps.pop(c.poly_version, None)
+            c.poly_version -= 1
+            c.round -= 1
         c.state = c.unverified_prev_state
-        c.kept_eps.pop(c.poly_version + 1, None)
         self._end_lease(c.channel)
 
     # Dispatch
@@ -451,6 +499,8 @@ class ControlModel:
         c = self.chan[cmd.channel]
         if cmd.op == Op.SOLVE:
             c.poly_staged = False
+        if cmd.op == Op.LMS:
+            c.lut_staged = False
         if not fields_ok(cmd):
             return Status.BAD_COMMAND
         if c.state == State.FAULT and cmd.op not in (Op.STATUS, Op.CLEAR):
@@ -498,6 +548,10 @@ class ControlModel:
         c.last_win = cmd.arg & 0x7F
         return self._align(c, o)
 
+    def capture_usable(self, ch):
+        """True when a SOLVE or LMS of the channel would find an aligned capture of its active versions."""
+        return self._fit_checks(self.chan[ch]) is None
+
     def _fit_checks(self, c):
         if not self._has_capture(c.channel):
             return Status.NO_CAPTURE
@@ -531,9 +585,22 @@ class ControlModel:
         failed = self._fit_checks(c)
         if failed is not None:
             return failed
-        if not TABLE_ADAPTATION_BUILT:
-            return Status.BAD_COMMAND
-        raise NotImplementedError("table adaptation")
+        if self._measure(c, o.ep):
+            return Status.ROLLED_BACK
+        self._end_lease(c.channel)
+        start = self.table_copy(c.channel)
+        if o.aligned is None or start == UNKNOWN:
+            c.last_lms = None
+            table = UNKNOWN
+        else:
+            samples = lms_samples(*o.aligned, self.nodes)
+            c.last_lms = adapt(samples, start, cmd.arg >> 8 & 0x3F, cmd.param & 0xFF)
+            table = c.last_lms.table
+        c.lut_banks[1 - c.lut_select] = table
+        c.lut_staged = True
+        c.shadow_previous = False
+        c.staged_baseline = o.ep
+        return Status.OK
 
     def _do_commit(self, c, cmd, o, next_index=None):
         if not (c.poly_staged or c.lut_staged):
@@ -542,17 +609,19 @@ class ControlModel:
             return Status.LATE
         if o.commit != "ok":
             return Status.TIMEOUT
+        c.unverified_prev_state = c.state
         if c.poly_staged:
-            c.unverified_prev_state = c.state
             c.poly_staged = False
             c.poly_version += 1
             c.round += 1
+            c.unverified_stage = STAGE_POLY
             if c.state == State.IDLE:
                 c.state = State.POLY
         else:
-            c.unverified_prev_state = c.state
             c.lut_staged = False
             c.lut_version += 1
+            c.lut_select ^= 1
+            c.unverified_stage = STAGE_LUT
             if c.state == State.POLY:
                 c.state = State.TABLE
         c.shadow_previous = True
@@ -589,6 +658,7 @@ class ControlModel:
         self.chan[ch].last_win = c.last_win
         self.chan[ch].snap_status = c.snap_status
         self.chan[ch].snap_ep = c.snap_ep
+        self.chan[ch].lut_select = c.lut_select
         self._end_lease(ch)
         if self.buffer.channel == ch:
             self.buffer.valid = False

@@ -1,3 +1,5 @@
+import struct
+
 import numpy as np
 
 
@@ -38,3 +40,22 @@ def unpack_iq(word, channels):
         i[c] = wrap(lane & 0xFFFF, 16)
         q[c] = wrap(lane >> 16, 16)
     return i, q
+
+
+# BINARY32 TO TABLE FORMAT
+
+BINARY32_EXP = 0x7F800000
+BINARY32_FRAC = 0x007FFFFF
+
+
+def binary32_to_coef(word, width=18, scale=15):
+    """Times 2^scale, nearest even, saturated to width bits; infinity saturates and NaN gives zero."""
+    word &= 0xFFFFFFFF
+    top = (1 << (width - 1)) - 1
+    negative = bool(word >> 31)
+    if (word & BINARY32_EXP) == BINARY32_EXP:
+        if word & BINARY32_FRAC:
+            return 0
+        return -top - 1 if negative else top
+    value = round(struct.unpack("<f", struct.pack("<I", word))[0] * (1 << scale))
+    return max(-top - 1, min(top, value))

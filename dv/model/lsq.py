@@ -2,6 +2,9 @@ from math import factorial
 
 import numpy as np
 
+from .build import FRAC_ONE
+from .lms import adapt_float
+
 # ORTHOGONAL BASIS
 
 
@@ -157,3 +160,43 @@ class IlaLoop:
 
     def output(self, x):
         return self.pa_block(actuator(x, self.coefs, self.order, self.depth))
+
+
+# GAIN TABLE AHEAD OF THE POLYNOMIAL
+
+
+def table_position(x, nodes):
+    """Left node and fraction (one = 1.0) of every sample on a table of the given nodes."""
+    r = np.minimum(np.abs(x), 1.0) * (nodes - 1)
+    index = np.minimum(np.floor(r).astype(int), nodes - 2)
+    return index, r - index
+
+
+def gain_table(x, table):
+    index, frac = table_position(x, len(table))
+    return x * (table[index] * (1.0 - frac) + table[index + 1] * frac)
+
+
+class JointLoop(IlaLoop):
+    """Polynomial rounds by ILA with the table at unity, then LMS rounds of the table with the polynomial frozen."""
+
+    def __init__(self, pa_block, order=5, depth=3, lam=2.0 ** -20, capture=1024, nodes=32):
+        super().__init__(pa_block, order, depth, lam, capture)
+        self.table = np.ones(nodes, dtype=complex)
+        self.table_eps = []
+
+    def actuate(self, x):
+        return actuator(gain_table(x, self.table), self.coefs, self.order, self.depth)
+
+    def table_round(self, x, mu, sweeps, start=0):
+        y = self.pa_block(self.actuate(x))
+        window = slice(start, start + self.capture)
+        xs, ys = x[window], y[window]
+        y_tilde = ys * normalise(xs, ys)
+        self.table_eps.append(error_power(xs, y_tilde))
+        index, frac = table_position(xs, len(self.table))
+        self.table = adapt_float(xs, xs - y_tilde, index, frac * FRAC_ONE, self.table, mu, sweeps)
+        return self.table
+
+    def output(self, x):
+        return self.pa_block(self.actuate(x))

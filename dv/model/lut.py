@@ -1,8 +1,9 @@
 import numpy as np
 
 from .build import COEF_ONE, FRAC_ONE
-from .mag import envelope
 from .fixed import round_shift, saturate
+from .lms import table_nodes
+from .mag import envelope
 
 
 class BankedTable:
@@ -112,3 +113,8 @@ def identity_table(taps, nodes, tap0_one=True):
     if tap0_one:
         table[0, :, 0] = COEF_ONE
     return table
+
+
+def bank_from_binary32(words):
+    """Gain-table bank from the solver's binary32 node words (re, im), converted as the solver writes them."""
+    return table_nodes(words)[np.newaxis]

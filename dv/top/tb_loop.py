@@ -4,13 +4,14 @@ import cocotb
 import numpy as np
 from cocotb.triggers import FallingEdge
 
-from model import pa, signals
+from model import align, control, lms, pa, signals
 
 LAT_TAP = 1 + 88  # input to the reference tap
 LAT_TAP_TO_OUT = 14 + 17 + 4 + 1  # reference tap to tx_out
 BLOCK = 32
 TB_DELAY = 160  # tx_out to the observation input, at least BLOCK
 LOOP_DELAY = LAT_TAP_TO_OUT + TB_DELAY + pa.FractionalDelay.CENTRE
+LAT_PORT = LAT_TAP + LAT_TAP_TO_OUT  # s_axis_tx to tx_out
 
 
 def as_int(handle):
@@ -190,3 +191,256 @@ async def configure_channels(bench, loop_delay=LOOP_DELAY, settle=128):
     for c in range(bench.channels):
         await bench.write_reg("LOOP_DELAY", loop_delay, c)
         await bench.write_reg("SETTLE", settle, c)
+
+
+# CAPTURE MEMORIES
+
+
+def obs_memory_word(packed):
+    """ADC word {q[13:0], i[13:0]} as the observation memory holds it, each part sign-extended to 16 bits."""
+    i = packed & 0x3FFF
+    q = packed >> 14 & 0x3FFF
+    i |= 0xC000 if i & 0x2000 else 0
+    q |= 0xC000 if q & 0x2000 else 0
+    return q << 16 | i
+
+
+async def read_capture(bench, loop, channel, length, since=0, loop_delay=LOOP_DELAY, checks=24, seed=0):
+    """Both capture memories of the channel's last capture as a model.align.CaptureImage.
+
+    The words are rebuilt from the loop records, placed by the first 16 reference words, and a spread of
+    words of each memory is read back through the window to confirm them."""
+    width = length + control.CAP_MARGIN
+    head = [await bench.read(control.WIN_REF + 4 * a) for a in range(16)]
+    start = next((c for c in range(loop.cycle - width, since - 1, -1)
+                  if all(loop.reference_tap(channel, c + a) == head[a] for a in range(16))), None)
+    assert start is not None, f"ch{channel}: reference memory matches no run of the reference tap"
+    ref = [loop.reference_tap(channel, start + a) for a in range(width)]
+    obs = []
+    for a in range(width):
+        valid, tdest, data = loop.obs_sent[start + a + loop_delay]
+        assert valid and tdest == channel, f"ch{channel}: observation word {a} was not sent to this channel"
+        obs.append(obs_memory_word(data))
+    rng = np.random.default_rng(seed)
+    for a in sorted(rng.choice(width, checks, replace=False).tolist()) + [width - 1]:
+        seen = await bench.read(control.WIN_REF + 4 * a)
+        assert seen == ref[a], f"ch{channel}: reference word {a} reads {seen:#010x}, loop record {ref[a]:#010x}"
+        seen = await bench.read(control.WIN_OBS + 4 * a)
+        assert seen == obs[a], f"ch{channel}: observation word {a} reads {seen:#010x}, loop record {obs[a]:#010x}"
+    return align.CaptureImage.from_words(ref, obs, length), start
+
+
+# TDD
+
+
+def tdd_off(loop, channel, first, count):
+    """Holds the channel's TDD flag low for count cycles from loop cycle first."""
+    for k in range(first, first + count):
+        word = loop.tdd_override.get(k, loop.tdd_words[loop.input_index(k)])
+        loop.tdd_override[k] = word & ~(1 << channel)
+
+
+def output_lane(loop, channel, first, last):
+    """tx_out of one channel over loop cycles first .. last - 1, as {q, i} words."""
+    return [word >> (32 * channel) & 0xFFFFFFFF for word in loop.tx_raw[first:last]]
+
+
+# ONE CHANNEL UNDER FIRMWARE CONTROL
+
+
+class AdaptingChannel:
+    """Commands of one loop channel with the control model alongside.
+
+    The EP that decides a rollback is read from the channel, after it has been checked against the EP that
+    the model computes from the capture, because the solver's reciprocal is not specified bit for bit.
+    Table and EP mismatches are collected in errors so that a run reports all of them."""
+
+    EP_TOLERANCE = 1e-5  # relative, the solver's reciprocal and Newton steps against an exact quotient
+
+    def __init__(self, bench, loop, model, channel, corr_len=256, min_peak=0x3F000000):
+        self.bench = bench
+        self.loop = loop
+        self.model = model
+        self.ch = channel
+        self.corr_len = corr_len
+        self.min_peak = min_peak
+        self.aligned = None
+        self.errors = []
+        self.lms_cycles = []
+        self.last_tdd_gap = None
+        self.capture_pushed = 0
+        self.log = bench.log
+
+    def _expect(self, cmd, record, expected):
+        assert record.status == expected, (f"ch{self.ch} {control.Op(cmd.op).name}: seen "
+                                           f"{control.Status(record.status).name}, model {control.Status(expected).name}")
+
+    async def step(self, cmd, outcome=None, timeout_cycles=400000, next_index=None):
+        if cmd.op in (control.Op.CAPTURE, control.Op.VERIFY):
+            self.capture_pushed = self.loop.cycle
+        record = await self.bench.run(cmd, timeout_cycles)
+        outcome = outcome or control.Outcome()
+        if cmd.op in (control.Op.SOLVE, control.Op.VERIFY, control.Op.LMS):
+            outcome.ep = await self.bench.ep(self.ch)
+        expected = self.model.execute(cmd, outcome, next_index)
+        self._expect(cmd, record, expected)
+        return record
+
+    # Capture buffer
+
+    async def observe(self):
+        """Reads the channel's capture and aligns it with the model, for the EP check and the next LMS."""
+        c = self.model.chan[self.ch]
+        length = c.last_capture[0]
+        image, start = await read_capture(self.bench, self.loop, self.ch, length, self.capture_pushed)
+        result = align.align(image, c.last_win, self.corr_len, self.min_peak)
+        assert result.status == align.ALIGN_OK, f"ch{self.ch}: the model finds no alignment of the capture"
+        self.aligned = align.stream(image, result)
+        self.log.info(f"ch{self.ch} capture at loop cycle {start}: lag {result.lag}, fraction {result.coarse} "
+                      f"then {result.mu}, gain {result.gain}, EP {align.error_power(*self.aligned):.3e}")
+        return result
+
+    def fail(self, message):
+        self.log.error(message)
+        self.errors.append(message)
+
+    def check_ep(self, label, ep):
+        expected = align.error_power(*self.aligned)
+        if abs(ep - expected) > self.EP_TOLERANCE * expected:
+            self.fail(f"{label}: EP {ep:.6e}, model {expected:.6e}")
+
+    # Rounds
+
+    async def poly_round(self, length, win=64, at=control.At.NOW):
+        await self.step(control.capture(self.ch, length, trig_tdd=True))
+        await self.step(control.align(self.ch, win))
+        await self.step(control.solve(self.ch))
+        await self.commit(at)
+        return await self.verify()
+
+    async def verify(self):
+        record = await self.step(control.verify(self.ch))
+        if record.status in (control.Status.OK, control.Status.ROLLED_BACK):
+            await self.observe()
+            self.check_ep("VERIFY", await self.bench.ep(self.ch))
+        return record
+
+    async def lms(self, mu_exp, sweeps, label="LMS"):
+        """LMS on the capture in the buffer: status, EP, cycles and the staged table against the model."""
+        cmd = control.lms(self.ch, mu_exp, sweeps)
+        start = self.bench.cycle
+        await self.bench.push(cmd)
+        while (await self.bench.queue_status())[1] < 1:
+            await self.bench.cycles(16)
+        cycles = self.bench.cycle - start
+        record = await self.bench.pop()
+        assert record is not None and record.tag == cmd.tag, f"ch{self.ch} LMS record {record}"
+        ep = await self.bench.ep(self.ch)
+        expected = self.model.execute(cmd, control.Outcome(ep=ep, aligned=self.aligned))
+        self._expect(cmd, record, expected)
+        self.log.info(f"{label}: mu 2^-{mu_exp}, {sweeps} sweeps, {control.Status(expected).name} "
+                      f"{cycles} cycles after the push, EP {ep:.3e}")
+        if expected in (control.Status.OK, control.Status.ROLLED_BACK):
+            self.check_ep(label, ep)
+        if expected == control.Status.OK:
+            self.lms_cycles.append(cycles)
+            await self.check_tables(label, mu_exp, sweeps)
+        return record, cycles
+
+    async def commit(self, at=control.At.NOW, sample=0, next_index=None, tdd_gap=64):
+        """COMMIT; with next_tdd a TDD-off period is placed once the commit is armed."""
+        c = self.model.chan[self.ch]
+        cmd = control.commit(self.ch, at, sample)
+        if at != control.At.NEXT_TDD or not (c.poly_staged or c.lut_staged):
+            return await self.step(cmd, next_index=next_index)
+        await self.bench.push(cmd)
+        for _ in range(100):
+            if (await self.bench.channel_status(self.ch))["armed"]:
+                break
+            await self.bench.cycles(16)
+        else:
+            raise AssertionError(f"ch{self.ch}: COMMIT next_tdd never armed")
+        gap = self.loop.cycle + 32
+        tdd_off(self.loop, self.ch, gap, tdd_gap)
+        self.last_tdd_gap = (gap, gap + tdd_gap)
+        record = (await self.bench.collect(1, 20000, poll=16))[0]
+        assert record.tag == cmd.tag, f"ch{self.ch} COMMIT record {record}"
+        self._expect(cmd, record, self.model.execute(cmd))
+        return record
+
+    async def table_words(self, offset):
+        base = control.WIN_COEF + control.WIN_COEF_STRIDE * self.ch + offset
+        words = [await self.bench.read(base + 4 * w) for w in range(2 * self.model.nodes)]
+        return list(zip(words[0::2], words[1::2]))
+
+    async def check_tables(self, label, mu_exp, sweeps):
+        seen = {}
+        for name, offset, active in (("active", control.COEF_LUT_ACTIVE, True),
+                                     ("shadow", control.COEF_LUT_SHADOW, False)):
+            expected = self.model.table_copy(self.ch, active)
+            seen[name] = await self.table_words(offset)
+            if expected == control.UNKNOWN:
+                continue
+            wrong = [k for k in range(len(seen[name])) if seen[name][k] != tuple(expected[k])]
+            if wrong:
+                k = wrong[0]
+                self.fail(f"{label}: {len(wrong)} of {len(seen[name])} nodes of the {name} table copy differ, "
+                          f"first node {k}: {seen[name][k][0]:#010x} {seen[name][k][1]:#010x}, "
+                          f"model {expected[k][0]:#010x} {expected[k][1]:#010x}")
+
+        # Once the tables have parted, the step alone is judged from the block's own active table
+        if seen["active"] != [tuple(w) for w in self.model.table_copy(self.ch)]:
+            samples = lms.lms_samples(*self.aligned, self.model.nodes)
+            alone = lms.adapt(samples, seen["active"], mu_exp, sweeps).table
+            verdict = "equals" if [tuple(w) for w in alone] == seen["shadow"] else "differs from"
+            self.log.info(f"{label}: from the block's active table the model's LMS {verdict} the block's shadow")
+
+    async def check_status(self):
+        await self.step(control.status(self.ch))
+        seen = await self.bench.read_reg("SNAP_STATUS", self.ch)
+        expected = self.model.chan[self.ch].snap_status
+        assert seen == expected, (f"ch{self.ch} SNAP_STATUS {control.decode_status(seen)}, "
+                                  f"model {control.decode_status(expected)}")
+        snap_ep = control.bits_f32(await self.bench.read_reg("SNAP_EP", self.ch))
+        assert snap_ep == self.model.chan[self.ch].snap_ep, (f"ch{self.ch} SNAP_EP {snap_ep:.6e}, "
+                                                            f"model {self.model.chan[self.ch].snap_ep:.6e}")
+        return control.decode_status(seen)
+
+    async def poly_coefs(self):
+        count = self.bench.order * self.bench.depth
+        base = control.WIN_COEF + control.WIN_COEF_STRIDE * self.ch + control.COEF_POLY_ACTIVE
+        words = [await self.bench.read(base + 4 * w) for w in range(2 * count)]
+        values = [control.bits_f32(w) for w in words]
+        return np.array(values[0::2]) + 1j * np.array(values[1::2])
+
+
+# HELPERS OF THE TABLE TESTS
+
+
+async def start_loop(bench, settle_cycles=9000):
+    await bench.start()
+    loop = qam_loop(bench)
+    loop.start()
+    await configure_channels(bench)
+    await wait_loop(bench, loop, settle_cycles)
+    return loop
+
+
+async def wait_loop(bench, loop, cycle):
+    while loop.cycle < cycle:
+        await bench.cycles(1 if cycle - loop.cycle < 64 else 64)
+
+
+def input_word(loop, channel, cycle):
+    """{q, i} that an identity channel puts on tx_out for the sample presented in a loop cycle."""
+    row = loop.input_index(cycle)
+    tdd = loop.tdd_override.get(cycle, loop.tdd_words[row]) >> channel & 1
+    if not loop.source.valid[row, channel] or not tdd:
+        return 0
+    return loop.words[row] >> (32 * channel) & 0xFFFFFFFF
+
+
+def outputs_by_row(loop, channel, first, last):
+    """tx_out words of one channel over loop cycles first .. last - 1, keyed by the source row they came from."""
+    words = output_lane(loop, channel, first, last)
+    return {loop.input_index(k - LAT_PORT): w for k, w in zip(range(first, last), words)}

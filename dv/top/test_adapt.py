@@ -92,6 +92,7 @@ async def test_three_rounds(dut):
     model_aclr.append(model_window(0, loop.cycle - 8192))
     cycles = []
     kept = []
+    rolled_back = []
     for round_number in range(1, 4):
         # CAPTURE to commit-ready
         commands = [control.capture(ch, CAPTURE_LEN, trig_tdd=True), control.align(ch, 64), control.solve(ch, 20)]
@@ -109,25 +110,29 @@ async def test_three_rounds(dut):
 
         target = loop.cycle + 3000
         await chan.step(control.commit(ch, At.SAMPLE, target), next_index=loop.cycle)
-        await chan.step(control.verify(ch))
+        record = await chan.step(control.verify(ch))
+        if record.status == Status.ROLLED_BACK:
+            rolled_back.append(round_number)
         status = await chan.check_status()
         assert status["state"] == control.State.POLY, status
         kept.append(status["round"])
         await wait_cycles(bench, loop, 8192 + 200)
         first = max(target + 200, loop.cycle - 8192)
         aclr.append(measure_aclr(loop, ch, first))
-        model_aclr.append(model_window(status["round"], first))
+        model_aclr.append(model_window(round_number, first))
         bench.log.info(f"round {round_number}: {cycles[-1]} cycles to commit-ready, {kept[-1]} rounds kept, "
                        f"ACLR {aclr[-1]:.1f} dB (model {model_aclr[-1]:.1f} dB), EP {await bench.ep(ch):.3e}")
 
     bench.log.info(f"ACLR without predistortion {aclr[0]:.1f} dB (model {model_aclr[0]:.1f} dB)")
     errors = []
+    if rolled_back:
+        errors.append(f"VERIFY rolled back round {rolled_back}, every round must be kept")
     if max(cycles) >= ROUND_BUDGET:
         errors.append(f"CAPTURE to commit-ready {cycles} cycles, budget {ROUND_BUDGET}")
     if aclr[3] - aclr[0] < ACLR_GAIN_MIN:
         errors.append(f"ACLR improved {aclr[3] - aclr[0]:.1f} dB, target {ACLR_GAIN_MIN} dB")
     if abs(aclr[3] - model_aclr[3]) > ACLR_MODEL_TOLERANCE:
-        errors.append(f"ACLR {aclr[3]:.1f} dB after three rounds ({kept[-1]} kept), model {model_aclr[3]:.1f} dB")
+        errors.append(f"ACLR {aclr[3]:.1f} dB after three rounds, model {model_aclr[3]:.1f} dB after three rounds")
     if not model.chan[ch].converged:
         errors.append("model did not converge in three rounds")
     assert not errors, "; ".join(errors)
