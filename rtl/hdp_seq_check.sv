@@ -31,6 +31,7 @@ module hdp_seq_check
   localparam logic [CAP_LEN_W-1:0] LEN_MIN = CAP_LEN_W'(CAP_LEN_MIN);
   localparam logic [CAP_LEN_W-1:0] LEN_MAX = CAP_LEN_W'(CAP_LEN_MAX);
   localparam logic [6:0] WIN_MAX = 7'(ALIGN_WIN_MAX);
+  localparam logic [5:0] MU_EXPONENT_MIN = 6'd4;  // mu of 2^-4 is the largest stable step
   localparam logic [5:0] MU_EXPONENT_MAX = 6'(LMS_MU_EXP_MAX);
 
   // COMMAND FIELDS
@@ -60,7 +61,7 @@ module hdp_seq_check
       OP_ALIGN: field_bad = (arg_win == '0) || (arg_win > WIN_MAX);
       OP_SOLVE: field_bad = (arg_stage != STAGE_POLY) || (arg_exponent == '0);
       OP_LMS:
-      field_bad = (arg_stage != STAGE_LUT) || (arg_exponent == '0) ||
+      field_bad = (arg_stage != STAGE_LUT) || (arg_exponent < MU_EXPONENT_MIN) ||
           (arg_exponent > MU_EXPONENT_MAX) || (arg_sweeps == '0);
       OP_COMMIT: field_bad = (arg_at == 2'd3);
       OP_VERIFY, OP_STATUS, OP_CLEAR: field_bad = 1'b0;

@@ -194,6 +194,7 @@ module hdp_seq_slot
   logic job_finished;
   logic measured;
   logic rose;
+  logic unaligned_rollback;
   logic tag_drop;
   logic flips_done;
   logic finish;
@@ -208,6 +209,7 @@ module hdp_seq_slot
   assign job_finished = (phase_q == PH_JOB) && job_done && !fault_now;
   assign measured = (job_q.kind inside {JOB_SOLVE, JOB_LMS, JOB_EP}) && (job_status != ST_FAULT);
   assign rose = measured && verify && job_ep_rose;
+  assign unaligned_rollback = (opcode == OP_VERIFY) && verify && (job_status == ST_ALIGN_RANGE);
   assign tag_drop = (phase_q == PH_TAG) && !tag_issued &&
       (fault_now || (!rollback_q && timer_q == '0));
   assign flips_done = (phase_q == PH_FLIP) && !(lut_wait_q && !lut_swapped) &&
@@ -271,8 +273,12 @@ module hdp_seq_slot
                 next_ep  = (opcode == OP_VERIFY);
                 finish   = !next_ep;
               end else begin
+                // A bank whose recapture cannot be aligned is not kept on air, so VERIFY rolls an
+                // unverified commit back as it would on a rise.
                 align_failed = 1'b1;
-                finish = 1'b1;
+                start_rollback = unaligned_rollback;
+                lease_release = unaligned_rollback;
+                finish = !unaligned_rollback;
                 finish_status = job_status;
               end
             end

@@ -136,6 +136,7 @@
 #define HDP_SOLVE_TWO_PASS         (1u << 4)
 #define HDP_EXPONENT(e)            (((e) & 0x3Fu) << 8)   /* lambda or mu = 2^-e */
 #define HDP_LAMBDA_EXPONENT_MAX    63u
+#define HDP_MU_EXPONENT_MIN        4u
 #define HDP_MU_EXPONENT_MAX        31u
 #define HDP_AT_NOW                 0u
 #define HDP_AT_SAMPLE              1u

@@ -51,9 +51,12 @@ DONE        holding the completion record until it is written
 
 The LATE check and the ``arm`` pulse fall in the same cycle and use the ``sample_index`` of that cycle,
 so the next valid sample is exactly the one the check counted from. A rollback is an ``at = now`` arm
-of the stage of the unverified commit and has no timeout. ``disarm`` is driven in the cycle the timeout
-or a fault is decided, and only when ``tag_issued`` is low in that cycle. The ingress ignores a firing
-in a disarm cycle, so a tag seen with the disarm is always followed to its flips.
+of the stage of the unverified commit and has no timeout. It starts from the JOB phase in two cases:
+the EP job of VERIFY, SOLVE or LMS reports a rise, or the alignment job of VERIFY ends with ALIGN_RANGE
+while the channel has an unverified commit. In the second case no EP job is issued and the live EP
+keeps its value. ``disarm`` is driven in the cycle the timeout or a fault is decided, and only when
+``tag_issued`` is low in that cycle. The ingress ignores a firing in a disarm cycle, so a tag seen with
+the disarm is always followed to its flips.
 
 The slot keeps the channel state: state, round, converged flag, shadow state of each stage (empty,
 staged, previous), version number of each stage, the staged baseline EP, the unverified commit (stage,
@@ -104,10 +107,21 @@ when the job ended with OK, because a SINGULAR fit ends before the solver's clos
 Table adaptation
 ~~~~~~~~~~~~~~~~
 
-LMS runs like SOLVE on the other stage. Once its checks pass it takes the lease if needed and issues
-``JOB_LMS`` with the mu exponent and sweeps of the command. With an unverified commit the solver
-measures it first, and a rise rolls that commit back and completes with ROLLED_BACK. An LMS that
-completes with OK stages the table candidate with the job's EP as baseline. Both end the lease.
+LMS runs like SOLVE on the other stage. The mu exponent is range checked with the other fields in
+``hdp_seq_check``, so an exponent out of range completes with BAD_COMMAND ahead of the FAULT and
+state checks. Once its checks pass the LMS takes the lease if needed and issues ``JOB_LMS`` with the mu
+exponent and sweeps of the command. With an unverified commit the solver measures it first, and a
+rise rolls that commit back and completes with ROLLED_BACK. An LMS that completes with OK stages the
+table candidate with the job's EP as baseline.
+
+The solver ends an LMS with SINGULAR when the adapted table is not finite or leaves the 18-bit range,
+and it then writes nothing. The slot treats this as a SOLVE that ends SINGULAR:
+
+* nothing is staged, and a table shadow that was previous stays previous,
+* the EP is live and, with an unverified commit, verifies it and becomes the EP of the kept version,
+* the convergence test of the stage is not applied, whatever ``ep_close`` says.
+
+OK, SINGULAR and ROLLED_BACK all end the lease.
 
 A COMMIT with the table candidate staged arms ``arm_lut`` alone, at ``now``, ``sample`` or
 ``next_tdd`` as for a polynomial. On the last flip the table version increments, POLY becomes TABLE,
@@ -162,16 +176,16 @@ We made these choices and ask for them to be folded into the interface specifica
   above ``NUM_CHANNELS`` reads zero without PSLVERR.
 * A failed SOLVE clears the staged polynomial flag whatever its status (also STATE, FAULT and
   NO_CAPTURE). A failed COMMIT (NOTHING_STAGED, LATE, TIMEOUT, FAULT) keeps the candidate staged.
-* A failed LMS clears the staged table flag whatever its status. A refused LMS does not verify an
-  unverified commit and does not end the lease.
-* An LMS that ends with OK or ROLLED_BACK ends the lease, and so does one that ends with any other
-  solver status except FAULT. The solver returns no other status for LMS.
+* A failed LMS clears the staged table flag whatever its status (also SINGULAR, which leaves the
+  candidate in the shadow bank unwritten). A refused LMS does not verify an unverified commit and does
+  not end the lease.
 * An LMS in POLY that measures an unverified polynomial commit updates the converged flag from that
   test. When the flag falls, the LMS still completes with OK and its table candidate can be committed,
   because the checks were passed at dispatch. A later LMS in POLY then completes with NOT_CONVERGED.
 * CAPTURE and ALIGN remember their settings for VERIFY once they pass their dispatch checks, whatever
   the result of their job. CLEAR keeps these settings.
-* An ALIGN_RANGE result keeps the capture and the lease and clears the aligned flag.
+* An ALIGN_RANGE result keeps the capture and the lease and clears the aligned flag. A VERIFY that
+  rolls back on ALIGN_RANGE clears the aligned flag as well and ends the lease.
 * CLEAR invalidates the capture of its channel, sets both version numbers to zero and sets the live EP
   to zero.
 * A trip seen while a command runs ends it with FAULT, also in the cycle the command would complete
@@ -203,6 +217,7 @@ The bound checkers ``hdp_seq_chk`` and ``hdp_regs_chk`` run in every simulation.
 * at most one channel holds the lease and only the owner starts buffer jobs,
 * an engine request holds its fields until accepted, and no solver job of a channel runs while its
   commit is armed,
+* an LMS job carries a mu exponent inside its field range,
 * a channel never holds two staged candidates, an LMS job starts only in POLY once converged, in
   TABLE or in TRACKING with no polynomial candidate staged, and a SOLVE job only in IDLE or POLY with
   no table candidate staged (either may also start after the channel entered FAULT),
@@ -256,10 +271,18 @@ test_lms_fault                trip during LMS, lease held until the solver's ``d
                               served after it
 test_verify_floor             VERIFY_FLOOR in the rise test of VERIFY and SOLVE, EP exactly at the
                               limit kept
+test_lms_mu_range             mu exponents 0 to 3 refused ahead of NOT_CONVERGED and FAULT, 4 accepted
+test_verify_align_range       ALIGN_RANGE in VERIFY rolls back an unverified polynomial commit (to
+                              IDLE) and table commit (to POLY and to TRACKING), and is returned as
+                              such after the commit is verified
+test_lms_singular             SINGULAR LMS in POLY and TABLE: nothing staged, previous shadow kept,
+                              lease ended, the commit verified with its EP but no table test, a staged
+                              candidate dropped
 ============================  ========================================================================
 
 With ``CONTROL_CHANNELS=1`` test_same_cycle_records is reported as skipped, because it needs two
-channel slots.
+channel slots. The table shadow state and the version numbers have no register, so test_lms_singular
+and test_verify_align_range read them from the slot by hierarchical reference.
 
 Proofs
 ~~~~~~

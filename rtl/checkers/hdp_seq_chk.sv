@@ -47,6 +47,7 @@ module hdp_seq_chk
 );
 
   localparam int unsigned ENGINE_SOLVE = 2;
+  localparam int unsigned MU_EXPONENT_MIN = 4;
 
   default clocking cb @(posedge clk);
   endclocking
@@ -149,6 +150,10 @@ module hdp_seq_chk
   end
 
   // CANDIDATES AND SOLVER JOBS
+  a_lms_exponent :
+  assert property (job_req[ENGINE_SOLVE] && job[ENGINE_SOLVE].kind == JOB_LMS |->
+                   32'(job[ENGINE_SOLVE].exponent) inside {[MU_EXPONENT_MIN : LMS_MU_EXP_MAX]});
+
   // A job may start in FAULT, because a request is never withdrawn once raised.
   for (genvar c = 0; c < NUM_CHANNELS; c++) begin : g_stage
     logic solver_start;

@@ -682,7 +682,8 @@ async def test_errors_and_queue(dut):
         await env.run("STATUS", field_value, 1, expect="BAD_CHANNEL")
     bad = [(0, 0, 0), (9, 0, 0), (15, 0, 0), (1, 63, 0), (1, 3961, 0), (2, 0, 0), (2, 65, 0),
            (3, 1 | 20 << 8, 0), (3, 0, 0), (3, 0x3F00 | 2, 0), (4, 0 | 9 << 8, 1),
-           (4, 1 | 32 << 8, 1), (4, 1 | 0 << 8, 1), (4, 1 | 9 << 8, 0), (5, 3, 0)]
+           (4, 1 | 32 << 8, 1), (4, 1 | 0 << 8, 1), (4, 1 | 3 << 8, 1), (4, 1 | 9 << 8, 0),
+           (5, 3, 0)]
     for opcode, arg, param in bad:
         assert await env.push(opcode, 0, 7, arg, param) == 0
         record = await env.record()

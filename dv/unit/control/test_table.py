@@ -368,3 +368,176 @@ async def test_verify_floor(dut):
     await env.run("SOLVE", ch, 9, LAMBDA, expect="ROLLED_BACK")
     s = await env.status(ch)
     assert (s["state"], s["round"], s["poly"]) == (STATES["POLY"], 1, 0), s
+
+
+SHADOW_EMPTY, SHADOW_STAGED, SHADOW_PREVIOUS = range(3)
+
+
+def slot_state(dut, ch):
+    """Shadow state of the table stage and the two version numbers, which no register shows."""
+    slot = dut.u_seq.g_slot[ch].u_slot
+    versions = int(slot.versions_q.value)
+    return dict(shadow_lut=int(slot.shadow_lut_q.value), poly_version=versions >> 8,
+                lut_version=versions & 0xFF)
+
+
+@cocotb.test()
+async def test_lms_mu_range(dut):
+    env = await bench(dut)
+    n = env.channels
+    ch = n - 1
+
+    # exponents 0 to 3 fail the field check ahead of the state checks, 4 passes it
+    if n < 8:
+        await env.run("LMS", n, 1, lms_arg(mu=3), 4, expect="BAD_CHANNEL")
+    for mu in range(4):
+        await env.run("LMS", ch, 2, lms_arg(mu=mu), 4, expect="BAD_COMMAND")
+    await env.run("LMS", ch, 3, lms_arg(mu=4), 4, expect="NOT_CONVERGED")
+
+    # on a converged channel the refusals keep the lease and stage nothing
+    await converge(env, ch)
+    jobs = len(env.engines.jobs)
+    for mu in range(4):
+        await env.run("LMS", ch, 4, lms_arg(mu=mu), 4, expect="BAD_COMMAND")
+    assert len(env.engines.jobs) == jobs
+    s = await env.status(ch)
+    assert (s["lut"], s["lease"], s["aligned"]) == (0, 1, 1), s
+    await lms(env, ch, 5, 0.0502, mu=4, sweeps=1)
+    assert (await env.status(ch))["lut"] == 1
+
+    # BAD_COMMAND comes before FAULT
+    dut.plim_trip.value = 1 << ch
+    await ClockCycles(dut.clk, 4)
+    await env.run("LMS", ch, 6, lms_arg(mu=3), 4, expect="BAD_COMMAND")
+    await env.run("LMS", ch, 7, lms_arg(mu=4), 4, expect="FAULT")
+    dut.plim_trip.value = 0
+    await env.run("CLEAR", ch, 8, expect="OK")
+
+
+@cocotb.test()
+async def test_verify_align_range(dut):
+    env = await bench(dut)
+    engines, ingress = env.engines, env.ingress
+    ch = min(1, env.channels - 1)
+
+    # an unverified polynomial commit whose recapture cannot be aligned is rolled back to IDLE
+    await env.stage_polynomial(ch, ep=0.4)
+    await env.run("COMMIT", ch, 1, 0, expect="OK")
+    arms = len(ingress.arms)
+    engines.queue(ALIGN_ENGINE, status="ALIGN_RANGE")
+    await env.run("VERIFY", ch, 2, expect="ROLLED_BACK")
+    kinds = [job["kind"] for job in engines.jobs[-2:]]
+    assert kinds == [JOBS["CAPTURE"], JOBS["ALIGN"]], kinds
+    assert len(ingress.arms) == arms + 1
+    assert ingress.arms[-1][1] == dict(at=0, sample=ingress.arms[-1][1]["sample"], lut=0, poly=1)
+    s = await env.status(ch)
+    assert (s["state"], s["round"], s["poly"], s["armed"], s["lease"], s["aligned"]) == (
+        STATES["IDLE"], 0, 0, 0, 0, 0), s
+    assert slot_state(dut, ch)["poly_version"] == 0
+    assert await env.read(chan(ch, CH_EP)) == f32(0.4)
+    await env.run("VERIFY", ch, 3, expect="STATE")
+
+    # once the commit is verified, ALIGN_RANGE is returned as such and the lease is kept
+    await env.stage_polynomial(ch, ep=0.4)
+    await env.run("COMMIT", ch, 4, 0, expect="OK")
+    await verify(env, ch, 5, 0.3)
+    arms = len(ingress.arms)
+    engines.queue(ALIGN_ENGINE, status="ALIGN_RANGE")
+    await env.run("VERIFY", ch, 6, expect="ALIGN_RANGE")
+    assert len(ingress.arms) == arms
+    s = await env.status(ch)
+    assert (s["state"], s["round"], s["lease"], s["capture"], s["aligned"]) == (
+        STATES["POLY"], 1, 1, 1, 0), s
+    assert slot_state(dut, ch)["poly_version"] == 1
+
+    # an unverified first table commit goes the same way, back to POLY
+    await env.run("CLEAR", ch, 7, expect="OK")
+    await converge(env, ch)
+    await lms(env, ch, 8, 0.05)
+    await env.run("COMMIT", ch, 9, 0, expect="OK")
+    assert slot_state(dut, ch) == dict(shadow_lut=SHADOW_PREVIOUS, poly_version=3, lut_version=1)
+    engines.queue(ALIGN_ENGINE, status="ALIGN_RANGE")
+    await env.run("VERIFY", ch, 10, expect="ROLLED_BACK")
+    assert ingress.arms[-1][1] == dict(at=0, sample=ingress.arms[-1][1]["sample"], lut=1, poly=0)
+    s = await env.status(ch)
+    assert (s["state"], s["round"], s["converged"], s["lut"], s["lease"]) == (
+        STATES["POLY"], 3, 1, 0, 0), s
+    assert slot_state(dut, ch) == dict(shadow_lut=SHADOW_EMPTY, poly_version=3, lut_version=0)
+
+    # a later table commit rolled back from TRACKING returns to TRACKING
+    for fit, measured in [(0.05, 0.03), (0.0301, 0.0302)]:
+        await env.run("CAPTURE", ch, 11, 1024, 0, expect="OK")
+        await env.run("ALIGN", ch, 12, 16, expect="OK")
+        await lms(env, ch, 13, fit)
+        await env.run("COMMIT", ch, 14, 0, expect="OK")
+        await verify(env, ch, 15, measured)
+    assert (await env.status(ch))["state"] == STATES["TRACKING"]
+    await lms(env, ch, 16, 0.0303)
+    await env.run("COMMIT", ch, 17, 0, expect="OK")
+    assert slot_state(dut, ch)["lut_version"] == 3
+    engines.queue(ALIGN_ENGINE, status="ALIGN_RANGE")
+    await env.run("VERIFY", ch, 18, expect="ROLLED_BACK")
+    s = await env.status(ch)
+    assert (s["state"], s["round"], s["lut"], s["lease"]) == (STATES["TRACKING"], 3, 0, 0), s
+    assert slot_state(dut, ch) == dict(shadow_lut=SHADOW_EMPTY, poly_version=3, lut_version=2)
+    assert await env.read(chan(ch, CH_EP)) == f32(0.0303)
+
+
+@cocotb.test()
+async def test_lms_singular(dut):
+    env = await bench(dut)
+    engines, ingress = env.engines, env.ingress
+    ch = env.channels - 1
+    await converge(env, ch)
+
+    # a refused table in POLY stages nothing and ends the lease
+    engines.queue(SOLVE_ENGINE, status="SINGULAR", ep=0.0502)
+    await env.run("LMS", ch, 1, lms_arg(), 4, expect="SINGULAR")
+    assert engines.jobs[-1]["kind"] == JOBS["LMS"]
+    s = await env.status(ch)
+    assert (s["state"], s["lut"], s["lease"], s["capture"], s["aligned"]) == (
+        STATES["POLY"], 0, 0, 1, 1), s
+    assert slot_state(dut, ch)["shadow_lut"] == SHADOW_EMPTY
+    assert await env.read(chan(ch, CH_EP)) == f32(0.0502)
+
+    # table round one, kept by VERIFY
+    await lms(env, ch, 2, 0.05)
+    await env.run("COMMIT", ch, 3, 0, expect="OK")
+    await verify(env, ch, 4, 0.03)
+    assert (await env.status(ch))["state"] == STATES["TABLE"]
+
+    # round two is measured by an LMS that ends SINGULAR: kept, its EP recorded, no table test
+    await lms(env, ch, 5, 0.0301)
+    await env.run("COMMIT", ch, 6, 0, expect="OK")
+    await env.run("CAPTURE", ch, 7, 1024, 0, expect="OK")
+    await env.run("ALIGN", ch, 8, 16, expect="OK")
+    assert slot_state(dut, ch) == dict(shadow_lut=SHADOW_PREVIOUS, poly_version=3, lut_version=2)
+    arms = len(ingress.arms)
+    engines.queue(SOLVE_ENGINE, status="SINGULAR", ep=0.0302, close=1)
+    await env.run("LMS", ch, 9, lms_arg(), 4, expect="SINGULAR")
+    job = engines.jobs[-1]
+    assert (job["kind"], job["verify"], job["ep_base"], job["ep_prev_valid"], job["ep_prev"]) == (
+        JOBS["LMS"], 1, f32(0.0301), 1, f32(0.03)), job
+    assert len(ingress.arms) == arms
+    s = await env.status(ch)
+    assert (s["state"], s["lut"], s["lease"]) == (STATES["TABLE"], 0, 0), s
+    assert slot_state(dut, ch) == dict(shadow_lut=SHADOW_PREVIOUS, poly_version=3, lut_version=2)
+    assert await env.read(chan(ch, CH_EP)) == f32(0.0302)
+    await env.run("COMMIT", ch, 10, 0, expect="NOTHING_STAGED")
+
+    # the next LMS takes the lease again, finds round two verified and its EP kept
+    job = await lms(env, ch, 11, 0.0303)
+    assert job["verify"] == 0, job
+    await env.run("COMMIT", ch, 12, 0, expect="OK")
+    job = await verify(env, ch, 13, 0.0304)
+    assert (job["ep_prev_valid"], job["ep_prev"]) == (1, f32(0.0302)), job
+    assert (await env.status(ch))["state"] == STATES["TRACKING"]
+
+    # a refused table after a staged one drops the staged flag and writes nothing
+    await lms(env, ch, 14, 0.0305)
+    assert slot_state(dut, ch)["shadow_lut"] == SHADOW_STAGED
+    engines.queue(SOLVE_ENGINE, status="SINGULAR", ep=0.0306)
+    await env.run("LMS", ch, 15, lms_arg(), 4, expect="SINGULAR")
+    s = await env.status(ch)
+    assert (s["state"], s["lut"], s["lease"]) == (STATES["TRACKING"], 0, 0), s
+    await env.run("COMMIT", ch, 16, 0, expect="NOTHING_STAGED")
