@@ -84,6 +84,7 @@ package hdp_pkg;
   // TABLE ADAPTATION
   localparam int unsigned LMS_VALUE_W = 18;  // aligned stream values, Q15
   localparam int unsigned LMS_ERROR_W = LMS_VALUE_W + 1;
+  localparam int unsigned LMS_MU_EXP_MIN = 4;  // largest step that stays stable with the update delay
   localparam int unsigned LMS_MU_EXP_MAX = 31;
   localparam int unsigned LMS_BLOCK = 16;  // samples per LMS pass
   localparam int unsigned LMS_FRAME = 19;  // cycles per sample in the update loop

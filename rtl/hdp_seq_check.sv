@@ -31,7 +31,7 @@ module hdp_seq_check
   localparam logic [CAP_LEN_W-1:0] LEN_MIN = CAP_LEN_W'(CAP_LEN_MIN);
   localparam logic [CAP_LEN_W-1:0] LEN_MAX = CAP_LEN_W'(CAP_LEN_MAX);
   localparam logic [6:0] WIN_MAX = 7'(ALIGN_WIN_MAX);
-  localparam logic [5:0] MU_EXPONENT_MIN = 6'd4;  // mu of 2^-4 is the largest stable step
+  localparam logic [5:0] MU_EXPONENT_MIN = 6'(LMS_MU_EXP_MIN);
   localparam logic [5:0] MU_EXPONENT_MAX = 6'(LMS_MU_EXP_MAX);
 
   // COMMAND FIELDS

@@ -47,7 +47,7 @@ module hdp_seq_chk
 );
 
   localparam int unsigned ENGINE_SOLVE = 2;
-  localparam int unsigned MU_EXPONENT_MIN = 4;
+  localparam int unsigned MU_EXPONENT_MIN = LMS_MU_EXP_MIN;
 
   default clocking cb @(posedge clk);
   endclocking
