@@ -197,8 +197,9 @@ async def test_fault(dut):
     model.trip(ch)
 
     await run_batch(bench, model, [control.capture(ch, 256), control.align(ch, 8), control.solve(ch),
-                                   control.commit(ch), control.verify(ch), control.align(ch, 0),
-                                   Command(Op.STATUS, 8 + ch), control.status(ch)])
+                                   control.lms(ch), control.lms(ch, mu_exp=0), control.commit(ch),
+                                   control.verify(ch), control.align(ch, 0), Command(Op.STATUS, 8 + ch),
+                                   control.status(ch)])
     snap = control.decode_status(await bench.read_reg("SNAP_STATUS", ch))
     assert snap["state"] == control.State.FAULT and snap["fault"] == 1
 
