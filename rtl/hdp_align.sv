@@ -17,7 +17,8 @@ module hdp_align
     hdp_stream_if.slave  stream
 );
 
-  typedef enum logic [3:0] {
+  // Later states are appended, so that the encoding of the earlier ones stays as the benches see it.
+  typedef enum logic [4:0] {
     AL_IDLE,
     AL_SEARCH,
     AL_FINISH,
@@ -28,8 +29,21 @@ module hdp_align
     AL_GAIN_WAIT,
     AL_GAIN_RE,
     AL_GAIN_IM,
-    AL_STREAM
+    AL_STREAM,
+    AL_PROBE_LOAD,
+    AL_PROBE_RESIDUAL,
+    AL_VERTEX,
+    AL_VERTEX_SHIFT,
+    AL_VERTEX_SCALE,
+    AL_OFFSET
   } align_state_e;
+
+  typedef enum logic [1:0] {
+    PROBE_MINUS,
+    PROBE_CENTRE,
+    PROBE_PLUS,
+    PROBE_FINAL
+  } probe_e;
 
   localparam int unsigned A0 = ALIGN_LAGS + (FARROW_TAPS - 1);  // first analysis word
   localparam int unsigned STREAM_LEAD = MEMORY_DEPTH_MAX - 1;
@@ -39,6 +53,11 @@ module hdp_align
   localparam int unsigned GAIN_W = 18;
   localparam int unsigned GAIN_FRAC_SHIFT = 10;
   localparam int unsigned MU_MAX = 128;
+  localparam int unsigned PROBE_STEP = 32;  // fraction probes at the coarse fraction and +-1/8 sample
+  localparam int unsigned RESID_W = 88;
+  localparam int unsigned VERTEX_W = RESID_W + 2;
+  localparam int unsigned VERTEX_KEEP = 58;  // bits of the vertex quotient operands
+  localparam int unsigned SHIFT_W = 7;
   localparam int unsigned COUNT_W = CAP_LEN_W + 1;
   localparam longint THIRD_Q16 = 10923;  // 2^16 / 6 rounded
   localparam int unsigned READ_LATENCY = 2;  // capture memory read port, req to rvalid
@@ -54,6 +73,7 @@ module hdp_align
   /* verilator lint_on UNUSEDSIGNAL */
   logic [6:0] win_q;
   logic [CAP_LEN_W-1:0] corr_len_q;
+  logic [CAP_LEN_W-1:0] length_q;
   logic [7:0] seq_q;
 
   // read sequencer
@@ -97,6 +117,24 @@ module hdp_align
   logic signed [COV_W-1:0] cov_zero;
   logic signed [COV_W-1:0] cov_plus;
 
+  // fraction probes
+  probe_e probe_q;
+  logic signed [9:0] coarse_q;
+  logic signed [9:0] fraction_q;  // fraction of the weights, the final mu after the job
+  logic [RESID_W-1:0] residual_q[3];
+  logic probe_load;
+  logic probe_valid;
+  logic [RESID_W-1:0] probe_residual;
+  logic signed [VERTEX_W-1:0] vertex_num_q;
+  logic signed [VERTEX_W-1:0] vertex_den_q;
+  logic [VERTEX_W-1:0] vertex_num_abs;
+  logic [SHIFT_W-1:0] vertex_shift_q;
+  logic [VERTEX_KEEP-1:0] scaled_num_q;
+  logic [VERTEX_KEEP-1:0] scaled_den_q;
+  logic signed [6:0] offset;
+  logic signed [9:0] coarse_magnitude;
+  logic signed [9:0] coarse_fraction;
+
   // divider
   logic div_start;
   logic [71:0] div_numerator;
@@ -108,7 +146,6 @@ module hdp_align
 
   // stored alignment
   logic signed [7:0] lag_q;
-  logic signed [8:0] mu_q;
   logic base_shift_q;  // base b = n + 1 for a negative fraction
   logic [8:0] u_q;
   logic [3:0][17:0] weight_q;
@@ -128,6 +165,7 @@ module hdp_align
   logic signed [45:0] sum_c_re;
   logic signed [45:0] sum_c_im;
   logic [39:0] sum_e;
+  logic [47:0] sum_s;
 
   logic accept;
   logic job_running;  // an ALIGN job, not a stream
@@ -202,8 +240,9 @@ module hdp_align
   );
 
   hdp_align_peak #(
-      .LAGS (LAGS),
-      .COV_W(COV_W)
+      .LAGS(LAGS),
+      .COV_W(COV_W),
+      .RESID_W(RESID_W)
   ) u_peak (
       .clk(clk),
       .rst_n(rst_n),
@@ -226,7 +265,14 @@ module hdp_align
       .best_lag(peak_lag),
       .cov_minus(cov_minus),
       .cov_zero(cov_zero),
-      .cov_plus(cov_plus)
+      .cov_plus(cov_plus),
+      .probe_load(probe_load),
+      .probe_s(sum_s),
+      .probe_e(sum_e),
+      .probe_c_re(sum_c_re),
+      .probe_c_im(sum_c_im),
+      .probe_valid(probe_valid),
+      .probe_residual(probe_residual)
   );
 
   assign peak_load = (state_q == AL_SEARCH) && sums_pending_q && peak_ready;
@@ -238,6 +284,24 @@ module hdp_align
                        (outstanding_q == 2'd1 && read_last && search_reads_q && peak_ready &&
                         !sums_pending_q));
   assign peak_finish = (state_q == AL_FINISH) && peak_ready;
+  assign probe_load = (state_q == AL_PROBE_LOAD) && peak_ready;
+
+  // FRACTION REFINEMENT
+  // The residual S E - |C|^2 of a probe is E times the squared error left after the best complex
+  // gain, so its parabola through the three probes has its vertex at the best fraction. The
+  // operands are cut to VERTEX_KEEP bits by one common shift to fit the shared divider.
+  assign vertex_num_abs = vertex_num_q < 0 ? -vertex_num_q : vertex_num_q;
+
+  function automatic logic [SHIFT_W-1:0] vertex_length(input logic [VERTEX_W-1:0] value);
+    vertex_length = '0;
+    for (int i = 0; i < VERTEX_W; i++) begin
+      if (value[i]) vertex_length = SHIFT_W'(i + 1);
+    end
+  endfunction
+
+  assign offset = (div_quotient >= 17'(PROBE_STEP)) ? 7'(PROBE_STEP) : 7'(div_quotient);
+  assign coarse_magnitude = (div_quotient >= 17'(MU_MAX)) ? 10'(MU_MAX) : 10'(div_quotient);
+  assign coarse_fraction = negative_q ? -coarse_magnitude : coarse_magnitude;
 
   // DIVIDER
   assign cov_difference = (COV_W + 2)'(cov_plus) - (COV_W + 2)'(cov_minus);
@@ -259,7 +323,7 @@ module hdp_align
   );
 
   assign div_start = !div_busy_q && !div_done &&
-                     (state_q inside {AL_FRACTION, AL_GAIN_RE, AL_GAIN_IM});
+                     (state_q inside {AL_FRACTION, AL_OFFSET, AL_GAIN_RE, AL_GAIN_IM});
 
   assign numerator_abs = numerator_q < 0 ? -numerator_q : numerator_q;
   assign c_re_abs = sum_c_re < 0 ? -sum_c_re : sum_c_re;
@@ -273,13 +337,19 @@ module hdp_align
         div_numerator   = 72'(numerator_abs) << 8;
         div_denominator = 64'(denominator_q);
       end
+      AL_OFFSET: begin
+        div_numerator   = (72'(scaled_num_q) << $clog2(PROBE_STEP)) + 72'(scaled_den_q);
+        div_denominator = 64'(scaled_den_q) << 1;
+      end
+      // The gain quotient is rounded, because a truncated gain added about 5% to the EP of a
+      // converged channel.
       AL_GAIN_RE: begin
-        div_numerator   = 72'(c_re_abs) << GAIN_FRAC_SHIFT;
-        div_denominator = 64'(sum_e);
+        div_numerator   = (72'(c_re_abs) << (GAIN_FRAC_SHIFT + 1)) + 72'(sum_e);
+        div_denominator = 64'(sum_e) << 1;
       end
       AL_GAIN_IM: begin
-        div_numerator   = 72'(c_im_abs) << GAIN_FRAC_SHIFT;
-        div_denominator = 64'(sum_e);
+        div_numerator   = (72'(c_im_abs) << (GAIN_FRAC_SHIFT + 1)) + 72'(sum_e);
+        div_denominator = 64'(sum_e) << 1;
       end
       default: ;
     endcase
@@ -324,6 +394,7 @@ module hdp_align
             channel_q <= job.job.channel;
             win_q <= job.job.win;
             corr_len_q <= corr_len;
+            length_q <= capmem.buf_len;
             aligned_q <= 1'b0;
             if (!buffer_ok) begin
               job.done   <= 1'b1;
@@ -392,7 +463,9 @@ module hdp_align
               job.status <= ST_ALIGN_RANGE;
               state_q <= AL_IDLE;
             end else if (cov_curvature <= 0) begin
-              mu_q <= '0;
+              coarse_q <= '0;
+              fraction_q <= -10'(PROBE_STEP);
+              probe_q <= PROBE_MINUS;
               state_q <= AL_WEIGHTS;
               weight_step_q <= '0;
             end else begin
@@ -403,18 +476,15 @@ module hdp_align
 
         AL_FRACTION: begin
           if (div_done) begin
-            if (div_quotient >= 17'(MU_MAX)) mu_q <= negative_q ? -9'sd128 : 9'sd128;
-            else
-              mu_q <= negative_q ? -$signed(
-                  {1'b0, div_quotient[7:0]}
-              ) : $signed(
-                  {1'b0, div_quotient[7:0]}
-              );
+            coarse_q <= coarse_fraction;
+            fraction_q <= coarse_fraction - 10'(PROBE_STEP);
+            probe_q <= PROBE_MINUS;
             weight_step_q <= '0;
             state_q <= AL_WEIGHTS;
           end
         end
 
+        // The probes run over the correlation length, the final gain pass over the whole capture.
         AL_WEIGHTS: begin
           weight_step_q <= weight_step_q + 1'b1;
           if (weight_step_q == 3'd4) begin
@@ -422,7 +492,8 @@ module hdp_align
             search_reads_q <= 1'b0;
             gain_reads_q <= 1'b1;
             read_index_q <= '0;
-            read_total_q <= COUNT_W'(corr_len_q) + COUNT_W'(WARM + LAT_MPOLY);
+            read_total_q <= (probe_q == PROBE_FINAL ? COUNT_W'(length_q) : COUNT_W'(corr_len_q)) +
+                            COUNT_W'(WARM + LAT_MPOLY);
             output_from_q <= COUNT_W'(WARM + LAT_MPOLY);
             ref_base_q <= address_t'(A0) + address_t'(base_shift_q) + 1 - address_t'(WARM);
             obs_base_q <= address_t'(A0) + address_t'(lag_q) - address_t'(WARM + LAT_MPOLY);
@@ -430,8 +501,73 @@ module hdp_align
           end
         end
 
+        AL_PROBE_LOAD: if (probe_load) state_q <= AL_PROBE_RESIDUAL;
+
+        AL_PROBE_RESIDUAL: begin
+          if (probe_valid) begin
+            residual_q[probe_q] <= probe_residual;
+            weight_step_q <= '0;
+            if (probe_q == PROBE_PLUS) begin
+              state_q <= AL_VERTEX;
+            end else begin
+              probe_q <= probe_e'(probe_q + 1'b1);
+              fraction_q <= fraction_q + 10'(PROBE_STEP);
+              state_q <= AL_WEIGHTS;
+            end
+          end
+        end
+
+        AL_VERTEX: begin
+          vertex_num_q <= VERTEX_W'(residual_q[PROBE_MINUS]) - VERTEX_W'(residual_q[PROBE_PLUS]);
+          vertex_den_q <= VERTEX_W'(residual_q[PROBE_MINUS]) + VERTEX_W'(residual_q[PROBE_PLUS]) -
+                          (VERTEX_W'(residual_q[PROBE_CENTRE]) << 1);
+          state_q <= AL_VERTEX_SHIFT;
+        end
+
+        AL_VERTEX_SHIFT: begin
+          if (vertex_length(vertex_num_abs | vertex_den_q) > SHIFT_W'(VERTEX_KEEP)) begin
+            vertex_shift_q <= vertex_length(vertex_num_abs | vertex_den_q) - SHIFT_W'(VERTEX_KEEP);
+          end else begin
+            vertex_shift_q <= '0;
+          end
+          state_q <= AL_VERTEX_SCALE;
+        end
+
+        // Without curvature the probe of least residual wins, the centre on a tie.
+        AL_VERTEX_SCALE: begin
+          scaled_num_q <= VERTEX_KEEP'(vertex_num_abs >> vertex_shift_q);
+          scaled_den_q <= VERTEX_KEEP'(vertex_den_q >>> vertex_shift_q);
+          negative_q <= vertex_num_q < 0;
+          probe_q <= PROBE_FINAL;
+          if (vertex_den_q <= 0) begin
+            if (residual_q[PROBE_CENTRE] <= residual_q[PROBE_MINUS] &&
+                residual_q[PROBE_CENTRE] <= residual_q[PROBE_PLUS]) begin
+              fraction_q <= coarse_q;
+            end else if (residual_q[PROBE_MINUS] <= residual_q[PROBE_PLUS]) begin
+              fraction_q <= coarse_q - 10'(PROBE_STEP);
+            end else begin
+              fraction_q <= coarse_q + 10'(PROBE_STEP);
+            end
+            state_q <= AL_WEIGHTS;
+          end else if ((vertex_den_q >>> vertex_shift_q) == 0) begin
+            fraction_q <= vertex_num_q < 0 ? coarse_q - 10'(PROBE_STEP) : coarse_q + 10'(PROBE_STEP);
+            state_q <= AL_WEIGHTS;
+          end else begin
+            state_q <= AL_OFFSET;
+          end
+        end
+
+        AL_OFFSET: begin
+          if (div_done) begin
+            fraction_q <= negative_q ? coarse_q - 10'(offset) : coarse_q + 10'(offset);
+            state_q <= AL_WEIGHTS;
+          end
+        end
+
         AL_GAIN_WAIT: begin
-          if (gain_sums_valid) begin
+          if (gain_sums_valid && probe_q != PROBE_FINAL) begin
+            state_q <= AL_PROBE_LOAD;
+          end else if (gain_sums_valid) begin
             if (sum_e == '0) begin
               job.done <= 1'b1;
               job.status <= ST_ALIGN_RANGE;
@@ -490,8 +626,8 @@ module hdp_align
     if (state_q == AL_WEIGHTS) begin
       case (weight_step_q)
         3'd0: begin
-          base_shift_q <= mu_q < 0;
-          u_q <= mu_q < 0 ? 9'(10'(mu_q) + 10'sd256) : mu_q;
+          base_shift_q <= fraction_q < 0;
+          u_q <= fraction_q < 0 ? 9'(fraction_q + 10'sd256) : 9'(fraction_q);
         end
         3'd1: begin
           pair_q[0] <= u_wide * (u_wide - 32'sd256);
@@ -543,7 +679,8 @@ module hdp_align
       .sums_valid(gain_sums_valid),
       .sum_c_re(sum_c_re),
       .sum_c_im(sum_c_im),
-      .sum_e(sum_e)
+      .sum_e(sum_e),
+      .sum_s(sum_s)
   );
 
 endmodule

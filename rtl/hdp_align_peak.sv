@@ -1,9 +1,10 @@
-// Normalised correlation peak over the lags of the delay search, and the acceptance test.
+// Normalised correlation peak of the delay search, its acceptance test, and fraction residuals.
 module hdp_align_peak
   import hdp_pkg::*;
 #(
-    parameter int unsigned LAGS  = ALIGN_LAGS_PER_PASS,
-    parameter int unsigned COV_W = 58
+    parameter int unsigned LAGS = ALIGN_LAGS_PER_PASS,
+    parameter int unsigned COV_W = 58,
+    parameter int unsigned RESID_W = 88
 ) (
     input logic clk,
     input logic rst_n,
@@ -33,7 +34,16 @@ module hdp_align_peak
     output logic signed [      7:0] best_lag,
     output logic signed [COV_W-1:0] cov_minus,
     output logic signed [COV_W-1:0] cov_zero,
-    output logic signed [COV_W-1:0] cov_plus
+    output logic signed [COV_W-1:0] cov_plus,
+
+    // residual S E - |C|^2 of one fraction probe, while the search is idle
+    input  logic                      probe_load,
+    input  logic        [       47:0] probe_s,
+    input  logic        [       39:0] probe_e,
+    input  logic signed [       45:0] probe_c_re,
+    input  logic signed [       45:0] probe_c_im,
+    output logic                      probe_valid,    // pulse
+    output logic        [RESID_W-1:0] probe_residual
 );
 
   localparam int unsigned MUL_W = 64;
@@ -59,7 +69,11 @@ module hdp_align_peak
     PK_PEAK_SQUARE,
     PK_PEAK_VB,
     PK_PEAK_PRODUCT,
-    PK_PEAK_COMPARE
+    PK_PEAK_COMPARE,
+    PK_PROBE_SE,
+    PK_PROBE_RE,
+    PK_PROBE_IM,
+    PK_PROBE_DONE
   } peak_state_e;
 
   typedef logic signed [EXP_W-1:0] exponent_t;
@@ -115,6 +129,13 @@ module hdp_align_peak
   logic [MANT_W-1:0] peak_mantissa;
   exponent_t peak_exponent;
   logic [7:0] biased;
+
+  // fraction probe
+  logic [47:0] probe_s_q;
+  logic [39:0] probe_e_q;
+  logic [45:0] probe_re_abs_q;
+  logic [45:0] probe_im_abs_q;
+  logic signed [RESID_W+5:0] residual_q;  // room for S E - re^2 before im^2 comes off
 
   logic [MANT_W-1:0] nf_a_m;
   logic [MANT_W-1:0] nf_b_m;
@@ -235,6 +256,18 @@ module hdp_align_peak
         mul_a = MUL_W'(sqp_q);
         mul_b = MUL_W'(vb_q);
       end
+      PK_PROBE_SE: begin
+        mul_a = MUL_W'(probe_s_q);
+        mul_b = MUL_W'(probe_e_q);
+      end
+      PK_PROBE_RE: begin
+        mul_a = MUL_W'(probe_re_abs_q);
+        mul_b = MUL_W'(probe_re_abs_q);
+      end
+      PK_PROBE_IM: begin
+        mul_a = MUL_W'(probe_im_abs_q);
+        mul_b = MUL_W'(probe_im_abs_q);
+      end
       default: ;
     endcase
   end
@@ -242,7 +275,8 @@ module hdp_align_peak
   assign mul_start = !mul_busy_q && !mul_done &&
                      (state_q inside {PK_V_PRODUCT, PK_V_SQUARE, PK_A_PRODUCT, PK_A_CROSS,
                                       PK_B_PRODUCT, PK_B_SQUARE, PK_SQUARE_A, PK_LEFT, PK_RIGHT,
-                                      PK_PEAK_SQUARE, PK_PEAK_VB, PK_PEAK_PRODUCT});
+                                      PK_PEAK_SQUARE, PK_PEAK_VB, PK_PEAK_PRODUCT, PK_PROBE_SE,
+                                      PK_PROBE_RE, PK_PROBE_IM});
 
   // SEQUENCE
   always_ff @(posedge clk) begin
@@ -254,8 +288,10 @@ module hdp_align_peak
       need_next_q <= 1'b0;
       result_valid <= 1'b0;
       result_ok <= 1'b0;
+      probe_valid <= 1'b0;
     end else begin
       result_valid <= 1'b0;
+      probe_valid  <= 1'b0;
       if (mul_start) mul_busy_q <= 1'b1;
       if (mul_done) mul_busy_q <= 1'b0;
 
@@ -272,6 +308,8 @@ module hdp_align_peak
             need_v_q <= 1'b0;
           end else if (finish) begin
             state_q <= PK_VERDICT;
+          end else if (probe_load) begin
+            state_q <= PK_PROBE_SE;
           end
         end
 
@@ -348,6 +386,15 @@ module hdp_align_peak
         PK_PEAK_VB: if (mul_done) state_q <= PK_PEAK_PRODUCT;
         PK_PEAK_PRODUCT: if (mul_done) state_q <= PK_PEAK_COMPARE;
 
+        PK_PROBE_SE: if (mul_done) state_q <= PK_PROBE_RE;
+        PK_PROBE_RE: if (mul_done) state_q <= PK_PROBE_IM;
+        PK_PROBE_IM: if (mul_done) state_q <= PK_PROBE_DONE;
+
+        PK_PROBE_DONE: begin
+          probe_valid <= 1'b1;
+          state_q <= PK_IDLE;
+        end
+
         PK_PEAK_COMPARE: begin
           result_valid <= 1'b1;
           result_ok <= at_least(
@@ -369,8 +416,18 @@ module hdp_align_peak
     end
   end
 
+  // The residual is never negative, because |C|^2 <= S E holds exactly for integer sums.
+  assign probe_residual = RESID_W'(residual_q);
+
   // DATA
   always_ff @(posedge clk) begin
+    if (state_q == PK_IDLE && probe_load) begin
+      probe_s_q <= probe_s;
+      probe_e_q <= probe_e;
+      probe_re_abs_q <= probe_c_re < 0 ? 46'(-probe_c_re) : 46'(probe_c_re);
+      probe_im_abs_q <= probe_c_im < 0 ? 46'(-probe_c_im) : 46'(probe_c_im);
+    end
+
     if (state_q == PK_IDLE && load) begin
       sum_x_q <= sum_x;
       sum_xx_q <= sum_xx;
@@ -398,6 +455,9 @@ module hdp_align_peak
         PK_PEAK_SQUARE: sqp_q <= MANT_W'(mul_product >> MANT_W);
         PK_PEAK_VB: vb_q <= MANT_W'(mul_product >> MANT_W);
         PK_PEAK_PRODUCT: right_q <= (2 * MANT_W)'(mul_product);
+        PK_PROBE_SE: residual_q <= (RESID_W + 6)'(mul_product);
+        PK_PROBE_RE: residual_q <= residual_q - (RESID_W + 6)'(mul_product);
+        PK_PROBE_IM: residual_q <= residual_q - (RESID_W + 6)'(mul_product);
         default: ;
       endcase
     end

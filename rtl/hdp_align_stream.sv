@@ -1,4 +1,4 @@
-// Aligned stream datapath: replica, Farrow filters, gain and the gain-estimate sums.
+// Aligned stream datapath: replica, Farrow filters, gain and the sums of the fraction and gain passes.
 module hdp_align_stream
   import hdp_pkg::*;
 #(
@@ -33,7 +33,8 @@ module hdp_align_stream
     output logic               sums_valid,  // pulse after the last sample of a gain pass
     output logic signed [45:0] sum_c_re,
     output logic signed [45:0] sum_c_im,
-    output logic        [39:0] sum_e
+    output logic        [39:0] sum_e,
+    output logic        [47:0] sum_s
 );
 
   localparam int unsigned LAT_FILTER = 3;
@@ -59,6 +60,7 @@ module hdp_align_stream
   logic signed [VALUE_W-1:0] x_al_q;
   logic signed [2*VALUE_W-1:0] cross_q[4];
   logic [2*SAMPLE_W-1:0] energy_q[2];
+  logic [2*VALUE_W-1:0] square_q[2];
   logic sum_step_q;
   logic sum_first_q;
   logic sum_last_q;
@@ -142,7 +144,7 @@ module hdp_align_stream
   assign out_valid = output_q[LAT_FILTER-1] && !gain_q[LAT_FILTER-1];
   assign out_last = last_q[LAT_FILTER-1] && !gain_q[LAT_FILTER-1];
 
-  // GAIN-ESTIMATE SUMS
+  // FRACTION AND GAIN SUMS
   assign x_al_i = out_x[VALUE_W-1:0];
   assign x_al_q = out_x[2*VALUE_W-1:VALUE_W];
 
@@ -153,6 +155,8 @@ module hdp_align_stream
     cross_q[3]  <= x_al_i * y_raw_q[LAT_FILTER-1].q;
     energy_q[0] <= y_raw_q[LAT_FILTER-1].i * y_raw_q[LAT_FILTER-1].i;
     energy_q[1] <= y_raw_q[LAT_FILTER-1].q * y_raw_q[LAT_FILTER-1].q;
+    square_q[0] <= x_al_i * x_al_i;
+    square_q[1] <= x_al_q * x_al_q;
   end
 
   always_ff @(posedge clk) begin
@@ -178,10 +182,12 @@ module hdp_align_stream
         sum_c_re <= 46'(cross_q[0]) + 46'(cross_q[1]);
         sum_c_im <= 46'(cross_q[2]) - 46'(cross_q[3]);
         sum_e <= 40'(energy_q[0]) + 40'(energy_q[1]);
+        sum_s <= 48'(square_q[0]) + 48'(square_q[1]);
       end else begin
         sum_c_re <= sum_c_re + 46'(cross_q[0]) + 46'(cross_q[1]);
         sum_c_im <= sum_c_im + 46'(cross_q[2]) - 46'(cross_q[3]);
         sum_e <= sum_e + 40'(energy_q[0]) + 40'(energy_q[1]);
+        sum_s <= sum_s + 48'(square_q[0]) + 48'(square_q[1]);
       end
     end
   end

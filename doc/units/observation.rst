@@ -111,15 +111,43 @@ with (mv, ev) = nf(V) and ma, mb of the best lag. The reset value of ALIGN_MIN_P
 Fractional delay
 ----------------
 
-With c- = A(d-1), c0 = A(d) and c+ = A(d+1) of the best lag d, num = c+ - c- and den = 2 (2 c0 - c- - c+).
-The fraction in 1/256 of a sample is ``mu = 0`` when den <= 0, else ``mu = sign(num) floor(|num| 256 / den)``
-clamped to -128 .. 128. The quotient comes from the restoring divider, which shares its 18-bit quotient
-and the clamp with the gain. The aligned reference is x_al(n) = x(n - mu/256).
+The fraction is found in two steps. A coarse value comes from the envelope covariances around the
+best lag, and three probe passes over the complex signals then refine it. The envelope parabola alone
+is biased for band-limited signals and noisy over 256 samples. On the closed-loop PA its error
+reached 46/256 sample, which raised EP by up to 294 times (see the measured figures below).
+
+Coarse fraction. With c- = A(d-1), c0 = A(d) and c+ = A(d+1) of the best lag d, num = c+ - c- and
+den = 2 (2 c0 - c- - c+). In 1/256 of a sample, ``mu0 = 0`` when den <= 0, else
+``mu0 = sign(num) floor(|num| 256 / den)`` clamped to -128 .. 128.
+
+Probes. For each probe fraction p in mu0 - 32, mu0 and mu0 + 32, in this order, the unit loads the
+Farrow weights of p and makes one pass over n = 0 .. Nc-1 with y = obs[A0 + n + d]. With x_p the
+reference filtered with the weights of p, the pass forms
+
+* ``C(p) = sum x_p(n) conj(y)`` as in the gain pass below,
+* ``E = sum yi^2 + yq^2``,
+* ``S(p) = sum xi^2 + xq^2`` of x_p,
+
+and the residual ``J(p) = S(p) E - |C(p)|^2``. J(p) is E times the error energy that is left after
+the best complex gain, so it is never negative, and near its minimum it is a parabola in p.
+
+Vertex. With J-, J0 and J+ of the three probes, ``num = J- - J+`` and ``den = J- + J+ - 2 J0``.
+
+* When den <= 0, mu is the probe of least residual. J0 wins a tie, then J- wins over J+.
+* Otherwise both are cut by one shift ``s = max(0, bitlength(|num| OR den) - 58)`` to
+  ``n' = floor(|num| / 2^s)`` and ``d' = floor(den / 2^s)``. The offset is 32 when d' = 0, else
+  ``min(floor((32 n' + d') / (2 d')), 32)``, which rounds the vertex 16 num / den.
+* ``mu = mu0 + sign(num) offset``, so mu lies in -160 .. 160.
+
+The aligned reference is x_al(n) = x(n - mu/256). All quotients come from the restoring divider,
+which the coarse fraction, the vertex and the gain share. The residual products use the search
+multiplier, which is idle by then.
 
 Farrow weights
 ~~~~~~~~~~~~~~
 
-When mu >= 0 the base is b = n and U = mu, otherwise b = n + 1 and U = mu + 256, so U is 0 .. 255. The
+When mu >= 0 the base is b = n and U = mu, otherwise b = n + 1 and U = mu + 256, so U is 0 .. 255 for
+every fraction of -160 .. 160, probes included. The
 four cubic Lagrange weights, Q14 (one = 2^14), for the samples x(b+1), x(b), x(b-1), x(b-2) are
 
 * ``t_m1 = U (U-256) (U-512)``, ``w_m1 = floor(-t_m1 * 10923 / 2^26)``,
@@ -127,8 +155,8 @@ four cubic Lagrange weights, Q14 (one = 2^14), for the samples x(b+1), x(b), x(b
 * ``t_1 = (U+256) U (U-512)``, ``w_1 = floor(-t_1 / 2^11)``,
 * ``t_2 = (U+256) U (U-256)``, ``w_2 = floor(t_2 * 10923 / 2^26)``.
 
-10923 is 2^16 / 6 rounded. The weights are computed once per job and the filter applies them to every
-sample, so the Farrow polynomial in U is evaluated only once:
+10923 is 2^16 / 6 rounded. The weights are computed once per probe and once for mu, and the filter
+applies them to every sample, so the Farrow polynomial in U is never evaluated per sample:
 
   ``x_al = sat18(floor((w_m1 x(b+1) + w_0 x(b) + w_1 x(b-1) + w_2 x(b-2) + 2^13) / 2^14))``
 
@@ -137,15 +165,18 @@ for I and Q separately. The replica output r goes through the same filter and gi
 Complex gain
 ------------
 
-With the lag d and the weights fixed, one more pass over n = 0 .. Nc-1 forms, with y = obs[A0 + n + d]
-in ADC units and x_al in stream units,
+With the lag d and the weights of mu fixed, one more pass over the whole capture, n = 0 .. L-1, forms,
+with y = obs[A0 + n + d] in ADC units and x_al in stream units,
 
 * ``C = sum x_al(n) conj(y)`` (re = xi yi + xq yq, im = xq yi - xi yq),
 * ``E = sum yi^2 + yq^2``.
 
-The job completes with ALIGN_RANGE when E = 0. Otherwise each part of the gain is
-``g = sign(C) min(floor(|C| 2^10 / E), 2^17 - 1)``, an 18-bit signed value with one = 2^10 in
-stream-per-ADC units. Because the ADC full scale is a quarter of the stream full scale, g = 4 x 2^10
+The gain pass runs over the capture length and not over Nc, because the gain then minimises the error
+over exactly the samples that EP sums. The job completes with ALIGN_RANGE when E = 0. Otherwise each
+part of the gain is
+``g = sign(C) min(floor((|C| 2^11 + E) / (2 E)), 2^17 - 1)``, the rounded quotient as an 18-bit
+signed value with one = 2^10 in stream-per-ADC units. A truncated gain added about 5% to the EP of a
+converged channel. Because the ADC full scale is a quarter of the stream full scale, g = 4 x 2^10
 when the observation equals the reference in full-scale units. The aligned observation is
 
   ``y~(n) = sat18(round((g y(n + d)) / 2^10))`` with re = gr yi - gi yq and im = gr yq + gi yi.
@@ -184,7 +215,7 @@ Envelope and polynomials
 
 ``hdp_mag`` with 64 nodes takes s saturated to 16 bits per component and gives index and frac. With
 R = 4096 index + frac, ``r15 = floor((R * 266305 + 2^20) / 2^21)``, so r15 = 32768 at full scale and
-r = r15 / 2^15 = min(|s|, 1) to within the envelope error. The orthogonal polynomials
+``r = r15 / 2^15 = min(|s|, 1)`` to within the envelope error. The orthogonal polynomials
 
   ``q_k(r) = sum over l = 1..k of c(k,l) r^(l-1)``, ``c(k,l) = (-1)^(l+k) (k+l)! / ((l-1)! (l+1)! (k-l)!)``
 
@@ -205,8 +236,8 @@ k      c(k,1) .. c(k,k)
 =====  ==========================================
 
 The basis is ``psi_k(n) = sat18(floor((s(n) q_k + 2^15) / 2^16))`` per component, in Q15, and
-``psi_j(n) = psi_k(n - m)`` with j = (k-1) M + m. Because r |q_k(r)| <= 1 on [0, 1] and q_k(1) = 1,
-every psi_k is bounded by |s|, so the block shift of every order is zero and psi keeps the sample
+``psi_j(n) = psi_k(n - m)`` with j = (k-1) M + m. Because ``r |q_k(r)| <= 1`` on [0, 1] and q_k(1) = 1,
+every psi_k is bounded by ``|s|``, so the block shift of every order is zero and psi keeps the sample
 format.
 
 Lanes
@@ -248,6 +279,10 @@ the peak logic evaluates the finished group while the next one is read. A group 
 the previous one when the peak logic is idle at the last read of that group. Otherwise it waits until
 the peak logic has taken the previous sums, so that no sums are overwritten for a short Nc.
 
+After the search, ALIGN makes three probe passes of Nc + 25 reads, each followed by about 40 cycles of
+residual products, and one gain pass of L + 25 reads. Each pass starts five cycles after its weights
+are loaded.
+
 After an abort, ALIGN is not ready again until the reads of the aborted job have left the pipeline
 (eight cycles).
 
@@ -259,13 +294,76 @@ The unit bench measures these figures, from acceptance to ``done``, at the defau
 ==========================================================  ==============  ==========
 Job                                                         Measured        Budget
 ==========================================================  ==============  ==========
-ALIGN, win 64 (131 lags), Nc 256                            4,915           5,000
+ALIGN, win 64 (131 lags), Nc 256, L 1024                    6,644           7,000
 34 passes of count 1024, back to back                       36,001          37,000
 One pass of count 1024 (mean over the 34)                   1,059           about 1,050
 ==========================================================  ==============  ==========
 
 The ALIGN figure varies by a few cycles with the data, because the search multiplier skips zero
-16-bit chunks of its operands.
+16-bit chunks of its operands. The probes and the gain pass over the whole capture added 1,729 cycles
+to the 4,915 of the envelope fraction alone. One polynomial round of 1,024 samples took 56,216 cycles
+from CAPTURE to commit-ready in ``test_adapt.test_three_rounds``, within the 60,000 of the
+adaptation-time target.
+
+Error power accuracy
+--------------------
+
+We measured EP on the closed-loop PA of the top-level testbench with ``make test BENCHES=dv/top
+ONLY=test_ep_accuracy`` (test ``ep_spread_steady_bank``, about 380,000 cycles and ten minutes of
+simulation). Two rounds bring channel 2 up, the bank is then held, and 20
+VERIFYs run at random intervals, followed by 10 more with the PA drive raised by 3.5%. After each
+VERIFY the test reads the capture through the window and computes EP again in double precision from
+the loop's own signals. The reference is the least EP over delay and complex gain, with the periodic
+source delayed through its spectrum (best EP). The shares are differences between these EPs:
+
+* delay: the ideal delay at the block's mu against the best delay, both with the least-squares gain,
+* Farrow: the Farrow output at mu against the ideal delay at mu,
+* gain: the block's rounded gain against the least-squares gain,
+* EP lane: the floor of each squared error to a multiple of four against exact sums,
+* converter: the ADC words against the PA output before the ADC.
+
+The test requires in every capture a block EP within 1e-4 of the model's (relative), within 25% of
+the best EP and at lag 0, and it requires the worse PA to have at least three times the steady
+long-run EP. The before column is the same test on the design with the envelope fraction alone and a
+truncated gain (16 VERIFYs). Its bring-up converged on a different bank, and its Farrow and gain
+shares were taken at the refined fraction, so only the first two rows and the fraction row compare
+directly. Shares are given as a fraction of the best EP.
+
+=========================================  ==============================  ==========================
+Steady bank, captures of 1,024              Before                          After
+=========================================  ==============================  ==========================
+Block EP, min to max (median)               4.9e-6 to 1.5e-3 (2.3e-5)       3.0e-6 to 8.7e-6 (4.5e-6)
+Best EP of the same captures                3.5e-6 to 2.9e-5 (4.9e-6)       2.9e-6 to 8.7e-6 (4.3e-6)
+Block EP over the best EP, mean (max)       +2,650% (294 times)             +1.8% (+16%)
+mu against the best delay, in 1/256         -15 to +46                      -0.9 to +1.0
+Delay share, mean                           \-                              +1.7%
+Farrow share, mean                          -0.7%                           -0.9%
+Gain share, mean                            +4.3%                           +1.5%
+EP lane share, mean                         \-                              -0.6%
+Converter share, mean                       +0.2%                           +0.5%
+=========================================  ==============================  ==========================
+
+The coarse fraction still misses the best delay by -25 to +9/256, which the probes remove. What is
+left is the spread of the signal itself. The best EP of every window of the PA record (windows every
+64 samples) shows it, and it comes mostly from the few samples beyond the PA's reach. Leaving out the
+samples within two of a reference peak above the 0.1% CCDF amplitude removes most of it. The worse
+PA has 4.4 times the steady long-run EP over all samples and 5.7 times without the peaks.
+
+=========================================  ==============================  ==========================
+Windows of the steady bank's record         All samples                     Without peaks
+=========================================  ==============================  ==========================
+Long-run EP                                 6.3e-6                          3.7e-6
+1,024 samples, min to max (p95)             2.8e-6 to 3.2e-5 (3.0e-5)       2.7e-6 to 5.0e-6 (4.6e-6)
+3,960 samples, min to max (p95)             3.2e-6 to 1.3e-5 (1.2e-5)       3.2e-6 to 4.1e-6 (4.1e-6)
+Ratio of two separate 1,024 windows, p95    5.4                             1.4
+Ratio of worse to steady windows, p5        1.0                             3.9
+=========================================  ==============================  ==========================
+
+With all samples no VERIFY_MARGIN and VERIFY_FLOOR pair keeps false rollbacks of the steady bank
+under 5% and rolls back the worse PA in 95% of window pairs. The best pairs give about 6% and 87%
+(margin 0.25 with floor 1e-5), or 7% and 92% (margin 1.0 with floor 2e-6). With captures of 3,960
+samples, margin 0.25 with floor 1e-5 gives 0% and 86%. With the peaks left out, margin 1.0 and
+floor 0 give 0% and 100%.
 
 Checkers
 --------
@@ -306,7 +404,9 @@ test_capture_aborts            observation gap, foreign tag and power-limit trip
                                ALIGN after an aborted capture gives NO_CAPTURE
 test_align_integer_edges       delays 0 and +-win align, delay win + 1 gives ALIGN_RANGE
 test_align_far_outside         delay 40 with win 4 gives ALIGN_RANGE, also with a high peak limit
-test_align_fraction_and_gain   fractional delays, complex gain and phase against the true values
+test_align_fraction_and_gain   fractional delays within 1/128 sample, complex gain and phase against
+                               the true values
+test_align_fraction_probes     fractions near half a sample, and probes without curvature
 test_align_zero_capture        zero observation and zero reference give ALIGN_RANGE
 test_align_abort               abort in the search, and the next ALIGN is not disturbed
 test_reset_mid_capture         tready in and after reset, empty buffer, capture in the first
@@ -314,6 +414,8 @@ test_reset_mid_capture         tready in and after reset, empty buffer, capture 
 test_corr_passes               every lane operation, basis on y~ and on x_al, loaded replica
 test_pass_holds_buffer         a pass with no solver job: busy over every stream read, window
                                refused, then capture, ALIGN and pass of another channel
+test_full_scale_pass           a pass of 3,960 samples with sums near 2^47, on a capture that
+                               follows the one ALIGN measured
 test_cycle_counts              the cycle counts of the table above
 =============================  ===============================================================
 

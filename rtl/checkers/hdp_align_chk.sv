@@ -2,19 +2,21 @@
 module hdp_align_chk
   import hdp_pkg::*;
 (
-    input logic                 clk,
-    input logic                 rst_n,
-    input logic                 job_busy,
-    input logic                 job_running,
-    input logic                 job_done,
-    input logic                 capmem_req,
-    input logic                 buf_valid,
-    input logic [CHANNEL_W-1:0] buf_channel,
-    input logic [CHANNEL_W-1:0] job_channel,
-    input logic                 stream_req,
-    input logic                 stream_ready,
-    input logic                 stream_valid,
-    input logic                 stream_last
+    input logic                        clk,
+    input logic                        rst_n,
+    input logic                        job_busy,
+    input logic                        job_running,
+    input logic                        job_done,
+    input logic                        capmem_req,
+    input logic                        buf_valid,
+    input logic        [CHANNEL_W-1:0] buf_channel,
+    input logic        [CHANNEL_W-1:0] job_channel,
+    input logic                        stream_req,
+    input logic                        stream_ready,
+    input logic                        stream_valid,
+    input logic                        stream_last,
+    input logic                        weights_load,
+    input logic signed [          9:0] fraction
 );
 
   logic streaming_q;
@@ -43,6 +45,11 @@ module hdp_align_chk
   done_is_pulse :
   assert property (@(posedge clk) disable iff (!rst_n) job_done |=> !job_done);
 
+  // FRACTION
+  fraction_in_range :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      weights_load |-> fraction >= -10'sd160 && fraction <= 10'sd160);
+
 endmodule
 
 bind hdp_align hdp_align_chk u_align_chk (
@@ -58,5 +65,7 @@ bind hdp_align hdp_align_chk u_align_chk (
     .stream_req(stream.req),
     .stream_ready(stream.ready),
     .stream_valid(stream.valid),
-    .stream_last(stream.last)
+    .stream_last(stream.last),
+    .weights_load(state_q == AL_WEIGHTS && weight_step_q == 3'd0),
+    .fraction(fraction_q)
 );

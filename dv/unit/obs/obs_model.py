@@ -16,6 +16,8 @@ POLY_NODES = 64
 RECIP_63 = 266305
 THIRD_Q16 = 10923
 GAIN_LIMIT = (1 << 17) - 1
+PROBE_STEP = 32
+VERTEX_KEEP = 58
 
 ST_OK = 0
 ST_NO_CAPTURE = 6
@@ -226,12 +228,53 @@ def replica_output(ref, tables, depth):
     return list(zip(u_i.tolist(), u_q.tolist()))
 
 
+# FRACTION REFINEMENT
+
+
+def fraction_sums(ref, obs, count, lag, mu):
+    """C, E and S of one pass over n = 0 .. count-1 with the weights of fraction mu."""
+    base_shift, weights = farrow_weights(mu)
+    c_re = c_im = e = s = 0
+    for n in range(count):
+        xi, xq = farrow(lambda k: ref[A0 + k], n, base_shift, weights)
+        yi, yq = obs[A0 + n + lag]
+        c_re += xi * yi + xq * yq
+        c_im += xq * yi - xi * yq
+        e += yi * yi + yq * yq
+        s += xi * xi + xq * xq
+    return c_re, c_im, e, s
+
+
+def residual(sums):
+    c_re, c_im, e, s = sums
+    return s * e - c_re * c_re - c_im * c_im
+
+
+def refine(coarse, residuals):
+    """Vertex of the parabola through the residuals at coarse - 32, coarse and coarse + 32."""
+    j_minus, j_centre, j_plus = residuals
+    num = j_minus - j_plus
+    den = j_minus + j_plus - 2 * j_centre
+    if den <= 0:
+        if j_centre <= j_minus and j_centre <= j_plus:
+            return coarse
+        return coarse - PROBE_STEP if j_minus <= j_plus else coarse + PROBE_STEP
+    shift = max(0, (abs(num) | den).bit_length() - VERTEX_KEEP)
+    scaled_num = abs(num) >> shift
+    scaled_den = den >> shift
+    if scaled_den == 0:
+        offset = PROBE_STEP
+    else:
+        offset = min((32 * scaled_num + scaled_den) // (2 * scaled_den), PROBE_STEP)
+    return coarse - offset if num < 0 else coarse + offset
+
+
 # GAIN
 
 
-def gain_sums(ref, obs, nc, lag, base_shift, weights):
+def gain_sums(ref, obs, count, lag, base_shift, weights):
     c_re = c_im = e = 0
-    for n in range(nc):
+    for n in range(count):
         xi, xq = farrow(lambda k: ref[A0 + k], n, base_shift, weights)
         yi, yq = obs[A0 + n + lag]
         c_re += xi * yi + xq * yq
@@ -241,7 +284,7 @@ def gain_sums(ref, obs, nc, lag, base_shift, weights):
 
 
 def gain_part(c, e):
-    magnitude = min((abs(c) << 10) // e, GAIN_LIMIT)
+    magnitude = min(((abs(c) << 11) + e) // (2 * e), GAIN_LIMIT)
     return -magnitude if c < 0 else magnitude
 
 
@@ -251,10 +294,13 @@ def align(ref, obs, length, corr_len_register, win, min_peak_bits):
         return result
     d = result.lag
     c = result.correlation
-    result.mu = fraction(c[d - 1], c[d], c[d + 1])
-    result.base_shift, result.weights = farrow_weights(result.mu)
     nc = correlation_length(corr_len_register, length)
-    c_re, c_im, e = gain_sums(ref, obs, nc, d, result.base_shift, result.weights)
+    result.coarse = fraction(c[d - 1], c[d], c[d + 1])
+    result.residuals = [residual(fraction_sums(ref, obs, nc, d, result.coarse + step))
+                        for step in (-PROBE_STEP, 0, PROBE_STEP)]
+    result.mu = refine(result.coarse, result.residuals)
+    result.base_shift, result.weights = farrow_weights(result.mu)
+    c_re, c_im, e = gain_sums(ref, obs, length, d, result.base_shift, result.weights)
     result.gain_sums = (c_re, c_im, e)
     if e == 0:
         result.status = ST_ALIGN_RANGE

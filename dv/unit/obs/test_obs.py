@@ -18,6 +18,8 @@ ST_CAPTURE_ABORT = 10
 ST_FAULT = 15
 HORIZON = 60000
 MAX_COUNT = 3960  # longest capture and pass
+FRACTION_TOLERANCE = 1 / 128  # samples
+ALIGN_BUDGET = 7000  # cycles of ALIGN win 64 on a capture of 1024 with correlation length 256
 
 
 class Scenario:
@@ -238,7 +240,7 @@ async def test_align_fraction_and_gain(dut):
         expected, _ = await align_case(bench, ref, obs, 512, 8)
         assert expected.status == ST_OK
         truth = delay - expected.lag
-        within(expected.mu / 256, truth, 0.2, f"fraction of delay {delay}")
+        within(expected.mu / 256, truth, FRACTION_TOLERANCE, f"fraction of delay {delay}")
         g = complex(*expected.gain) / 1024
         within(abs(g), 4 / abs(gain), 0.05 * 4 / abs(gain), "gain magnitude")
         within(cmath.phase(g * gain), 0.0, 0.05, "gain phase")
@@ -249,6 +251,40 @@ async def test_align_fraction_and_gain(dut):
         error = sum(abs(complex(*x) - complex(*y)) ** 2 for x, _, y in samples)
         power = sum(abs(complex(*x)) ** 2 for x, _, _ in samples)
         assert error < 0.01 * power, f"aligned error power {error / power:.4f}"
+
+
+@cocotb.test()
+async def test_align_fraction_probes(dut):
+    """Fraction refinement at its edges: fractions near half a sample, and residuals without
+    curvature from an observation that does not follow the reference."""
+    bench = await new_bench(dut)
+    for delay in (0.49, -0.51, 7.5):
+        scenario = Scenario(f"half{delay}", delay=delay, gain=0.9, noise=0.0005)
+        attach(bench, 1, scenario)
+        ref, obs, _, _ = await capture_and_read(bench, 1, 256)
+        expected, _ = await align_case(bench, ref, obs, 256, 8)
+        assert expected.status == ST_OK
+        dut._log.info(f"delay {delay}: coarse {expected.coarse}, mu {expected.mu}")
+        within(expected.mu / 256, delay - expected.lag, FRACTION_TOLERANCE, f"fraction of delay {delay}")
+        await run_pass(bench, ref, obs, ref, expected, 64, [(model.LANE_EP, 0, 0)] * 4)
+
+    flat = 0
+    bench.configure(min_peak=-1.0)
+    for number in range(6):
+        reference = Scenario(f"unrelated ref {number}", rms=0.3)
+        observation = Scenario(f"unrelated obs {number}", rms=0.3, noise=0.05)
+        bench.tap[1] = reference.tap
+        bench.observation[1] = observation.observation
+        ref, obs, _, _ = await capture_and_read(bench, 1, 128)
+        expected, _ = await align_case(bench, ref, obs, 128, 4, min_peak=-1.0)
+        if expected.status != ST_OK:
+            continue
+        minus, centre, plus = expected.residuals
+        flat += minus + plus - 2 * centre <= 0
+        dut._log.info(f"unrelated {number}: coarse {expected.coarse}, mu {expected.mu}, curvature "
+                      f"{minus + plus - 2 * centre}")
+        await run_pass(bench, ref, obs, ref, expected, 64, [(model.LANE_EP, 0, 0)] * 4)
+    assert flat, "no capture without curvature"
 
 
 @cocotb.test()
@@ -444,20 +480,22 @@ async def test_pass_holds_buffer(dut):
 async def test_full_scale_pass(dut):
     """A pass of the longest count with sums in the top bits of the accumulators.
 
-    The observation is quiet over the samples that ALIGN measures, which gives a large gain, and
-    loud after them, so that y~ saturates and every basis term is near 2^35.
+    ALIGN measures a quiet observation, which gives a large gain. A second capture then records a
+    loud observation, and the stream runs on it with the alignment of the first, so that y~
+    saturates and every basis term is near 2^35. The gain pass covers the whole capture, so a
+    loud part within one capture would pull the gain down instead.
     """
     bench = await new_bench(dut)
     quiet = Scenario("loud tail", delay=1.3, gain=0.05)
     attach(bench, 1, quiet)
     rng = rng_for("loud tail samples")
     loud = [tuple(rng.choice((-1, 1)) * rng.randint(2000, 8191) for _ in range(2)) for _ in range(HORIZON)]
-    switch = bench.cycle + 1200
-    bench.observation[1] = lambda c: quiet.observation(c) if c < switch else loud[c % HORIZON]
 
     ref, obs, _, _ = await capture_and_read(bench, 1, MAX_COUNT)
     expected, _ = await align_case(bench, ref, obs, MAX_COUNT, 8)
     assert expected.status == ST_OK
+    bench.observation[1] = lambda c: loud[c % HORIZON]
+    ref, obs, _, _ = await capture_and_read(bench, 1, MAX_COUNT)
     lanes = [(model.LANE_EP, 0, 0), (model.LANE_R, 0, 0), (model.LANE_R, 0, 1), (model.LANE_P, 0, 0)]
     _, samples, _ = await run_pass(bench, ref, obs, ref, expected, MAX_COUNT, lanes)
 
@@ -473,7 +511,8 @@ async def test_full_scale_pass(dut):
 
 @cocotb.test()
 async def test_cycle_counts(dut):
-    """ALIGN of 131 lags over 256 samples, and 34 back-to-back passes of 1024 samples."""
+    """ALIGN of 131 lags over 256 samples on a capture of 1024, and 34 back-to-back passes of 1024
+    samples."""
     bench = await new_bench(dut)
     scenario = Scenario("cycles", delay=-30.4, gain=0.7, noise=0.0005)
     attach(bench, 1, scenario)
@@ -495,5 +534,5 @@ async def test_cycle_counts(dut):
     expected_results = model.pass_results(samples, 1024, bench.depth, bench.order, lanes, False)
     for request in requests:
         assert request.result == expected_results
-    assert align_cycles <= 5000, f"ALIGN took {align_cycles} cycles"
+    assert align_cycles <= ALIGN_BUDGET, f"ALIGN took {align_cycles} cycles"
     assert total <= 37000, f"passes took {total} cycles"
