@@ -266,6 +266,28 @@ Acc 2^(S - 30), ties to even, so a result is the mathematical sum with samples i
 Zero converts to +0.0. No sum can overflow, underflow or become subnormal. ``done`` pulses once per pass
 with the four results, in the order the passes were accepted.
 
+LMS passes
+~~~~~~~~~~
+
+A pass with ``lms`` set feeds table adaptation. It builds no basis and forms no sums. With ``first`` n0
+and ``count`` c it asks the stream for s = n0 + 3 and c samples, with no warm-up. Every sample is pushed
+on ``sample_valid`` and ``sample`` ten cycles after it arrives, in analysis order and one per cycle. The
+push holds x = x_al(n), e = x_al(n) - y~(n) per component (19 bits, exact), and the node and fraction of
+x_al(n) from a separate hdp_mag with ``LUT_NODES`` nodes, on x_al saturated to 16 bits per component as
+the gain table indexes its input. ``done`` pulses one cycle after the last push, and the four results
+are zero. An LMS pass takes a pass slot and is accepted under the same rule as a correlation pass, so
+two passes of either kind can be in flight. Because the push path is shorter than the basis and lane
+pipeline, the bound checker asserts that ``done`` still follows the order of acceptance.
+
+===================================================  ======
+LMS pass (16, 32 and 64 nodes)                       Cycles
+===================================================  ======
+Acceptance to the first push                         42
+Acceptance to ``done``, count 16                     58
+Passes of 16 back to back, acceptance to acceptance  48
+Sweep of 64 passes of 16 (1,024 samples)             3,082
+===================================================  ======
+
 Throughput
 ~~~~~~~~~~
 
@@ -378,6 +400,8 @@ The bound checkers hold these properties in simulation:
 * ``last`` comes exactly with the c-th sample of a pass, and no stream sample arrives outside a pass,
 * stream and pass requests stay asserted until ``ready`` and their fields are stable meanwhile,
 * ``done`` of a pass follows an accepted pass, one for one,
+* an LMS pass pushes exactly one sample per requested sample, ten cycles after it arrives, nowhere
+  else, and gives ``done`` one cycle after the last push, and dones follow the order of acceptance,
 * ``s_axis_obs_tready`` is low in every cycle with ``rst_n`` low and high otherwise, but for the
   first cycle after a reset.
 
@@ -417,5 +441,14 @@ test_pass_holds_buffer         a pass with no solver job: busy over every stream
 test_full_scale_pass           a pass of 3,960 samples with sums near 2^47, on a capture that
                                follows the one ALIGN measured
 test_cycle_counts              the cycle counts of the table above
+test_lms_blocks                LMS passes of count 1, at both ends of the capture and of 512
+                               samples, every push bit for bit
+test_lms_full_scale            x_al at and beyond full scale (node N-2, fraction 4096)
+test_lms_back_to_back          two LMS passes in flight, LMS and correlation passes mixed
+test_lms_reset                 reset in the middle of an LMS pass
+test_lms_random_blocks         random blocks, then a sweep of 64 blocks of 16
 =============================  ===============================================================
+
+``dv/unit/obs_lms_16`` (16 nodes) and ``dv/unit/obs_lms_64`` (order 7, depth 4, 64 nodes) repeat the
+block, full-scale and back-to-back LMS tests.
 

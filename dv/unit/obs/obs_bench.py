@@ -85,7 +85,7 @@ class ObsBench:
                      "align_channel", "align_win", "align_abort", "solve_busy", "tap_data",
                      "tap_valid", "tap_tdd", "plim_trip", "s_axis_obs_tdata", "s_axis_obs_tdest",
                      "s_axis_obs_tvalid", "win_req", "win_addr", "tbl_valid", "tbl_tap",
-                     "tbl_node", "tbl_data", "pass_req", "pass_basis_on_x", "pass_count",
+                     "tbl_node", "tbl_data", "pass_req", "pass_basis_on_x", "pass_lms", "pass_first", "pass_count",
                      "pass_lane"):
             getattr(dut, name).value = 0
         for _ in range(4):
