@@ -335,9 +335,18 @@ Error power, verification and convergence
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 EP = Σ|x_al − y~|² / Σ|x_al|² over the aligned window, in binary32, where x_al is the aligned reference
-and y~ the gain-normalised observation. Every SOLVE, LMS and VERIFY measures the EP of the bank
-versions that were active during its capture, and the channel's live EP register shows the last one
-measured.
+and y~ the gain-normalised observation. Both sums leave out every sample n for which one of the samples
+n − 2 .. n + 2 of the window has |x_al|² above EP_PEAK², with x_al in the stream's Q15 units and EP_PEAK
+in the same units (2^15 is full scale). Every SOLVE, LMS and VERIFY measures the EP of the bank versions
+that were active during its capture, and the channel's live EP register shows the last one measured.
+
+The peaks are left out because they make EP a poor measure of one capture. On the closed-loop PA of the
+tests, two 1,024-sample captures of one steady bank give EPs up to five times apart with every sample
+counted, and at most 1.8 times apart with the samples around the largest 0.1 % of the envelope left
+out, while a PA whose long-run EP is four times higher is still told apart in every capture
+(``units/observation.rst``, error power accuracy). EP_PEAK should sit at the 0.1 % CCDF amplitude of the
+channel's signal. Its reset value suits a signal of rms 0.2 of full scale. At or above full scale no
+sample is left out.
 
 * Baseline. A candidate staged by SOLVE or LMS carries as baseline the EP of the capture it was fitted
   from. After its COMMIT it is the unverified commit of the channel.
@@ -362,7 +371,10 @@ measured.
   the first test compares the second and first kept table versions.
 
 The rise test is computed in binary32 as ``limit = fma(baseline, VERIFY_MARGIN, baseline)``, then
-``limit = limit + VERIFY_FLOOR``, and the commit rolls back when EP > limit. The convergence test is
+``limit = limit + VERIFY_FLOOR``, and the commit rolls back when EP > limit. The reset values come
+from the same measurement as EP_PEAK. Two captures of one steady bank differed by at most 1.81 times,
+so a margin of 0.875 keeps a steady bank, and a bank three times worse still lands above the limit.
+The floor of 1e-7 covers the absolute terms of the EP sums and the converter (together about 4e-8). The convergence test is
 ``d = fma(EP(v−1), −1, EP(v))`` in binary32 and passes when |d| < CONV_THRESHOLD.
 
 Capture buffer lease
@@ -447,12 +459,14 @@ Offset   Name                Access  Reset        Description
 0x024    IRQ_ENABLE          RW      0            enables for IRQ_STATUS bits
 0x030    CONV_THRESHOLD      RW      0x3A800000   binary32, 2^-10
 0x034    SINGULAR_THRESHOLD  RW      0x37800000   binary32, 2^-16
-0x038    VERIFY_MARGIN       RW      0x3E800000   binary32, relative, 0.25
+0x038    VERIFY_MARGIN       RW      0x3F600000   binary32, relative, 0.875
 0x03C    WAIT_TIMEOUT        RW      0x00100000   cycles
 0x040    LEASE_TIMEOUT       RW      0x00010000   cycles
 0x044    ALIGN_CORR_LEN      RW      256          [12:0] correlation length of the delay search, 64 to 3960
 0x048    ALIGN_MIN_PEAK      RW      0x3F000000   binary32, minimum normalised correlation peak, 0.5
-0x04C    VERIFY_FLOOR        RW      0x00000000   binary32, absolute EP allowance of the rise test
+0x04C    VERIFY_FLOOR        RW      0x33D6BF95   binary32, absolute EP allowance of the rise test, 1e-7
+0x050    EP_PEAK             RW      0x00002E00   [15:0] amplitude above which EP leaves samples out, 2^15 is
+                                                  full scale
 =======  ==================  ======  ===========  ===============================================================
 
 ``irq`` is high while any bit of IRQ_STATUS AND IRQ_ENABLE is set. An event in the same cycle as a W1C

@@ -227,6 +227,7 @@ package hdp_pkg;
     logic [FP_W-1:0] singular_threshold;
     logic [FP_W-1:0] verify_margin;
     logic [FP_W-1:0] verify_floor;
+    logic [SAMPLE_W-1:0] ep_peak;  // amplitude, 2^15 = full scale
     logic [FP_W-1:0] align_min_peak;
     logic [31:0] wait_timeout;
     logic [31:0] lease_timeout;
@@ -273,6 +274,7 @@ package hdp_pkg;
   localparam logic [PADDR_W-1:0] REG_ALIGN_CORR_LEN = 'h0044;
   localparam logic [PADDR_W-1:0] REG_ALIGN_MIN_PEAK = 'h0048;
   localparam logic [PADDR_W-1:0] REG_VERIFY_FLOOR = 'h004C;
+  localparam logic [PADDR_W-1:0] REG_EP_PEAK = 'h0050;
 
   localparam logic [PADDR_W-1:0] REG_CHAN_BASE = 'h0100;
   localparam int unsigned REG_CHAN_STRIDE = 'h40;

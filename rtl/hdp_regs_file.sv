@@ -74,8 +74,9 @@ module hdp_regs_file
   localparam logic [CAP_LEN_W-1:0] CORR_LEN_RESET = CAP_LEN_W'(256);
   localparam logic [FP_W-1:0] CONV_THRESHOLD_RESET = 32'h3A80_0000;
   localparam logic [FP_W-1:0] SINGULAR_THRESHOLD_RESET = 32'h3780_0000;
-  localparam logic [FP_W-1:0] VERIFY_MARGIN_RESET = 32'h3E80_0000;
-  localparam logic [FP_W-1:0] VERIFY_FLOOR_RESET = 32'h0000_0000;
+  localparam logic [FP_W-1:0] VERIFY_MARGIN_RESET = 32'h3F60_0000;
+  localparam logic [FP_W-1:0] VERIFY_FLOOR_RESET = 32'h33D6_BF95;
+  localparam logic [SAMPLE_W-1:0] EP_PEAK_RESET = 16'h2E00;
   localparam logic [FP_W-1:0] ALIGN_MIN_PEAK_RESET = 32'h3F00_0000;
 
   // FIELD LIMITS
@@ -143,6 +144,7 @@ module hdp_regs_file
           singular_threshold: SINGULAR_THRESHOLD_RESET,
           verify_margin: VERIFY_MARGIN_RESET,
           verify_floor: VERIFY_FLOOR_RESET,
+          ep_peak: EP_PEAK_RESET,
           align_min_peak: ALIGN_MIN_PEAK_RESET,
           wait_timeout: WAIT_TIMEOUT_RESET,
           lease_timeout: LEASE_TIMEOUT_RESET,
@@ -159,6 +161,7 @@ module hdp_regs_file
           REG_SINGULAR_THRESHOLD: glob.singular_threshold <= wdata;
           REG_VERIFY_MARGIN: glob.verify_margin <= wdata;
           REG_VERIFY_FLOOR: glob.verify_floor <= wdata;
+          REG_EP_PEAK: glob.ep_peak <= wdata[SAMPLE_W-1:0];
           REG_WAIT_TIMEOUT: glob.wait_timeout <= wdata;
           REG_LEASE_TIMEOUT: glob.lease_timeout <= wdata;
           REG_ALIGN_CORR_LEN: glob.align_corr_len <= corr_len_field(wdata[CAP_LEN_W-1:0]);
@@ -338,6 +341,7 @@ module hdp_regs_file
       REG_SINGULAR_THRESHOLD: global_rdata = glob.singular_threshold;
       REG_VERIFY_MARGIN: global_rdata = glob.verify_margin;
       REG_VERIFY_FLOOR: global_rdata = glob.verify_floor;
+      REG_EP_PEAK: global_rdata = 32'(glob.ep_peak);
       REG_WAIT_TIMEOUT: global_rdata = glob.wait_timeout;
       REG_LEASE_TIMEOUT: global_rdata = glob.lease_timeout;
       REG_ALIGN_CORR_LEN: global_rdata = 32'(glob.align_corr_len);
