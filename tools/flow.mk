@@ -65,6 +65,16 @@ synth: flow-check lists
 	echo "area: $(BUILD)/synth/area.rpt, timing: $(BUILD)/synth/timing_setup.rpt"
 	cat $(BUILD)/synth/slack.rpt
 
+# Area by unit: the same synthesis with the units kept as modules of their own. Units repeated per
+# channel are built flat at more than one channel, so the one-channel build gives their share.
+SYNTH_UNITS ?= hdp_ingress hdp_cfr hdp_lut hdp_mpoly hdp_prot hdp_cap hdp_align hdp_corr hdp_solve hdp_seq hdp_regs
+
+synth-units: flow-check lists
+	@export SYNTH_KEEP="$(SYNTH_UNITS)"
+	$(call run_synthesis,$(SYNTH_CHANNELS),$(abspath $(BUILD))/synth-units)
+	awk '/^=== .* ===$$/ {unit = $$2} /cells$$/ && unit != "" {printf "%-12s %9d cells %12.1f um2\n", unit, $$1, $$2; unit = ""}' \
+	  $(BUILD)/synth-units/area.rpt
+
 # LAYOUT
 # The router takes the stock flow's scripts and the netlist of our synthesis. Passing the synthesis
 # results to make with -o keeps each call from redoing every stage.
@@ -123,7 +133,7 @@ tools-check:
 	  command -v $$tool > /dev/null || { echo "$$tool is not installed"; exit 1; }
 	done
 
-.PHONY: flow-check equivalence tools-check
+.PHONY: flow-check equivalence tools-check synth-units
 
 # GATE-LEVEL SIMULATION
 # The one-channel netlist of make pnr (or GATE_NETLIST, such as the routed 6_final.v) runs from an

@@ -21,6 +21,12 @@ set parameters [list]
 foreach parameter $::env(SYNTH_PARAMS) {
   lappend parameters -parameter $parameter
 }
+
+# UNIT BORDERS
+# With SYNTH_KEEP the named units keep their borders, so that the area report lists each one.
+if {[info exists ::env(SYNTH_KEEP)] && $::env(SYNTH_KEEP) ne ""} {
+  set_keep_hierarchy -ports {*}$::env(SYNTH_KEEP)
+}
 read_rtl -top $top {*}$parameters {*}$files
 read_sdc $::env(SYNTH_SDC)
 
