@@ -2,7 +2,8 @@ Design review
 =============
 
 The architecture was reviewed before design work by reviewers who had no part in it and read only the
-requirements and the plan. Each finding below was shown with a failing case, the plan was fixed, and the
+requirements and the plan. Table adaptation, which changed the architecture, was reviewed the same way
+before its design by one reviewer who read only the requirements and the specification (rows R3). Each finding below was shown with a failing case, the plan was fixed, and the
 last column names the test or run that covers it. A finding whose covering test has not landed or does
 not pass is marked open.
 
@@ -41,6 +42,20 @@ R2-4   a SOLVE between COMMIT and VERIFY overwrites the    high      SOLVE and L
        bank that VERIFY must return to                               first and roll back instead of staging
 R2-5   FAULT ends the lease while the channel's SOLVE      high      abort the job, end the lease only after     see below
        still replays the buffer                                      every engine has stopped
+R3-1   LMS with mu = 2^-1 on a capture at full scale       medium    mu exponent at least 4 (BAD_COMMAND         see below
+       diverges through the update delay, overflows and              below); LMS ends with SINGULAR and writes
+       stages an all-zero table                                      nothing when the adapted table is not
+                                                                     finite or leaves the 18-bit range
+R3-2   a committed table whose output cannot be aligned    medium    VERIFY rolls an unverified commit back      see below
+       makes VERIFY end with ALIGN_RANGE and stays on air            when its recapture ends with ALIGN_RANGE
+R3-3   a SINGULAR SOLVE is and is not a convergence test,  low       SINGULAR records the EP of the active       see below
+       depending on the note read                                    version and never runs the test
+R3-4   the convergence test has no binary32 formula, so a  low       d = fma(EP(v-1), -1, EP(v)), |d| below      see below
+       near-threshold difference is undefined                        CONV_THRESHOLD
+R3-5   the VERIFY paragraph leaves out VERIFY_FLOOR        low       VERIFY refers to the one rise rule          see below
+R3-6   an LMS aborted in its table writes changes the      low       the exception is stated with what the       see below
+       shadow, against "a failed command changes no                  shadow window reads until CLEAR
+       coefficients"
 =====  ==================================================  ========  ==========================================  ===========================
 
 Covering tests
@@ -54,7 +69,8 @@ README.
 * DR-3: test_adapt.test_rollback_rules, control bench test_bringup_and_rollback.
 * DR-4: test_sample_swap.clear_restores_identity, solve bench window identity; CLEAR and re-bring-up in test_recovery.
 * DR-5: test_adapt.test_longest_capture.
-* DR-6: open: the ten-round LMS case needs table adaptation, which is not built; polynomial rounds in test_recovery.
+* DR-6: test_table_adapt_long.test_tracking_rounds (ten tracking rounds of LMS, COMMIT and VERIFY with no FAULT, then a
+  worse table rolled back at the next sample), control bench test_table_flow; polynomial rounds in test_recovery.
 * DR-7: test_adapt.test_rollback_rules (STALE_CAPTURE), control bench test_bringup_and_rollback.
 * DR-8: test_adapt.test_three_rounds, control bench test_convergence.
 * DR-9: solve bench ila_matches_lstsq and single_tone_is_singular at K M = 15 and 28.
@@ -64,3 +80,11 @@ README.
 * R2-3: test_capture.test_alignment_lags, obs bench delay far outside the window.
 * R2-4: test_adapt.test_rollback_rules (the SOLVE gate).
 * R2-5: test_fault_recovery (all four tests), solve bench abort tests, test_adapt.test_fault_during_solve.
+* R3-1: control bench test_lms_mu_range, test_lms.test_refusals (mu exponents 0 to 3), solve bench
+  lms_divergence_is_singular and lms_range_edges, control bench test_lms_singular.
+* R3-2: control bench test_verify_align_range.
+* R3-3: control bench test_lms_singular (an LMS that ends SINGULAR in POLY, TABLE and TRACKING); a SOLVE that
+  ends SINGULAR after verifying a commit has no test of its own.
+* R3-4: control bench test_convergence (its solver model applies the binary32 formula).
+* R3-5: control bench test_verify_floor, solve bench rise tests with VERIFY_FLOOR.
+* R3-6: solve bench abort in the table writes; test_lms.test_lms_meets_commands (trip during LMS).
