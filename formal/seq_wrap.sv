@@ -104,6 +104,7 @@ module seq_wrap
           singular_threshold: '0,
           verify_margin: '0,
           verify_floor: '0,
+          ep_peak: '0,
           align_min_peak: '0,
           wait_timeout: wait_timeout,
           lease_timeout: lease_timeout,

@@ -9,6 +9,7 @@ module hdp_corr
     input logic clk,
     input logic rst_n,
 
+    hdp_cfg_if.unit      cfg,
     hdp_stream_if.master stream,
     hdp_pass_if.slave    pass
 );
@@ -21,6 +22,9 @@ module hdp_corr
   localparam int unsigned LMS_LATENCY = 1 + LAT_MAG;  // stream sample to push
   localparam int signed SAMPLE_MAX = 32767;
   localparam int signed SAMPLE_MIN = -32768;
+  localparam int unsigned ENERGY_W = 2 * VALUE_W;  // xi^2 + xq^2 of an 18-bit sample
+  localparam int unsigned PEAK_REACH = 2;  // samples left out on each side of a peak
+  localparam int unsigned DROP_DELAY = 3 + PEAK_REACH + 1;  // flags_q to drop_q
 
   // flag bits travelling with each sample
   localparam int unsigned F_VALID = 0;
@@ -68,6 +72,21 @@ module hdp_corr
   logic [CORR_LANES-1:0] float_valid_im;
   hdp_cfloat_t [CORR_LANES-1:0] float_result;
   logic corr_done;
+
+  // EP PEAKS
+  typedef logic signed [2*VALUE_W-1:0] square_t;
+
+  logic [SAMPLE_W-1:0] peak_limit_q;
+  logic [2*SAMPLE_W-1:0] peak_square_q;
+  logic peak_off_q;
+  logic [1:0] counted_q;  // an accumulated sample, by peak stage
+  square_t square_i_q;
+  square_t square_q_q;
+  logic [ENERGY_W-1:0] energy_q;
+  logic peak_q;
+  logic [2*PEAK_REACH-1:0] peak_history_q;
+  logic drop_q;
+  logic basis_drop;
 
   // LMS SAMPLES
   typedef logic signed [VALUE_W-1:0] value_t;
@@ -196,12 +215,50 @@ module hdp_corr
     end
   end
 
+  // EP PEAK LIMIT
+  // EP_PEAK at or above full scale turns the window off, even for an x_al beyond full scale.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      peak_limit_q <= '0;
+      peak_square_q <= '0;
+      peak_off_q <= 1'b0;
+    end else begin
+      peak_limit_q <= cfg.glob.ep_peak;
+      peak_square_q <= peak_limit_q * peak_limit_q;
+      peak_off_q <= peak_limit_q[SAMPLE_W-1];
+    end
+  end
+
+  // EP PEAK DETECTION
+  always_ff @(posedge clk) begin
+    square_i_q <= square_t'(x_value.i) * square_t'(x_value.i);
+    square_q_q <= square_t'(x_value.q) * square_t'(x_value.q);
+    energy_q   <= ENERGY_W'($unsigned(square_i_q)) + ENERGY_W'($unsigned(square_q_q));
+  end
+
+  // The window runs in cycles, not samples. This holds because the samples of a correlation pass
+  // arrive back to back and passes are far apart, which the bound checker asserts.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      counted_q <= '0;
+      peak_q <= 1'b0;
+      peak_history_q <= '0;
+      drop_q <= 1'b0;
+    end else begin
+      counted_q <= {counted_q[0], flags_q[F_VALID] && flags_q[F_ACCUMULATE]};
+      peak_q <= counted_q[1] && !peak_off_q && (energy_q > ENERGY_W'(peak_square_q));
+      peak_history_q <= {peak_history_q[2*PEAK_REACH-2:0], peak_q};
+      drop_q <= peak_q || (|peak_history_q);
+    end
+  end
+
   // BASIS
   hdp_corr_basis #(
       .POLY_ORDER(POLY_ORDER),
       .MEMORY_DEPTH(MEMORY_DEPTH),
       .VALUE_W(VALUE_W),
-      .FLAGS_W(FLAGS_W)
+      .FLAGS_W(FLAGS_W),
+      .DROP_DELAY(DROP_DELAY)
   ) u_basis (
       .clk(clk),
       .rst_n(rst_n),
@@ -210,11 +267,13 @@ module hdp_corr
       .in_r(r_q),
       .in_y(y_q),
       .in_flags(flags_q),
+      .in_drop(drop_q),
       .psi(psi),
       .out_x(basis_x),
       .out_r(basis_r),
       .out_y(basis_y),
-      .out_flags(basis_flags)
+      .out_flags(basis_flags),
+      .out_drop(basis_drop)
   );
 
   // LANES AND FLOAT CONVERSION
@@ -234,6 +293,7 @@ module hdp_corr
         .in_first(basis_flags[F_FIRST]),
         .in_last(basis_flags[F_LAST]),
         .in_slot(basis_flags[F_SLOT]),
+        .in_drop(basis_drop),
         .slot_op(slot_op_q[lane]),
         .slot_a(slot_a_q[lane]),
         .slot_b(slot_b_q[lane]),

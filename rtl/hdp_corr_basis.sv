@@ -5,7 +5,8 @@ module hdp_corr_basis
     parameter int unsigned POLY_ORDER = 5,
     parameter int unsigned MEMORY_DEPTH = 3,
     parameter int unsigned VALUE_W = 18,
-    parameter int unsigned FLAGS_W = 5
+    parameter int unsigned FLAGS_W = 5,
+    parameter int unsigned DROP_DELAY = 6  // in_drop of a sample trails its in_flags
 ) (
     input logic clk,
     input logic rst_n,
@@ -15,12 +16,14 @@ module hdp_corr_basis
     input logic [2*VALUE_W-1:0] in_r,
     input logic [2*VALUE_W-1:0] in_y,
     input logic [  FLAGS_W-1:0] in_flags,
+    input logic                 in_drop,
 
     output logic [POLY_ORDER*MEMORY_DEPTH-1:0][2*VALUE_W-1:0] psi,
     output logic [              2*VALUE_W-1:0]                out_x,
     output logic [              2*VALUE_W-1:0]                out_r,
     output logic [              2*VALUE_W-1:0]                out_y,
-    output logic [                FLAGS_W-1:0]                out_flags
+    output logic [                FLAGS_W-1:0]                out_flags,
+    output logic                                              out_drop
 );
 
   localparam int unsigned K = POLY_ORDER;
@@ -38,6 +41,7 @@ module hdp_corr_basis
   localparam int unsigned LAT_HORNER = 2 * HORNER_STEPS;
   localparam int unsigned LAT_PSI = 2;
   localparam int unsigned LAT_SIDE = LAT_FRONT + LAT_HORNER + LAT_PSI;
+  localparam int unsigned LAT_DROP = LAT_SIDE - DROP_DELAY;
 
   typedef logic signed [H_W-1:0] poly_t;
   typedef struct packed {
@@ -89,6 +93,7 @@ module hdp_corr_basis
   cvalue_t side_y[LAT_SIDE+1];
   cvalue_t side_s[LAT_SIDE+1];
   logic [FLAGS_W-1:0] side_flags[LAT_SIDE+1];
+  logic side_drop[LAT_DROP+1];
   logic [POS_W-1:0] position;
   logic [R_W-1:0] r_q[LAT_HORNER+1];
   poly_t horner_q[LAT_HORNER+1][K];
@@ -132,6 +137,20 @@ module hdp_corr_basis
     always_ff @(posedge clk) begin
       if (!rst_n) side_flags[stage] <= '0;
       else side_flags[stage] <= side_flags[stage-1];
+    end
+  end
+
+  // DROP FLAG
+  if (DROP_DELAY > LAT_SIDE) begin : g_drop_late
+    $error("DROP_DELAY exceeds the basis latency");
+  end
+
+  assign side_drop[0] = in_drop;
+
+  for (genvar stage = 1; stage <= LAT_DROP; stage++) begin : g_drop
+    always_ff @(posedge clk) begin
+      if (!rst_n) side_drop[stage] <= 1'b0;
+      else side_drop[stage] <= side_drop[stage-1];
     end
   end
 
@@ -195,5 +214,6 @@ module hdp_corr_basis
   assign out_r = side_r[LAT_SIDE];
   assign out_y = side_y[LAT_SIDE];
   assign out_flags = side_flags[LAT_SIDE];
+  assign out_drop = side_drop[LAT_DROP];
 
 endmodule

@@ -17,6 +17,7 @@ module hdp_corr_lane
     input logic                                in_first,
     input logic                                in_last,
     input logic                                in_slot,
+    input logic                                in_drop,        // left out of LANE_EP sums
 
     // operation of each pass slot
     input logic [1:0][             1:0] slot_op,  // hdp_pass_if lane_op_e encoding
@@ -112,14 +113,21 @@ module hdp_corr_lane
         right_q[3] <= operand_t'(b_value.i);
       end
       OP_EP: begin
-        left_q[0]  <= error_i;
-        right_q[0] <= error_i;
-        left_q[1]  <= error_q;
-        right_q[1] <= error_q;
-        left_q[2]  <= operand_t'(x_value.i);
-        right_q[2] <= operand_t'(x_value.i);
-        left_q[3]  <= operand_t'(x_value.q);
-        right_q[3] <= operand_t'(x_value.q);
+        if (in_drop) begin
+          for (int p = 0; p < 4; p++) begin
+            left_q[p]  <= '0;
+            right_q[p] <= '0;
+          end
+        end else begin
+          left_q[0]  <= error_i;
+          right_q[0] <= error_i;
+          left_q[1]  <= error_q;
+          right_q[1] <= error_q;
+          left_q[2]  <= operand_t'(x_value.i);
+          right_q[2] <= operand_t'(x_value.i);
+          left_q[3]  <= operand_t'(x_value.q);
+          right_q[3] <= operand_t'(x_value.q);
+        end
       end
       default: begin
         for (int p = 0; p < 4; p++) begin

@@ -189,6 +189,7 @@ module hdp_top
   ) u_corr (
       .clk(clk),
       .rst_n(rst_n),
+      .cfg(cfg.unit),
       .stream(stream.master),
       .pass(pass.slave)
   );

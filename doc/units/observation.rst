@@ -251,12 +251,33 @@ Operation  re term per sample                           im term per sample
 LANE_R     ar br + ai bi                                ar bi - ai br
 LANE_P     ar ti + ai tq, t = r_al(n)                   ar tq - ai ti
 LANE_EP    floor((ei^2 + eq^2) / 4), e = x_al - y~      xi^2 + xq^2, x = x_al(n)
+           (0 for a sample left out)                    (0 for a sample left out)
 LANE_OFF   0                                            0
 =========  ===========================================  ===========================================
 
 The terms are added exactly into 48-bit signed accumulators. A term is below 2^35 and count is at most
 3960, so no sum can overflow. The block shift S is 2 for the re part of LANE_EP and 0 for every other
 sum.
+
+EP peaks
+~~~~~~~~
+
+A LANE_EP sum leaves out sample n when any summed sample m = n - 2 .. n + 2 (with 0 <= m < count) has
+``xi^2 + xq^2 > EP_PEAK^2``, with x = x_al(m) as the 18-bit stream value and EP_PEAK as a 16-bit
+unsigned integer. The comparison is exact. Warm-up samples and samples beyond count - 1 are never
+peaks. When EP_PEAK is 0x8000 or more, no sample is left out, even one whose x_al lies beyond full
+scale. EP_PEAK 0 leaves out every sample within two of a summed sample that is not zero. The other lane
+operations and LMS passes ignore EP_PEAK.
+
+We flag peaks at the head of the basis pipeline and hold the last four flags, so the verdict for
+sample n is ready once the flag of n + 2 is known, six cycles after n entered. It then travels beside
+the basis to the lanes, and a lane whose operation is LANE_EP loads zero operands for a sample that
+is left out. The basis takes longer than those six cycles at every order, so no pass takes a cycle
+more. EP_PEAK is read for every sample, so a write during a pass applies to the samples that follow
+it.
+
+The window counts cycles rather than samples. This is exact because the samples of a pass arrive
+back to back and the next pass starts at least 25 cycles later, and the bound checker asserts both.
 
 Float results
 ~~~~~~~~~~~~~
@@ -370,6 +391,8 @@ left is the spread of the signal itself. The best EP of every window of the PA r
 64 samples) shows it, and it comes mostly from the few samples beyond the PA's reach. Leaving out the
 samples within two of a reference peak above the 0.1% CCDF amplitude removes most of it. The worse
 PA has 4.4 times the steady long-run EP over all samples and 5.7 times without the peaks.
+The block leaves these samples out of both EP sums (see EP peaks), with EP_PEAK at the 0.1% CCDF
+amplitude. The block EPs in the first table were measured with every sample counted.
 
 =========================================  ==============================  ==========================
 Windows of the steady bank's record         All samples                     Without peaks
@@ -404,6 +427,11 @@ The bound checkers hold these properties in simulation:
   else, and gives ``done`` one cycle after the last push, and dones follow the order of acceptance,
 * ``s_axis_obs_tready`` is low in every cycle with ``rst_n`` low and high otherwise, but for the
   first cycle after a reset.
+* the samples of a correlation pass arrive in consecutive cycles, and no stream sample follows the
+  last one within four cycles,
+* the EP peak verdict of every sample equals the peaks of its five-sample window, recomputed from
+  x_al and EP_PEAK,
+* a LANE_EP term of a left-out sample is zero in both parts.
 
 The grant and write properties are also proved by SymbiYosys (``formal/obs_grant.sby``) on the capture
 controller with two channels and captures shorter than eight words. The ``prove`` task (PDR) proves
@@ -417,7 +445,7 @@ window, table-write and pass interfaces driven from Python. Its model (``obs_mod
 note and takes the envelope and the table interpolation from the project's reference model. Every
 stream sample and every pass result is compared bit for bit, and the pass results are also compared
 with double-precision NumPy sums of the same basis. ``dv/unit/obs_k7m4`` repeats the alignment and
-correlation tests at order 7 and depth 4.
+correlation tests and the EP window edges at order 7 and depth 4.
 
 =============================  ===============================================================
 Test                           Checks
@@ -447,6 +475,11 @@ test_lms_full_scale            x_al at and beyond full scale (node N-2, fraction
 test_lms_back_to_back          two LMS passes in flight, LMS and correlation passes mixed
 test_lms_reset                 reset in the middle of an LMS pass
 test_lms_random_blocks         random blocks, then a sweep of 64 blocks of 16
+test_ep_peak_levels            EP_PEAK from 0 to 0xFFFF on one capture, 0x8000 and up equal to
+                               all samples, 0 and 1 give zero sums, other lanes unchanged
+test_ep_window_edges           peaks in the warm-up samples, at n = 0, at count - 1 and beyond
+                               it, left-out samples against the peak positions
+test_ep_back_to_back           passes of 3 to 256 samples back to back with peaks near their ends
 =============================  ===============================================================
 
 ``dv/unit/obs_lms_16`` (16 nodes) and ``dv/unit/obs_lms_64`` (order 7, depth 4, 64 nodes) repeat the

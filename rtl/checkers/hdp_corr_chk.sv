@@ -26,10 +26,23 @@ module hdp_corr_chk
     input logic                            lms_sample,
     input logic                            lms_done,
     input logic                            corr_done,
-    input logic        [    CAP_LEN_W-1:0] remaining
+    input logic        [    CAP_LEN_W-1:0] remaining,
+    input logic                            corr_sample,
+    input logic        [     SAMPLE_W-1:0] ep_peak,
+    input logic                            counted,            // a summed sample in flags_q
+    input logic        [2*LMS_VALUE_W-1:0] counted_x,          // its x_al, {q, i}
+    input logic                            drop,               // window verdict, DROP_DELAY later
+    input logic                            basis_drop,
+    input logic        [   CORR_LANES-1:0] lane_add,           // term stage adds to the sum
+    input logic        [   CORR_LANES-1:0] lane_ep,
+    input logic        [   CORR_LANES-1:0] lane_term_zero
 );
 
   localparam int unsigned PUSH_LATENCY = 1 + LAT_MAG;
+  localparam int unsigned PEAK_REACH = 2;
+  localparam int unsigned WINDOW = 2 * PEAK_REACH + 1;
+  localparam int unsigned DROP_DELAY = 3 + PEAK_REACH + 1;
+  localparam int unsigned LANE_TERM_DELAY = 3;  // lane input to term register
 
   logic accept;
   logic [1:0] in_flight_q;
@@ -91,6 +104,33 @@ module hdp_corr_chk
   end
 
   assign last_push = pass_sample_valid && end_q[PUSH_LATENCY-1];
+
+  // EP PEAKS
+  logic signed [LMS_VALUE_W-1:0] counted_i;
+  logic signed [LMS_VALUE_W-1:0] counted_q;
+  logic [63:0] energy;
+  logic peak;
+  logic [DROP_DELAY+PEAK_REACH-1:0] peak_q;  // peak by age, newest in bit 0
+  logic [LANE_TERM_DELAY-1:0] basis_drop_q;
+  logic lane_drop;
+
+  assign counted_i = counted_x[LMS_VALUE_W-1:0];
+  assign counted_q = counted_x[2*LMS_VALUE_W-1:LMS_VALUE_W];
+  assign energy = 64'(longint'(counted_i) * longint'(counted_i)) +
+      64'(longint'(counted_q) * longint'(counted_q));
+  assign peak = counted && (ep_peak < 16'h8000) && (energy > 64'(ep_peak) * 64'(ep_peak));
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      peak_q <= '0;
+      basis_drop_q <= '0;
+    end else begin
+      peak_q <= {peak_q[DROP_DELAY+PEAK_REACH-2:0], peak};
+      basis_drop_q <= {basis_drop_q[LANE_TERM_DELAY-2:0], basis_drop};
+    end
+  end
+
+  assign lane_drop = basis_drop_q[LANE_TERM_DELAY-1];
 
   // STREAM REQUEST
   stream_request_held :
@@ -177,6 +217,29 @@ module hdp_corr_chk
   lms_done_only_after_last_push :
   assert property (@(posedge clk) disable iff (!rst_n) lms_done |-> $past(last_push));
 
+  // EP WINDOW
+  // The design runs its window in cycles, which is the window in samples only while a pass streams
+  // without gaps and the next pass starts well after it.
+  corr_samples_back_to_back :
+  assert property (@(posedge clk) disable iff (!rst_n) corr_sample && !stream_end |=> corr_sample);
+
+  passes_apart :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      corr_sample && stream_end |=> !stream_valid [* 2 * PEAK_REACH]);
+
+  drop_matches_window :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      drop == |peak_q[DROP_DELAY+PEAK_REACH-1 -: WINDOW]);
+
+  for (genvar lane = 0; lane < CORR_LANES; lane++) begin : g_lane
+    dropped_sample_adds_nothing :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        lane_add[lane] && lane_ep[lane] && lane_drop |-> lane_term_zero[lane]);
+  end
+
+  ep_cover_drop :
+  cover property (@(posedge clk) disable iff (!rst_n) drop);
+
   pass_cover_back_to_back :
   cover property (@(posedge clk) disable iff (!rst_n) pass_done && in_flight_q == 2'd2);
 
@@ -210,5 +273,29 @@ bind hdp_corr hdp_corr_chk u_corr_chk (
     .lms_sample(lms_sample),
     .lms_done(lms_done_q),
     .corr_done(corr_done),
-    .remaining(remaining_q)
+    .remaining(remaining_q),
+    .corr_sample(corr_sample),
+    .ep_peak(cfg.glob.ep_peak),
+    .counted(flags_q[F_VALID] && flags_q[F_ACCUMULATE]),
+    .counted_x(x_q),
+    .drop(drop_q),
+    .basis_drop(basis_drop),
+    .lane_add({
+      g_lane[3].u_lane.accumulate_q[2],
+      g_lane[2].u_lane.accumulate_q[2],
+      g_lane[1].u_lane.accumulate_q[2],
+      g_lane[0].u_lane.accumulate_q[2]
+    }),
+    .lane_ep({
+      g_lane[3].u_lane.op_q[2] == g_lane[3].u_lane.OP_EP,
+      g_lane[2].u_lane.op_q[2] == g_lane[2].u_lane.OP_EP,
+      g_lane[1].u_lane.op_q[2] == g_lane[1].u_lane.OP_EP,
+      g_lane[0].u_lane.op_q[2] == g_lane[0].u_lane.OP_EP
+    }),
+    .lane_term_zero({
+      g_lane[3].u_lane.term_re_q == '0 && g_lane[3].u_lane.term_im_q == '0,
+      g_lane[2].u_lane.term_re_q == '0 && g_lane[2].u_lane.term_im_q == '0,
+      g_lane[1].u_lane.term_re_q == '0 && g_lane[1].u_lane.term_im_q == '0,
+      g_lane[0].u_lane.term_re_q == '0 && g_lane[0].u_lane.term_im_q == '0
+    })
 );

@@ -24,7 +24,7 @@ ID, BUILD, CMD_WORD0, CMD_WORD1 = 0x000, 0x004, 0x010, 0x014
 QUEUE_STATUS, COMPLETION, IRQ_STATUS, IRQ_ENABLE = 0x018, 0x01C, 0x020, 0x024
 CONV_THRESHOLD, SINGULAR_THRESHOLD, VERIFY_MARGIN = 0x030, 0x034, 0x038
 WAIT_TIMEOUT, LEASE_TIMEOUT, ALIGN_CORR_LEN, ALIGN_MIN_PEAK = 0x03C, 0x040, 0x044, 0x048
-VERIFY_FLOOR = 0x04C
+VERIFY_FLOOR, EP_PEAK = 0x04C, 0x050
 CH_STATUS, CH_EP, CH_SNAP_STATUS, CH_SNAP_EP = 0x00, 0x04, 0x08, 0x0C
 CH_LOOP_DELAY, CH_SETTLE, CH_CFR_THRESHOLD, CH_CFR_WINDOW = 0x10, 0x14, 0x18, 0x1C
 CH_PULSE_ADDR, CH_PULSE_DATA, CH_PLIM_THRESHOLD, CH_PLIM_CONFIG = 0x20, 0x24, 0x28, 0x2C
@@ -409,9 +409,10 @@ async def test_registers(dut):
     assert await env.read(ID) == 0x48445031
     assert await env.read(BUILD) == n | 5 << 4 | 3 << 8 | 32 << 12
     for addr, value in [(CONV_THRESHOLD, 0x3A800000), (SINGULAR_THRESHOLD, 0x37800000),
-                        (VERIFY_MARGIN, 0x3E800000), (WAIT_TIMEOUT, 0x00100000),
+                        (VERIFY_MARGIN, 0x3F600000), (WAIT_TIMEOUT, 0x00100000),
                         (LEASE_TIMEOUT, 0x00010000), (ALIGN_CORR_LEN, 256),
-                        (ALIGN_MIN_PEAK, 0x3F000000), (VERIFY_FLOOR, 0), (QUEUE_STATUS, 0),
+                        (ALIGN_MIN_PEAK, 0x3F000000), (VERIFY_FLOOR, 0x33D6BF95),
+                        (EP_PEAK, 0x2E00), (QUEUE_STATUS, 0),
                         (COMPLETION, 0),
                         (IRQ_STATUS, 0), (IRQ_ENABLE, 0), (CMD_WORD0, 0)]:
         assert await env.read(addr) == value, hex(addr)
@@ -445,7 +446,7 @@ async def test_registers(dut):
     await env.write(VERIFY_FLOOR, 0xBF812345)
     assert await env.read(VERIFY_FLOOR) == 0xBF812345
     assert int(dut.glob_verify_floor.value) == 0xBF812345
-    assert await env.read(VERIFY_MARGIN) == 0x3E800000
+    assert await env.read(VERIFY_MARGIN) == 0x3F600000
     assert await env.read(ALIGN_MIN_PEAK) == 0x3F000000
     await env.write(chan(n - 1, CH_SETTLE), 0xFFFF1234)
     assert await env.read(chan(n - 1, CH_SETTLE)) == 0x1234

@@ -80,7 +80,7 @@ async def test_table_flow(dut):
     await env.run("SOLVE", ch, 5, LAMBDA, expect="STATE")
 
     # VERIFY finds a rise and rolls the only table commit back, to POLY
-    job = await verify(env, ch, 6, 0.07, expect="ROLLED_BACK")
+    job = await verify(env, ch, 6, 0.1, expect="ROLLED_BACK")
     assert (job["verify"], job["ep_base"], job["ep_prev_valid"]) == (1, f32(0.0503), 0), job
     assert ingress.arms[-1][1] == dict(at=0, sample=ingress.arms[-1][1]["sample"], lut=1, poly=0)
     s = await env.status(ch)
@@ -337,10 +337,12 @@ async def test_verify_floor(dut):
     engines = env.engines
     ch = 0
     margin = await env.read(VERIFY_MARGIN)
+    reset_floor = await env.read(VERIFY_FLOOR)
+    assert (margin, reset_floor) == (0x3F600000, 0x33D6BF95)
     floor = f32(0.05)
 
-    # without the floor, one step above base (1 + margin) rolls back
-    limit = rise_limit(f32(0.4), margin, 0)
+    # at the reset floor, one step above base (1 + margin) + floor rolls back
+    limit = rise_limit(f32(0.4), margin, reset_floor)
     await env.stage_polynomial(ch, ep=0.4)
     await env.run("COMMIT", ch, 1, 0, expect="OK")
     job = await verify(env, ch, 2, f32_value(limit + 1), expect="ROLLED_BACK")

@@ -14,6 +14,7 @@ module hdp_obs_tb
     input logic [CAP_ADDR_W:0] align_corr_len,
     input logic [FP_W-1:0] align_min_peak,
     input logic [31:0] wait_timeout,
+    input logic [SAMPLE_W-1:0] ep_peak,
     input logic [NUM_CHANNELS-1:0][15:0] loop_delay,
     input logic [NUM_CHANNELS-1:0][15:0] settle,
 
@@ -106,6 +107,7 @@ module hdp_obs_tb
     cfg.glob.align_corr_len = align_corr_len;
     cfg.glob.align_min_peak = align_min_peak;
     cfg.glob.wait_timeout = wait_timeout;
+    cfg.glob.ep_peak = ep_peak;
     cfg.chan = '0;
     for (int ch = 0; ch < NUM_CHANNELS; ch++) begin
       cfg.chan[ch].loop_delay = loop_delay[ch];
@@ -240,6 +242,7 @@ module hdp_obs_tb
   ) u_corr (
       .clk(clk),
       .rst_n(rst_n),
+      .cfg(cfg.unit),
       .stream(stream.master),
       .pass(pass.slave)
   );

@@ -13,6 +13,7 @@ CLOCK_PS = 2713
 SETTLE_PS = 200
 # Longest wait on one request; every job and pass here ends within a few thousand cycles
 WATCHDOG_CYCLES = 20000
+EP_PEAK_OFF = 1 << 15  # full scale, no sample left out of EP
 
 
 def signed(value, bits):
@@ -76,11 +77,12 @@ class ObsBench:
 
     # SET-UP
 
-    async def start(self, loop_delay=40, settle=30, corr_len=256, min_peak=0.5, wait_timeout=5000):
+    async def start(self, loop_delay=40, settle=30, corr_len=256, min_peak=0.5, wait_timeout=5000,
+                    ep_peak=EP_PEAK_OFF):
         dut = self.dut
         cocotb.start_soon(Clock(dut.clk, CLOCK_PS, period_high=1357, unit="ps").start())
         dut.rst_n.value = 0
-        self.configure(loop_delay, settle, corr_len, min_peak, wait_timeout)
+        self.configure(loop_delay, settle, corr_len, min_peak, wait_timeout, ep_peak)
         for name in ("cap_req", "cap_channel", "cap_len", "cap_trig", "cap_abort", "align_req",
                      "align_channel", "align_win", "align_abort", "solve_busy", "tap_data",
                      "tap_valid", "tap_tdd", "plim_trip", "s_axis_obs_tdata", "s_axis_obs_tdest",
@@ -94,7 +96,8 @@ class ObsBench:
         dut.rst_n.value = 1
         cocotb.start_soon(self.loop())
 
-    def configure(self, loop_delay=40, settle=30, corr_len=256, min_peak=0.5, wait_timeout=5000):
+    def configure(self, loop_delay=40, settle=30, corr_len=256, min_peak=0.5, wait_timeout=5000,
+                  ep_peak=EP_PEAK_OFF):
         dut = self.dut
         delays = loop_delay if isinstance(loop_delay, (list, tuple)) else [loop_delay] * self.channels
         settles = settle if isinstance(settle, (list, tuple)) else [settle] * self.channels
@@ -103,7 +106,12 @@ class ObsBench:
         dut.align_corr_len.value = corr_len
         dut.align_min_peak.value = float_bits(min_peak)
         dut.wait_timeout.value = wait_timeout
+        self.set_ep_peak(ep_peak)
         self.loop_delay = delays
+
+    def set_ep_peak(self, ep_peak):
+        self.dut.ep_peak.value = ep_peak
+        self.ep_peak = ep_peak
 
     # REQUESTS
 

@@ -18,6 +18,9 @@ THIRD_Q16 = 10923
 GAIN_LIMIT = (1 << 17) - 1
 PROBE_STEP = 32
 VERTEX_KEEP = 58
+FULL_SCALE = 1 << 15
+EP_PEAK_RESET = 0x2E00
+PEAK_REACH = 2
 
 ST_OK = 0
 ST_NO_CAPTURE = 6
@@ -364,10 +367,19 @@ def basis_row(s, order):
 # LANES
 
 
-def pass_sums(samples, count, depth, order, lanes, basis_on_x):
+def ep_left_out(xs, ep_peak):
+    """For each of the summed samples x_al(0 .. count-1), whether the EP sums leave it out."""
+    if ep_peak >= FULL_SCALE:
+        return [False] * len(xs)
+    peaks = [x[0] * x[0] + x[1] * x[1] > ep_peak * ep_peak for x in xs]
+    return [any(peaks[max(0, n - PEAK_REACH):n + PEAK_REACH + 1]) for n in range(len(xs))]
+
+
+def pass_sums(samples, count, depth, order, lanes, basis_on_x, ep_peak=FULL_SCALE):
     """Exact 48-bit sums of the four lanes over n = 0 .. count-1.
 
     samples holds n = 1 - depth .. count - 1, each (x_al, r_al, y~)."""
+    left_out = ep_left_out([samples[n + depth - 1][0] for n in range(count)], ep_peak)
     rows = [basis_row(sample[0] if basis_on_x else sample[2], order) for sample in samples]
 
     def psi(j, n):
@@ -392,7 +404,7 @@ def pass_sums(samples, count, depth, order, lanes, basis_on_x):
                 ti, tq = r
                 re += ar * ti + ai * tq
                 im += ar * tq - ai * ti
-            else:
+            elif not left_out[n]:
                 ei, eq = x[0] - y[0], x[1] - y[1]
                 re += (ei * ei + eq * eq) >> 2
                 im += x[0] * x[0] + x[1] * x[1]
@@ -406,9 +418,9 @@ def to_binary32(accumulator, shift):
     return struct.unpack("<I", struct.pack("<f", value))[0]
 
 
-def pass_results(samples, count, depth, order, lanes, basis_on_x):
+def pass_results(samples, count, depth, order, lanes, basis_on_x, ep_peak=FULL_SCALE):
     return [(to_binary32(re, s), to_binary32(im, 0))
-            for re, im, s in pass_sums(samples, count, depth, order, lanes, basis_on_x)]
+            for re, im, s in pass_sums(samples, count, depth, order, lanes, basis_on_x, ep_peak)]
 
 
 def binary32_value(bits):

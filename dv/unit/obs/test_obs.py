@@ -109,7 +109,8 @@ async def run_pass(bench, ref, obs, replica, alignment, count, lanes, basis_on_x
         assert (x, r, y) == (ex, er, ey), \
             f"stream sample {position}: got x{x} r{r} y{y}, model x{ex} r{er} y{ey}"
         assert last == (position == length - 1)
-    expected = model.pass_results(expected_stream, count, depth, bench.order, lanes, basis_on_x)
+    expected = model.pass_results(expected_stream, count, depth, bench.order, lanes, basis_on_x,
+                                  bench.ep_peak)
     for lane in range(4):
         assert results[lane] == expected[lane], \
             f"lane {lane} {lanes[lane]}: got {results[lane][0]:08x} {results[lane][1]:08x}, " \
@@ -391,9 +392,20 @@ async def test_corr_passes(dut):
             check_against_float(samples, 400, bench.depth, bench.order, lanes, basis_on_x, results)
 
 
-def check_against_float(samples, count, depth, order, lanes, basis_on_x, results):
+def peak_mask(x_al, ep_peak):
+    """Samples that EP keeps: no |x_al| above EP_PEAK within two samples, in NumPy."""
+    if ep_peak >= 1 << 15:
+        return np.ones(len(x_al), dtype=bool)
+    peak = np.abs(x_al * 32768) ** 2 > float(ep_peak) ** 2
+    reach = model.PEAK_REACH
+    near = np.convolve(peak, np.ones(2 * reach + 1), mode="full")[reach:reach + len(x_al)]
+    return near == 0
+
+
+def check_against_float(samples, count, depth, order, lanes, basis_on_x, results,
+                        ep_peak=1 << 15):
     """The binary32 results against double sums of the same basis, within binary32 rounding."""
-    sums = model.pass_sums(samples, count, depth, order, lanes, basis_on_x)
+    sums = model.pass_sums(samples, count, depth, order, lanes, basis_on_x, ep_peak)
     for lane, ((re, im, shift), (re_bits, im_bits)) in enumerate(zip(sums, results)):
         for exact, bits, s in ((re, re_bits, shift), (im, im_bits, 0)):
             value = exact * 2.0 ** (s - 30)
@@ -421,8 +433,9 @@ def check_against_float(samples, count, depth, order, lanes, basis_on_x, results
         elif op == model.LANE_P:
             reference = np.sum(np.conj(column(a)) * target[depth - 1:])
         else:
-            reference = complex(np.sum(np.abs(x_al[depth - 1:] - y_al[depth - 1:]) ** 2),
-                                np.sum(np.abs(x_al[depth - 1:]) ** 2))
+            keep = peak_mask(x_al[depth - 1:], ep_peak)
+            reference = complex(np.sum(np.abs(x_al[depth - 1:] - y_al[depth - 1:])[keep] ** 2),
+                                np.sum(np.abs(x_al[depth - 1:])[keep] ** 2))
         got = complex(model.binary32_value(results[lane][0]), model.binary32_value(results[lane][1]))
         tolerance = 0.02 * scale + 0.01 * abs(reference)
         assert abs(got - reference) <= tolerance, f"lane {lane} {op}: {got} vs NumPy {reference}"
@@ -500,7 +513,7 @@ async def test_full_scale_pass(dut):
     _, samples, _ = await run_pass(bench, ref, obs, ref, expected, MAX_COUNT, lanes)
 
     # A sum at or above 2^46 differs from its sign bit in the next bit down
-    sums = model.pass_sums(samples, MAX_COUNT, bench.depth, bench.order, lanes, False)
+    sums = model.pass_sums(samples, MAX_COUNT, bench.depth, bench.order, lanes, False, bench.ep_peak)
     largest = max(abs(value) for re, im, _ in sums for value in (re, im))
     dut._log.info(f"largest sum 2^{math.log2(largest):.2f}")
     assert largest >= 2**46, f"largest sum 2^{math.log2(largest):.2f}, the stimulus is too quiet"
@@ -531,7 +544,8 @@ async def test_cycle_counts(dut):
     total = requests[-1].done - first
     dut._log.info(f"34 passes of 1024 samples: {total} cycles, {total / 34:.1f} per pass")
     samples = model.stream(ref, obs, ref, expected, 4 - bench.depth, 1024 + bench.depth - 1)
-    expected_results = model.pass_results(samples, 1024, bench.depth, bench.order, lanes, False)
+    expected_results = model.pass_results(samples, 1024, bench.depth, bench.order, lanes, False,
+                                          bench.ep_peak)
     for request in requests:
         assert request.result == expected_results
     assert align_cycles <= ALIGN_BUDGET, f"ALIGN took {align_cycles} cycles"

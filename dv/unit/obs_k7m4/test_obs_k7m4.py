@@ -11,3 +11,4 @@ from test_obs import (  # noqa: E402,F401
     test_align_fraction_and_gain,
     test_corr_passes,
 )
+from test_obs_ep import test_ep_window_edges  # noqa: E402,F401
