@@ -4,7 +4,7 @@
 
 [gold]
 !python3 formal/mutants/apply.py M06 gold build/formal/mutants/M06/gold
-read_slang --allow-toplevel-iface-ports --top hdp_corr rtl/hdp_pkg.sv rtl/hdp_sample_if.sv rtl/hdp_env_if.sv rtl/hdp_stream_if.sv rtl/hdp_pass_if.sv rtl/hdp_mag.sv rtl/hdp_corr_basis.sv rtl/hdp_corr_lane.sv rtl/hdp_corr_float.sv build/formal/mutants/M06/gold/hdp_corr.sv 
+read_slang --allow-toplevel-iface-ports --top hdp_corr rtl/hdp_pkg.sv rtl/hdp_sample_if.sv rtl/hdp_env_if.sv rtl/hdp_stream_if.sv rtl/hdp_pass_if.sv rtl/hdp_cfg_if.sv rtl/hdp_mag.sv rtl/hdp_corr_basis.sv rtl/hdp_corr_lane.sv rtl/hdp_corr_float.sv build/formal/mutants/M06/gold/hdp_corr.sv 
 prep -flatten -top hdp_corr
 splitcells
 opt -full
@@ -13,7 +13,7 @@ opt_clean -purge
 
 [gate]
 !python3 formal/mutants/apply.py M06 gate build/formal/mutants/M06/gate
-read_slang --allow-toplevel-iface-ports --top hdp_corr rtl/hdp_pkg.sv rtl/hdp_sample_if.sv rtl/hdp_env_if.sv rtl/hdp_stream_if.sv rtl/hdp_pass_if.sv rtl/hdp_mag.sv rtl/hdp_corr_basis.sv rtl/hdp_corr_lane.sv rtl/hdp_corr_float.sv build/formal/mutants/M06/gate/hdp_corr.sv 
+read_slang --allow-toplevel-iface-ports --top hdp_corr rtl/hdp_pkg.sv rtl/hdp_sample_if.sv rtl/hdp_env_if.sv rtl/hdp_stream_if.sv rtl/hdp_pass_if.sv rtl/hdp_cfg_if.sv rtl/hdp_mag.sv rtl/hdp_corr_basis.sv rtl/hdp_corr_lane.sv rtl/hdp_corr_float.sv build/formal/mutants/M06/gate/hdp_corr.sv 
 prep -flatten -top hdp_corr
 splitcells
 opt -full
