@@ -30,6 +30,7 @@ RISE_SETTINGS = ((0.25, 0.0), (1.0, 0.0), (2.0, 0.0), (3.0, 0.0), (3.5, 0.0), (0
                  (0.25, 3e-5), (1.0, 1e-5), (1.0, 2e-5), (0.5, 2e-6), (1.0, 2e-6))
 PEAK_PROBABILITY = 1e-3  # the CCDF point at which the PA is driven to its backoff
 PEAK_GUARD = 2  # samples left out on each side of a peak
+EP_PEAK = control.GLOBAL["EP_PEAK"].reset
 
 
 def sign_extend_obs(word):
@@ -43,10 +44,20 @@ def as_complex(words, full_scale):
     return np.array([complex(i, q) for i, q in pairs]) / full_scale
 
 
-def lane_ep(samples):
+def kept(samples, peak=EP_PEAK):
+    """Samples that the EP lane sums: none of n - 2 .. n + 2 has |x_al|^2 above EP_PEAK^2."""
+    power = np.array([x[0] ** 2 + x[1] ** 2 for x, _, _ in samples], dtype=np.int64)
+    if peak >= 1 << 15:
+        return np.ones(len(power), dtype=bool)
+    above = (power > peak * peak).astype(np.int64)
+    near = np.convolve(above, np.ones(2 * PEAK_GUARD + 1, dtype=np.int64))[PEAK_GUARD:PEAK_GUARD + len(power)]
+    return near == 0
+
+
+def lane_ep(samples, keep):
     """EP as the EP lane sums it, with each squared error floored to a multiple of four."""
-    error = sum(((x[0] - y[0]) ** 2 + (x[1] - y[1]) ** 2) >> 2 for x, _, y in samples)
-    power = sum(x[0] ** 2 + x[1] ** 2 for x, _, _ in samples)
+    error = sum(((x[0] - y[0]) ** 2 + (x[1] - y[1]) ** 2) >> 2 for (x, _, y), k in zip(samples, keep) if k)
+    power = sum(x[0] ** 2 + x[1] ** 2 for (x, _, _), k in zip(samples, keep) if k)
     return 4 * error / power
 
 
@@ -135,17 +146,18 @@ def analyse(truth, c0, ref_words, obs_words, block_ep):
     samples = obs_model.stream(ref, obs, ref, alignment, 3, CAPTURE_LEN)
     x_al = np.array([complex(*s[0]) for s in samples])
     y_al = np.array([complex(*s[2]) for s in samples])
-    model_ep = lane_ep(samples)
-    aligned_ep = lsq.error_power(x_al, y_al)
+    keep = kept(samples)
+    model_ep = lane_ep(samples, keep)
+    aligned_ep = lsq.error_power(x_al[keep], y_al[keep])
 
     n = np.arange(CAPTURE_LEN) + obs_model.A0
     rows = truth.rows(c0, WIDTH)[n]
     y_adc = as_complex(obs_words, 8192.0)[n + alignment.lag]
     y_true = truth.observation(c0, WIDTH)[n + alignment.lag]
-    best, tau = truth.best(rows, y_adc)
-    at_mu = fitted_ep(truth.shifted(alignment.mu / 256)[rows], y_adc)
-    farrow = fitted_ep(x_al, y_adc)
-    clean, _ = truth.best(rows, y_true)
+    best, tau = truth.best(rows[keep], y_adc[keep])
+    at_mu = fitted_ep(truth.shifted(alignment.mu / 256)[rows][keep], y_adc[keep])
+    farrow = fitted_ep(x_al[keep], y_adc[keep])
+    clean, _ = truth.best(rows[keep], y_true[keep])
     return {
         "block": block_ep, "model": model_ep, "best": best, "clean": clean, "lag": alignment.lag,
         "mu": alignment.mu, "coarse": alignment.coarse, "tau": tau * 256,
