@@ -2,6 +2,8 @@ import cocotb
 import numpy as np
 
 from model.build import LAT_TOTAL
+from model.cfr import cfr_stage
+from model.control import chan_addr
 from tb_sample import (
     TAIL,
     Stimulus,
@@ -12,6 +14,7 @@ from tb_sample import (
     prepared,
 )
 from tb_cover_sample import cover_disabled, cover_window_code, covered
+from tb_ofdm import CORESET_PRBS, added_evm, band_pulse, nr_downlink, out_of_band_db, papr_db, to_fixed
 from tb_stimulus import gaussian_iq, multicarrier_qam, sinc_pulse
 
 SEED = 4242
@@ -34,11 +37,6 @@ async def run_checked(dut, bench, models, stim):
     rec = await bench.run(stim)
     assert check_channels(models, stim, rec, dut._log) == 0
     return rec
-
-
-def papr_db(z, probability=1e-3):
-    power = np.abs(z) ** 2
-    return 10 * np.log10(np.quantile(power, 1 - probability) / power.mean())
 
 
 # ISOLATED PEAKS
@@ -177,42 +175,89 @@ async def cfr_disabled_stages(dut):
 
 # CREST-FACTOR TARGET
 PAPR_SAMPLES = 16384
-PAPR_RMS = FULL_SCALE * 10 ** (-12 / 20)
+PAPR_TARGET_DB = 8.0
+EVM_LIMIT = 0.025
+NR_PAPR_MIN_DB = 10.0
 PAPR_STAGE_DB = (7.7, 7.8)
-PAPR_CUTOFF = 0.12
+QAM_RMS = FULL_SCALE * 10 ** (-12 / 20)
+QAM_CUTOFF = 0.12
+NR_RMS = FULL_SCALE * 10 ** (-15 / 20)
+NR_SEEDS = 4
 
 
-@cocotb.test()
-async def cfr_papr_target(dut):
-    """PAPR at 0.1 % CCDF of a 16,384-sample multicarrier QAM signal to 8.0 dB with at most 2.5 %
-    added EVM, measured on tx_out with identity tables."""
+def nr_input(coreset_prbs):
+    def make(channel):
+        rng = np.random.default_rng(channel % NR_SEEDS)
+        return to_fixed(nr_downlink(rng, PAPR_SAMPLES, NR_RMS, coreset_prbs=coreset_prbs))
+
+    return make
+
+
+def qam_input(channel):
+    z = multicarrier_qam(np.random.default_rng(0), PAPR_SAMPLES, carriers=16, spacing=0.012,
+                         symbol_rate=1 / 96, rolloff=0.22, rms=QAM_RMS)
+    return np.round(z.real).astype(np.int64), np.round(z.imag).astype(np.int64)
+
+
+async def papr_case(dut, make_input, pulse, papr_in_min=None):
+    """Both stages on every channel, set up over APB from the rms of that channel's input."""
     bench, models = await prepared(dut)
-    rng = np.random.default_rng(0)
-    z = multicarrier_qam(rng, PAPR_SAMPLES, carriers=16, spacing=0.012, symbol_rate=1 / 96,
-                         rolloff=0.22, rms=PAPR_RMS)
-    x_i = np.round(z.real).astype(np.int64)
-    x_q = np.round(z.imag).astype(np.int64)
-    rms = np.sqrt(np.mean(x_i**2 + x_q**2))
-    thresholds = tuple(int(rms * 10 ** (db / 20)) for db in PAPR_STAGE_DB)
-    pulse = sinc_pulse(PAPR_CUTOFF)
-    for channel in range(bench.channels):
+    inputs = [make_input(channel) for channel in range(bench.channels)]
+    settings = []
+    for channel, (x_i, x_q) in enumerate(inputs):
+        rms = np.sqrt(np.mean(x_i**2 + x_q**2))
+        thresholds = tuple(int(rms * 10 ** (db / 20)) for db in PAPR_STAGE_DB)
+        settings.append(thresholds)
         await configure_cfr(bench, models, channel, thresholds, (4, 4), (pulse, pulse))
 
     n = PAPR_SAMPLES + TAIL
     stim = Stimulus(n, bench.channels)
     stim.valid[:PAPR_SAMPLES, :] = 1
-    for channel in range(bench.channels):
+    for channel, (x_i, x_q) in enumerate(inputs):
         stim.i[:PAPR_SAMPLES, channel] = x_i
         stim.q[:PAPR_SAMPLES, channel] = x_q
     rec = await run_checked(dut, bench, models, stim)
     assert_latency(stim, rec, dut._log)
 
-    x = x_i + 1j * x_q
-    for channel in range(bench.channels):
-        out = slice(LAT_TOTAL, LAT_TOTAL + PAPR_SAMPLES)
+    errors = []
+    out = slice(LAT_TOTAL, LAT_TOTAL + PAPR_SAMPLES)
+    valid = np.ones(PAPR_SAMPLES, dtype=np.int64)
+    for channel, (x_i, x_q) in enumerate(inputs):
+        x = x_i + 1j * x_q
         y = rec.i[out, channel] + 1j * rec.q[out, channel]
-        evm = np.sqrt(np.sum(np.abs(y - x) ** 2) / np.sum(np.abs(x) ** 2))
-        dut._log.info("ch%d: thresholds %s, PAPR in %.2f dB, out %.2f dB, added EVM %.2f %%", channel,
-                      thresholds, papr_db(x), papr_db(y), 100 * evm)
-        assert papr_db(y) <= 8.0
-        assert evm <= 0.025
+        first_i, first_q, _ = cfr_stage(x_i, x_q, valid, np.full(PAPR_SAMPLES, settings[channel][0]),
+                                        np.full(PAPR_SAMPLES, 4), pulse)
+        word = await bench.apb().read(chan_addr(channel, "CFR_SKIPPED"))
+        skipped = int.from_bytes(word, "little")
+        papr_in, papr_out, evm = papr_db(x), papr_db(y), added_evm(x, y)
+        dut._log.info("ch%d: thresholds %s, PAPR in %.2f dB, after stage 1 (model) %.2f dB, out %.2f dB, "
+                      "added EVM %.2f %%, added power beyond 37.5 MHz %.1f dBc, CFR_SKIPPED %d (model %d)",
+                      channel, settings[channel], papr_in, papr_db(first_i + 1j * first_q), papr_out,
+                      100 * evm, out_of_band_db(x, y), skipped, models[channel].last.skipped)
+        if papr_in_min is not None and papr_in < papr_in_min:
+            errors.append(f"ch{channel}: input PAPR {papr_in:.2f} dB, below {papr_in_min} dB")
+        if papr_out > PAPR_TARGET_DB:
+            errors.append(f"ch{channel}: PAPR {papr_out:.2f} dB")
+        if evm > EVM_LIMIT:
+            errors.append(f"ch{channel}: added EVM {100 * evm:.2f} %")
+        if skipped != models[channel].last.skipped:
+            errors.append(f"ch{channel}: CFR_SKIPPED {skipped}, model {models[channel].last.skipped}")
+    assert not errors, "; ".join(errors)
+
+
+@cocotb.test()
+async def cfr_papr_target(dut):
+    """NR downlink from a slot start, PAPR at least 10 dB in, to 8.0 dB with at most 2.5 % added EVM."""
+    await papr_case(dut, nr_input(CORESET_PRBS), band_pulse(), NR_PAPR_MIN_DB)
+
+
+@cocotb.test()
+async def cfr_papr_nr_full_load(dut):
+    """The same carriers with PDSCH on every PRB of every symbol."""
+    await papr_case(dut, nr_input(None), band_pulse())
+
+
+@cocotb.test()
+async def cfr_papr_qam_carriers(dut):
+    """Sixteen raised-cosine 16-QAM carriers, the same signal on every channel."""
+    await papr_case(dut, qam_input, sinc_pulse(QAM_CUTOFF))
