@@ -292,3 +292,6 @@ output. The same figures were measured on both simulators.
    * - Skipped peaks
      -
      - 0
+
+This is the unit bench's own case (``test_cfr.test_crest_factor``). The crest-factor target of the
+block is measured at the top level on NR OFDM carriers, as the test plan describes.
