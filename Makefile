@@ -32,10 +32,10 @@ MACRO_FILES = $(call list_files,$(MACRO_LIST))
 
 include tools/flow.mk
 
-.PHONY: help lists lint test coverage formal mutants mutants-draw ci-mutant-units elab synth pnr clean
+.PHONY: help lists lint test test-long coverage formal mutants mutants-draw ci-mutant-units elab synth pnr clean
 
 help:
-	@echo "make lint | test [SIM=$(SIM)|verilator] | elab | synth | pnr | gate-sim | coverage | formal | mutants"
+	@echo "make lint | test [SIM=$(SIM)|verilator] | test-long | elab | synth | pnr | gate-sim | coverage | formal | mutants"
 	@echo "tools and versions: tools/README.rst"
 
 # FILE LISTS
@@ -77,11 +77,23 @@ lint: lists
 	exit $$status
 
 # TESTS
-# scripts/run_tests.py finds the benches, calls bench-build and bench-run below once per bench and
-# test module, and compares the results with $(KNOWN_FAILURES).
+# scripts/run_tests.py finds the benches, calls bench-build once per bench and bench-run once per
+# test, and compares the results with $(KNOWN_FAILURES).
+# Statistical runs that take longer than the rest of the suite stay out of make test and run with
+# make test-long: every module named test_*_long and the tests below.
+LONG_TESTS ?= test_*_long test_ep_accuracy test_recovery.test_ten_rounds_no_fault \
+  test_fault_recovery.test_trip_sweep_over_solve
+comma := ,
+empty :=
+space := $(empty) $(empty)
+run_tests = $(PYTHON) scripts/run_tests.py --sim $(SIM) --jobs $(JOBS) --out $(BUILD)/test/$(SIM) \
+  --known $(KNOWN_FAILURES) $(if $(BENCHES),$(addprefix --bench ,$(BENCHES)))
+
 test: venv-check
-	@$(PYTHON) scripts/run_tests.py --sim $(SIM) --jobs $(JOBS) --out $(BUILD)/test/$(SIM) \
-	  --known $(KNOWN_FAILURES) $(if $(ONLY),--only '$(ONLY)') $(if $(BENCHES),$(addprefix --bench ,$(BENCHES)))
+	@$(run_tests) $(if $(ONLY),--only '$(ONLY)',--skip '$(subst $(space),$(comma),$(strip $(LONG_TESTS)))')
+
+test-long: venv-check
+	@$(run_tests) --only '$(or $(ONLY),$(subst $(space),$(comma),$(strip $(LONG_TESTS))))'
 
 venv-check:
 	@test -x $(VENV_PYTHON) || { echo "no Python environment at $(VENV) (create it as .ci/run does)"; exit 1; }
@@ -186,7 +198,7 @@ formal:
 # MUTANTS
 mutants: venv-check
 	@$(PYTHON) scripts/mutants.py run --table $(MUTANT_TABLE) --out $(BUILD)/mutants --sim $(SIM) \
-	  --venv $(VENV) --timeout $(MUTANT_TIMEOUT) $(if $(MUTANT_UNITS),--units '$(MUTANT_UNITS)') \
+	  --venv $(VENV) --jobs $(JOBS) --timeout $(MUTANT_TIMEOUT) $(if $(MUTANT_UNITS),--units '$(MUTANT_UNITS)') \
 	  $(if $(MUTANT_IDS),--ids '$(MUTANT_IDS)')
 
 ci-mutant-units:

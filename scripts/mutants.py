@@ -10,7 +10,11 @@ import re
 import shutil
 import subprocess
 import sys
+import time
 from pathlib import Path
+
+sys.path.insert(0, str(Path(__file__).parent))
+from run_tests import find_benches, list_tests  # noqa: E402
 
 COLUMNS = ["id", "unit", "kind", "file", "line", "old", "new", "test"]
 HEADER = """\
@@ -232,12 +236,49 @@ def apply(row, root):
     target = root / row["file"]
     lines = target.read_text().split("\n")
     number = int(row["line"]) - 1
+    # Edits above the line move it; a line whose text appears once elsewhere in its file has moved.
     if number >= len(lines) or lines[number].strip() != row["old"]:
-        return False
+        places = [k for k, line in enumerate(lines) if line.strip() == row["old"]]
+        if len(places) != 1:
+            return False
+        number = places[0]
     indent = lines[number][: len(lines[number]) - len(lines[number].lstrip())]
     lines[number] = indent + row["new"]
     target.write_text("\n".join(lines))
     return True
+
+
+def module_tests(module):
+    """Tests of a module as make test splits them, in the order of its source."""
+    benches, _ = find_benches([])
+    for bench, modules in benches.items():
+        if module in modules:
+            return list_tests(bench, module)
+    return []
+
+
+def run_test(root, test, args, venv):
+    """Verdict of one make test run in a mutated copy, and its output."""
+    # BUILD is named, because a calling make passes its own on to this one.
+    command = ["make", "-s", "--no-print-directory", "-C", str(root), "test", "BUILD=build", f"SIM={args.sim}",
+               f"VENV={venv}", f"ONLY={test}", "KNOWN_FAILURES=/dev/null", f"TIMEOUT={args.timeout}",
+               f"JOBS={args.inner_jobs}"]
+    try:
+        result = subprocess.run(command, capture_output=True, text=True, timeout=args.timeout + 300)
+    except subprocess.TimeoutExpired:
+        return "time-out", f"{test}: time-out\n"
+    output = f"=== {test}\n{result.stdout}{result.stderr}"
+    summary_file = root / "build/test" / args.sim / "summary.json"
+    summary = json.loads(summary_file.read_text()) if summary_file.is_file() else []
+    statuses = {entry["status"] for entry in summary}
+    failed = any(outcome == "failed" for entry in summary for _, outcome in entry["cases"])
+    if not summary or "build" in statuses:
+        return "build error", output
+    if "timeout" in statuses:
+        return "time-out", output
+    if failed or "error" in statuses:
+        return "killed", output
+    return "survived", output
 
 
 def run(args):
@@ -256,7 +297,15 @@ def run(args):
         return 1
 
     out = Path(args.out)
+    out.mkdir(parents=True, exist_ok=True)
     venv = Path(args.venv).resolve()
+    # Rows run side by side and each takes what is left of the jobs, so two cores run two rows.
+    side_by_side = max(1, min(args.jobs, len(rows)))
+    args.inner_jobs = max(1, args.jobs // side_by_side)
+    # An equivalence proof runs its partitions in parallel. The longest proofs are left alone at the
+    # end of a run, so each may use every job.
+    proof_jobs = args.jobs
+    args.jobs = side_by_side
 
     def judge(row):
         root = out / row["id"]
@@ -268,41 +317,52 @@ def run(args):
         if row["test"].startswith("eqy:"):
             job = row["test"][len("eqy:"):]
             try:
-                result = subprocess.run(["eqy", "-f", job], cwd=root, capture_output=True, text=True,
-                                        timeout=args.timeout)
+                result = subprocess.run(["eqy", "-f", "-j", str(proof_jobs), job], cwd=root, capture_output=True,
+                                        text=True, timeout=args.timeout)
             except subprocess.TimeoutExpired:
                 return "time-out"
             (root / "test.log").write_text(result.stdout + result.stderr)
             return "equivalent" if result.returncode == 0 else "not proved"
-        # BUILD is named, because a calling make passes its own on to this one.
-        command = ["make", "-s", "--no-print-directory", "-C", str(root), "test", "BUILD=build", f"SIM={args.sim}",
-                   f"VENV={venv}", f"ONLY={row['test']}", "KNOWN_FAILURES=/dev/null",
-                   f"TIMEOUT={args.timeout}", f"JOBS={max(1, os.cpu_count() // args.jobs)}"]
-        try:
-            result = subprocess.run(command, capture_output=True, text=True, timeout=args.timeout + 300)
-        except subprocess.TimeoutExpired:
-            return "time-out"
-        (root / "test.log").write_text(result.stdout + result.stderr)
-        summary_file = root / "build/test" / args.sim / "summary.json"
-        summary = json.loads(summary_file.read_text()) if summary_file.is_file() else []
-        statuses = {entry["status"] for entry in summary}
-        failed = any(outcome == "failed" for entry in summary for _, outcome in entry["cases"])
-        if not summary or "build" in statuses:
-            return "build error"
-        if "timeout" in statuses:
-            return "time-out"
-        if failed or "error" in statuses:
-            return "killed"
-        return "survived"
+        # A row that names a whole module runs its tests one at a time and stops at the first kill.
+        tests = [row["test"]]
+        if "." not in row["test"] and "*" not in row["test"]:
+            tests = [f"{row['test']}.{name}" for name in module_tests(row["test"])] or tests
+        log = []
+        for test in tests:
+            verdict, output = run_test(root, test, args, venv)
+            log.append(output)
+            if verdict != "survived":
+                break
+        (root / "test.log").write_text("".join(log))
+        if verdict == "killed" and len(tests) > 1:
+            return f"killed by {test}"
+        return verdict
 
-    # Rows run side by side, each in its own copy of the sources.
+    def timed(row):
+        started = time.monotonic()
+        verdict = judge(row)
+        return verdict, round(time.monotonic() - started, 1)
+
+    # Rows run side by side, each in its own copy of the sources. The rows that took longest in the
+    # last run start first, and without a last run the proofs do.
+    summary_file = out / "summary.json"
+    try:
+        history = {entry["id"]: entry["seconds"] for entry in json.loads(summary_file.read_text())}
+    except (OSError, ValueError, KeyError):
+        history = {}
+    order = sorted(rows, key=lambda row: (-history.get(row["id"], 0.0), not row["test"].startswith("eqy:"),
+                                          row["test"] == "waived"))
     results = []
+    times = []
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        for row, verdict in zip(rows, pool.map(judge, rows)):
+        for row, (verdict, seconds) in zip(order, pool.map(timed, order)):
             results.append((row, verdict))
-            print(f"{row['id']} {row['unit']:8} {row['file']}:{row['line']} {row['test']}: {verdict}", flush=True)
+            times.append({"id": row["id"], "verdict": verdict, "seconds": seconds})
+            print(f"{row['id']} {row['unit']:8} {row['file']}:{row['line']} {row['test']}: {verdict} "
+                  f"({seconds:.0f} s)", flush=True)
+    summary_file.write_text(json.dumps(times, indent=1))
 
-    killed = sum(verdict == "killed" for _, verdict in results)
+    killed = sum(verdict.startswith("killed") for _, verdict in results)
     equivalent = sum(verdict == "equivalent" for _, verdict in results)
     waived = sum(verdict == "waived" for _, verdict in results)
     survived = sum(verdict == "survived" for _, verdict in results)
@@ -332,7 +392,7 @@ def main():
     running.add_argument("--venv", required=True)
     running.add_argument("--units")
     running.add_argument("--ids")
-    running.add_argument("--jobs", type=int, default=4)
+    running.add_argument("--jobs", type=int, default=os.cpu_count())
     running.add_argument("--timeout", type=int, default=900)
     args = parser.parse_args()
     return draw(args) if args.command == "draw" else run(args)

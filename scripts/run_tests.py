@@ -9,10 +9,11 @@ import os
 import re
 import subprocess
 import sys
+import time
 import xml.etree.ElementTree as ElementTree
 from pathlib import Path
 
-BENCH_PATTERNS = ("dv/unit/*", "dv/top")
+BENCH_PATTERNS = ("dv/unit/*", "dv/top", "dv/params/*")
 
 
 def find_benches(explicit):
@@ -66,9 +67,33 @@ def build(bench, sim, coverage):
     return bench, result.returncode, result.stdout + result.stderr
 
 
+def defined_tests(path):
+    """Names of the functions under @cocotb.test, whatever the decorator's arguments hold."""
+    return re.findall(r"^@cocotb\.test\b(?:(?!^(?:async )?def ).)*?^async def (\w+)", path.read_text(), re.M | re.S)
+
+
 def list_tests(bench, module):
-    source = (bench / f"{module}.py").read_text()
-    return re.findall(r"@cocotb\.test\([^)]*\)\s*\nasync def (\w+)", source)
+    """Tests of a module, with those it imports by name from a test module beside or above it."""
+    path = bench / f"{module}.py"
+    tests = defined_tests(path)
+    for source, names in re.findall(r"^from (\w+) import (\([^)]*\)|[^\n#]*)", path.read_text(), re.M):
+        siblings = sorted(entry for entry in bench.parent.iterdir() if entry.is_dir())
+        for folder in [bench, bench.parent] + siblings + [Path("dv/top")]:
+            origin = folder / f"{source}.py"
+            if origin.is_file():
+                found = set(defined_tests(origin)) | set(list_tests(folder, source)) - {module}
+                tests += [name for name in re.findall(r"\w+", names) if name in found]
+                break
+    return tests
+
+
+def previous_times(path):
+    """Seconds that each test took in the run that wrote the summary."""
+    try:
+        entries = json.loads(Path(path).read_text())
+    except (OSError, ValueError):
+        return {}
+    return {entry["module"]: entry.get("seconds", 0.0) for entry in entries}
 
 
 def run(bench, module, sim, coverage, out, test_filter, part=""):
@@ -76,7 +101,9 @@ def run(bench, module, sim, coverage, out, test_filter, part=""):
     extra = [f"MODULE={module}", f"RUN_OUT={run_out}"]
     if test_filter:
         extra.append(f"TEST_FILTER={test_filter}")
+    started = time.monotonic()
     result = make("bench-run", bench, sim, coverage, extra)
+    seconds = time.monotonic() - started
     cases = []
     results_file = run_out / "results.xml"
     if results_file.is_file():
@@ -107,6 +134,7 @@ def run(bench, module, sim, coverage, out, test_filter, part=""):
         "cases": cases,
         "log": str(run_out / "sim.log"),
         "message": (result.stdout + result.stderr).strip()[-2000:],
+        "seconds": round(seconds, 1),
     }
 
 
@@ -118,6 +146,7 @@ def main():
     parser.add_argument("--known", default="dv/known_failures.txt")
     parser.add_argument("--bench", action="append", default=[])
     parser.add_argument("--only", help="module or module.test patterns, comma separated")
+    parser.add_argument("--skip", help="module.test patterns to leave out, comma separated")
     parser.add_argument("--coverage", action="store_true")
     args = parser.parse_args()
 
@@ -131,18 +160,26 @@ def main():
         print(f"ERROR test module {duplicate} exists in more than one bench")
 
     # SELECTION
-    filters = {}
-    if args.only:
-        chosen = []
-        for pattern in args.only.split(","):
+    # Every test runs in a simulation of its own, so the run takes about as long as its longest test.
+    # A module whose tests cannot be listed from its source runs whole.
+    tests = []
+    for bench, module in modules:
+        names = list_tests(bench, module)
+        tests += [(bench, module, name) for name in names] or [(bench, module, "")]
+
+    def matches(bench, module, name, patterns):
+        for pattern in patterns:
             module_pattern, _, test_pattern = pattern.strip().partition(".")
-            for bench, module in modules:
-                if fnmatch.fnmatch(module, module_pattern):
-                    if (bench, module) not in chosen:
-                        chosen.append((bench, module))
-                    if test_pattern:
-                        filters.setdefault(module, []).append(test_regex(test_pattern))
-        modules = chosen
+            if fnmatch.fnmatch(module, module_pattern) and (not test_pattern or not name
+                                                            or fnmatch.fnmatch(name, test_pattern)):
+                return True
+        return False
+
+    if args.only:
+        tests = [test for test in tests if matches(*test, args.only.split(","))]
+    if args.skip:
+        tests = [test for test in tests if not (test[2] and matches(*test, args.skip.split(",")))]
+    modules = [(bench, module) for bench, module in modules if any(t[:2] == (bench, module) for t in tests)]
     if not modules:
         print("ERROR no test modules found")
         print("0 passed, 1 failed")
@@ -158,17 +195,12 @@ def main():
             broken[bench] = output.strip()[-3000:]
             print(f"BUILD FAILED {bench}\n{broken[bench]}")
 
-    # The closed-loop tests of the top-level bench are long, so each runs in a simulation of its own
-    # and the whole run takes about as long as its longest test.
-    runnable = []
-    for bench, module in modules:
-        if bench in broken:
-            continue
-        if bench.name == "top" and module not in filters:
-            for test in list_tests(bench, module):
-                runnable.append((bench, module, test_regex(test), test))
-        else:
-            runnable.append((bench, module, "|".join(filters.get(module, [])), ""))
+    # The longest tests of the last run start first. Without one, the benches of the whole block do.
+    history = previous_times(args.out / "summary.json")
+    runnable = [(bench, module, test_regex(name) if name else "", name)
+                for bench, module, name in tests if bench not in broken]
+    runnable.sort(key=lambda item: (-history.get(f"{item[1]}.{item[3]}", 0.0),
+                                    str(item[0]).startswith("dv/unit")))
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
         runs = list(
             pool.map(

@@ -1,0 +1,2 @@
+PARAMETERS := NUM_CHANNELS=1 POLY_ORDER=4 MEMORY_DEPTH=4 LUT_NODES=16
+include dv/params/params.mk

@@ -1,0 +1,12 @@
+import os
+import sys
+
+sys.path.insert(0, os.path.join(os.path.dirname(os.path.abspath(__file__)), ".."))
+
+from params_tests import (  # noqa: E402,F401
+    full_scale_last_node,
+    ila_round,
+    lms_round,
+    random_traffic,
+    swap_at_sample,
+)

@@ -1,0 +1,2 @@
+PARAMETERS := NUM_CHANNELS=1 POLY_ORDER=7 MEMORY_DEPTH=3 LUT_NODES=64
+include dv/params/params.mk

@@ -1,0 +1,2 @@
+PARAMETERS := NUM_CHANNELS=2 POLY_ORDER=6 MEMORY_DEPTH=2 LUT_NODES=16
+include dv/params/params.mk

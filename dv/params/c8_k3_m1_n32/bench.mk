@@ -1,0 +1,2 @@
+PARAMETERS := NUM_CHANNELS=8 POLY_ORDER=3 MEMORY_DEPTH=1 LUT_NODES=32
+include dv/params/params.mk
