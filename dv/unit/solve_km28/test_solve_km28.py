@@ -11,7 +11,7 @@ sys.path.insert(0, os.path.join(os.path.dirname(os.path.abspath(__file__)), ".."
 
 import cocotb  # noqa: E402
 
-from test_lms import (  # noqa: E402,F401
+from test_solve_lms import (  # noqa: E402,F401
     lms_abort_in_table_writes,
     lms_matches_reference,
     lms_range_edges,
