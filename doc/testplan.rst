@@ -154,11 +154,6 @@ Tests
    * - ``test_sample_cfr.cfr_papr_qam_carriers``
      - The earlier multicarrier 16-QAM case, below.
      - 
-   * - builds
-     - ``random_traffic`` and ``full_scale_last_node`` with 2,000 random cycles on the builds
-       (NUM_CHANNELS, MEMORY_DEPTH, LUT_NODES) = (1, 3, 16), (8, 3, 32), (4, 1, 64), (4, 4, 16) and
-       (1, 4, 64).
-     - 1 and 8 channels, depth 1 and 4, 16 and 64 nodes
 
 Crest-factor target
 ~~~~~~~~~~~~~~~~~~~
@@ -248,6 +243,54 @@ Points the specification leaves open
 * The actuator note lets the polynomial taps of the first M − 1 samples after a reset reach back to
   whatever the pipeline held. Because reset also sets the identity flags, this shows only when a
   polynomial is committed within M − 1 samples of a reset, which no test does.
+
+Build parameters
+----------------
+
+Four top-level benches under ``dv/params/`` build ``hdp_top`` at other parameters, so that every value
+of the interface specification is simulated at least once: (NUM_CHANNELS, POLY_ORDER, MEMORY_DEPTH,
+LUT_NODES) = (1, 7, 3, 64), (2, 6, 2, 16), (8, 3, 1, 32) and (1, 4, 4, 16), beside the default
+(4, 5, 3, 32) of ``dv/top``. The closed loop drives every channel with independent samples whose
+envelope is uniform up to 0.97 of full scale, because that keeps the equilibrated basis of every
+order and depth well conditioned.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 48 30
+
+   * - Test
+     - What it checks
+     - Builds
+   * - ``random_traffic``
+     - The test of the same name on 1,500 random cycles: bit-exact against the model under gaps, both
+       stages committed at a sample index and one swapped back, latency 125 cycles.
+     - all four
+   * - ``swap_at_sample``
+     - The test of the same name: swaps of both stages and of each alone, each on its tagged sample.
+     - all four
+   * - ``full_scale_last_node``
+     - The test of the same name: envelopes at and above full scale use node N-1 exactly.
+     - all four
+   * - ``ila_round``
+     - BUILD reads the build. CAPTURE (512), ALIGN, SOLVE, COMMIT and VERIFY of the highest channel.
+       Both capture memories are read through the window and aligned with the observation model, and
+       the basis is fitted with ``numpy.linalg.lstsq`` on the equilibrated columns with the same lambda.
+       The staged coefficients match within 1e-3 relative error, the equilibrated condition number is
+       at most 1e3, EP matches the lane sums within 1e-4, and the active copy after COMMIT is the
+       staged one.
+     - all four
+   * - ``lms_round``
+     - Polynomial rounds until the channel has converged, then CAPTURE (256), ALIGN, LMS (mu 2^-9,
+       two sweeps). The staged table equals a softfloat reference of the update loop bit for bit,
+       differs from the start table, becomes active on COMMIT and puts the channel in TABLE.
+     - all four
+   * - ``all_channels_adapt``
+     - A round of all eight channels queued at once, each on a memoryless PA of its own drive. Every
+       command completes with OK in channel order, ``orx_sel`` stays below NUM_CHANNELS, every capture
+       runs inside one grant of its channel long enough for its window, loop delay and settling, every
+       grant serves a capture of its channel, and each fit lies within 0.01 of its own channel's
+       floating-point fit and at least twice as far from every other channel's.
+     - (8, 3, 1, 32)
 
 Commands, registers and the observation loop
 --------------------------------------------
