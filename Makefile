@@ -206,7 +206,8 @@ ci-mutant-units:
 
 # Draws new rows once; the seed is recorded in the table.
 mutants-draw:
-	@$(PYTHON) scripts/mutants.py draw --table $(MUTANT_TABLE) --count $(or $(COUNT),30) --seed $(or $(MUTANT_SEED),$(SEED))
+	@$(PYTHON) scripts/mutants.py draw --table $(MUTANT_TABLE) --count $(or $(COUNT),30) --seed $(or $(MUTANT_SEED),$(SEED)) \
+	  $(if $(MUTANT_SINCE),--since $(MUTANT_SINCE))
 
 clean:
 	rm -rf $(BUILD)/sim $(BUILD)/test $(BUILD)/coverage $(BUILD)/formal $(BUILD)/mutants $(BUILD)/lint \

@@ -173,6 +173,22 @@ def shuf(lines, count, seed, scratch):
     return result.stdout.split("\n")[:-1]
 
 
+def changed_lines(revision):
+    """(file, line) of every RTL line that is new or changed since the revision."""
+    diff = subprocess.run(["git", "diff", "-U0", revision, "--", "rtl"], check=True,
+                          capture_output=True, text=True).stdout
+    lines = set()
+    current = None
+    for text in diff.splitlines():
+        if text.startswith("+++ "):
+            current = text[6:] if text.startswith("+++ b/") else None
+        elif text.startswith("@@") and current:
+            added = text.split()[2][1:].split(",")
+            first, count = int(added[0]), int(added[1]) if len(added) > 1 else 1
+            lines.update((current, number) for number in range(first, first + count))
+    return lines
+
+
 def draw(args):
     table = Path(args.table)
     rows, _ = read_table(table)
@@ -183,12 +199,17 @@ def draw(args):
     picker = random.Random(args.seed)
 
     # CANDIDATE LINES
+    # With --since, only lines added or changed after that revision are drawn, so that new logic
+    # joins the table by added rows.
+    recent = changed_lines(args.since) if args.since else None
     candidates = {"control": [], "datapath": []}
     for path in sorted(Path("rtl").glob("hdp_*.sv")):
         if EXCLUDED.search(path.name):
             continue
         for number, text in enumerate(path.read_text().splitlines(), start=1):
             if SKIP.match(text) or not text.strip() or (str(path), str(number)) in taken:
+                continue
+            if recent is not None and (str(path), number) not in recent:
                 continue
             if TABLE_ENTRY.match(text) or not STATEMENT.search(text) or "rst_n" in text:
                 continue
@@ -385,6 +406,7 @@ def main():
     drawing.add_argument("--count", type=int, default=30)
     drawing.add_argument("--seed", required=True)
     drawing.add_argument("--scratch", default="build/mutants-draw")
+    drawing.add_argument("--since", help="draw only from RTL lines changed after this git revision")
     running = commands.add_parser("run")
     running.add_argument("--table", required=True)
     running.add_argument("--out", required=True)
