@@ -3,6 +3,7 @@ from dataclasses import dataclass
 
 import numpy as np
 
+from .build import EP_PEAK_RESET
 from .fixed import saturate
 
 A0 = 68  # analysis sample n = 0 sits at this capture address
@@ -248,18 +249,36 @@ def nearest_binary32(value):
     return struct.unpack("<I", struct.pack("<f", np.float32(value)))[0]
 
 
-def ep_sums(x_i, x_q, y_i, y_q):
-    """The two sums of the EP lane as binary32 words: sum |x_al - y~|^2 and sum |x_al|^2."""
-    e_i = np.asarray(x_i, dtype=np.int64) - np.asarray(y_i, dtype=np.int64)
-    e_q = np.asarray(x_q, dtype=np.int64) - np.asarray(y_q, dtype=np.int64)
-    numerator = int(((e_i * e_i + e_q * e_q) >> 2).sum())
-    denominator = int((np.asarray(x_i, dtype=np.int64) ** 2 + np.asarray(x_q, dtype=np.int64) ** 2).sum())
+PEAK_GUARD = 2  # samples left out on each side of a peak
+FULL_SCALE = 1 << 15
+
+
+def near_peak(power, peak):
+    """Samples n whose neighbours n-2 .. n+2 inside the window include one with power above peak^2."""
+    power = np.asarray(power, dtype=np.int64)
+    if peak >= FULL_SCALE:
+        return np.zeros(len(power), dtype=bool)
+    above = (power > peak * peak).astype(np.int64)
+    return np.convolve(above, np.ones(2 * PEAK_GUARD + 1, dtype=np.int64), mode="same") > 0
+
+
+def ep_sums(x_i, x_q, y_i, y_q, peak=EP_PEAK_RESET):
+    """The two sums of the EP lane as binary32 words: sum |x_al - y~|^2 and sum |x_al|^2 over the
+    samples that are not near a peak of x_al."""
+    x_i = np.asarray(x_i, dtype=np.int64)
+    x_q = np.asarray(x_q, dtype=np.int64)
+    e_i = x_i - np.asarray(y_i, dtype=np.int64)
+    e_q = x_q - np.asarray(y_q, dtype=np.int64)
+    power = x_i * x_i + x_q * x_q
+    keep = ~near_peak(power, peak)
+    numerator = int(((e_i * e_i + e_q * e_q) >> 2)[keep].sum())
+    denominator = int(power[keep].sum())
     return nearest_binary32(numerator * 2.0 ** -28), nearest_binary32(denominator * 2.0 ** -30)
 
 
-def error_power(x_i, x_q, y_i, y_q):
+def error_power(x_i, x_q, y_i, y_q, peak=EP_PEAK_RESET):
     """EP as the exact quotient of the two binary32 sums; the solver reaches it to about one ulp."""
-    numerator, denominator = ep_sums(x_i, x_q, y_i, y_q)
+    numerator, denominator = ep_sums(x_i, x_q, y_i, y_q, peak)
     num = struct.unpack("<f", struct.pack("<I", numerator))[0]
     den = struct.unpack("<f", struct.pack("<I", denominator))[0]
     return num / den if den else 0.0

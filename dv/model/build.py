@@ -33,3 +33,5 @@ class Build:
 
 STAGE_POLY = 0
 STAGE_LUT = 1
+
+EP_PEAK_RESET = 0x2E00  # EP leaves out samples near |x_al| above this, 2^15 is full scale

@@ -4,7 +4,7 @@ from enum import IntEnum
 
 import softfloatpy as sf
 
-from .build import STAGE_LUT, STAGE_POLY
+from .build import EP_PEAK_RESET, STAGE_LUT, STAGE_POLY
 from .lms import adapt, identity_words, lms_samples
 
 # ENCODINGS
@@ -63,6 +63,8 @@ ALIGN_WIN_MAX = 64
 QUEUE_DEPTH = 16
 COMPL_DEPTH = 16
 COMMIT_AHEAD_MAX = 1 << 24
+LMS_MU_MIN = 4
+LMS_MU_MAX = 31
 
 
 def f32_bits(value):
@@ -136,7 +138,7 @@ def fields_ok(cmd):
     if cmd.op == Op.SOLVE:
         return (a & 3) == 0 and 1 <= (a >> 8 & 0x3F) <= 63
     if cmd.op == Op.LMS:
-        return (a & 3) == 1 and 1 <= (a >> 8 & 0x3F) <= 31 and 1 <= (b & 0xFF) <= 255
+        return (a & 3) == 1 and LMS_MU_MIN <= (a >> 8 & 0x3F) <= LMS_MU_MAX and 1 <= (b & 0xFF) <= 255
     if cmd.op == Op.COMMIT:
         return (a & 3) in (At.NOW, At.SAMPLE, At.NEXT_TDD)
     return cmd.op in (Op.VERIFY, Op.STATUS, Op.CLEAR)
@@ -194,12 +196,13 @@ GLOBAL_REGS = [
     Reg("IRQ_ENABLE", 0x024, "RW", 0, 0xF),
     Reg("CONV_THRESHOLD", 0x030, "RW", 0x3A800000),
     Reg("SINGULAR_THRESHOLD", 0x034, "RW", 0x37800000),
-    Reg("VERIFY_MARGIN", 0x038, "RW", 0x3E800000),
+    Reg("VERIFY_MARGIN", 0x038, "RW", 0x3F600000),
     Reg("WAIT_TIMEOUT", 0x03C, "RW", 0x00100000),
     Reg("LEASE_TIMEOUT", 0x040, "RW", 0x00010000),
     Reg("ALIGN_CORR_LEN", 0x044, "RW", 256, 0x1FFF),
     Reg("ALIGN_MIN_PEAK", 0x048, "RW", 0x3F000000),
-    Reg("VERIFY_FLOOR", 0x04C, "RW", 0),
+    Reg("VERIFY_FLOOR", 0x04C, "RW", 0x33D6BF95),
+    Reg("EP_PEAK", 0x050, "RW", EP_PEAK_RESET, 0xFFFF),
 ]
 
 CHANNEL_REGS = [
@@ -344,7 +347,7 @@ class Outcome:
     capture: str = "ok"  # ok, abort, timeout
     align: str = "ok"  # ok, range
     ep: float = 0.0  # EP of the capture the command measures
-    singular: bool = False
+    singular: bool = False  # SOLVE, or LMS without aligned samples
     commit: str = "ok"  # ok, timeout
     fault: bool = False  # power limit trips while the command runs
     aligned: tuple = None  # x_al I, Q and y~ I, Q of the capture an LMS adapts from
@@ -405,7 +408,11 @@ class ControlModel:
     interleaves channels as it likes because the rules of one channel only meet those of another
     through the capture buffer."""
 
-    def __init__(self, channels=4, verify_margin=0.25, conv_threshold=2.0 ** -10, nodes=32, verify_floor=0.0):
+    def __init__(self, channels=4, verify_margin=None, conv_threshold=None, nodes=32, verify_floor=None):
+        reset = {name: bits_f32(GLOBAL[name].reset) for name in ("VERIFY_MARGIN", "VERIFY_FLOOR", "CONV_THRESHOLD")}
+        verify_margin = reset["VERIFY_MARGIN"] if verify_margin is None else verify_margin
+        verify_floor = reset["VERIFY_FLOOR"] if verify_floor is None else verify_floor
+        conv_threshold = reset["CONV_THRESHOLD"] if conv_threshold is None else conv_threshold
         self.channels = channels
         self.nodes = nodes
         self.verify_margin = verify_margin
@@ -451,8 +458,10 @@ class ControlModel:
         limit = sf.f32_mul_add(f32(baseline), f32(self.verify_margin), f32(baseline))
         return sf.f32_add(limit, f32(self.verify_floor)).to_float()
 
-    def _measure(self, c, ep):
-        """First EP of a capture: verification of an unverified commit, then convergence."""
+    def _measure(self, c, ep, test=True):
+        """First EP of a capture: verification of an unverified commit, then convergence.
+
+        A fit that ends with SINGULAR records the EP of the kept version without the convergence test."""
         c.ep = ep
         if c.unverified:
             if ep > self.rise_limit(c.unverified_baseline):
@@ -462,12 +471,12 @@ class ControlModel:
         version = c.poly_version
         if c.state != State.IDLE and version not in c.kept_eps:
             c.kept_eps[version] = ep
-            if version - 1 in c.kept_eps and version - 1 > 0:
+            if test and version - 1 in c.kept_eps and version - 1 > 0:
                 c.converged = abs(ep - c.kept_eps[version - 1]) < self.conv_threshold
         version = c.lut_version
         if version > 0 and version not in c.kept_table_eps:
             c.kept_table_eps[version] = ep
-            if version - 1 in c.kept_table_eps:
+            if test and version - 1 in c.kept_table_eps:
                 close = abs(ep - c.kept_table_eps[version - 1]) < self.conv_threshold
                 if c.state == State.TABLE and close:
                     c.state = State.TRACKING
@@ -505,6 +514,10 @@ class ControlModel:
             return Status.BAD_COMMAND
         if c.state == State.FAULT and cmd.op not in (Op.STATUS, Op.CLEAR):
             return Status.FAULT
+        if o.fault and cmd.op in (Op.SOLVE, Op.LMS):
+            self._fault_in_job(c, cmd)
+            self.trip(cmd.channel)
+            return Status.FAULT
         if cmd.op == Op.COMMIT:
             result = self._do_commit(c, cmd, o, next_index)
         else:
@@ -515,6 +528,11 @@ class ControlModel:
                 return result
             return Status.FAULT
         return result
+
+    def _fault_in_job(self, c, cmd):
+        """A trip during SOLVE or LMS drops the job's result. An abort may leave the shadow partly written."""
+        if cmd.op == Op.LMS:
+            c.lut_banks[1 - c.lut_select] = UNKNOWN
 
     def trip(self, ch):
         c = self.chan[ch]
@@ -567,7 +585,7 @@ class ControlModel:
         failed = self._fit_checks(c)
         if failed is not None:
             return failed
-        if self._measure(c, o.ep):
+        if self._measure(c, o.ep, test=not o.singular):
             return Status.ROLLED_BACK
         self._end_lease(c.channel)
         if o.singular:
@@ -585,18 +603,24 @@ class ControlModel:
         failed = self._fit_checks(c)
         if failed is not None:
             return failed
-        if self._measure(c, o.ep):
-            return Status.ROLLED_BACK
-        self._end_lease(c.channel)
+
+        # Adapted ahead of the rise test, because a SINGULAR result skips the convergence test
         start = self.table_copy(c.channel)
+        singular = o.singular
         if o.aligned is None or start == UNKNOWN:
-            c.last_lms = None
-            table = UNKNOWN
+            result = None
         else:
             samples = lms_samples(*o.aligned, self.nodes)
-            c.last_lms = adapt(samples, start, cmd.arg >> 8 & 0x3F, cmd.param & 0xFF)
-            table = c.last_lms.table
-        c.lut_banks[1 - c.lut_select] = table
+            result = adapt(samples, start, cmd.arg >> 8 & 0x3F, cmd.param & 0xFF)
+            singular = result.singular
+
+        if self._measure(c, o.ep, test=not singular):
+            return Status.ROLLED_BACK
+        self._end_lease(c.channel)
+        c.last_lms = result
+        if singular:
+            return Status.SINGULAR
+        c.lut_banks[1 - c.lut_select] = UNKNOWN if result is None else result.table
         c.lut_staged = True
         c.shadow_previous = False
         c.staged_baseline = o.ep
@@ -641,6 +665,9 @@ class ControlModel:
             return result
         result = self._align(c, o)
         if result != Status.OK:
+            if c.unverified:
+                self._rollback(c)
+                return Status.ROLLED_BACK
             return result
         if self._measure(c, o.ep):
             return Status.ROLLED_BACK

@@ -15,6 +15,7 @@ LMS_FRAME = 19
 
 QNAN = 0x7FC00000
 ONE = 0x3F800000
+RANGE = 0x40800000  # 4.0, the first magnitude outside the 18-bit table
 
 
 def _f32(word):
@@ -97,10 +98,16 @@ class LmsResult:
     change: list  # D, (re, im) binary32 words per node
     updates: int  # node writes of the loop
     operations: int  # complex FMAs issued
+    singular: bool = False  # a part of F is not finite or of magnitude 4 or more, so nothing is written
 
 
 def identity_words(nodes):
     return [(ONE, 0)] * nodes
+
+
+def in_range(words):
+    """Every part finite and of magnitude below 4; NaN and infinity have the largest magnitude codes."""
+    return all((re & 0x7FFFFFFF) < RANGE and (im & 0x7FFFFFFF) < RANGE for re, im in words)
 
 
 def table_nodes(words):
@@ -154,7 +161,7 @@ def adapt(samples, start_table, mu_exp, sweeps, delay=LMS_UPDATE_DELAY):
         table.append((_bits(re), _bits(im)))
         operations += 1
     words = [(_bits(re), _bits(im)) for re, im in change]
-    return LmsResult(table, table_nodes(table), words, updates, operations)
+    return LmsResult(table, table_nodes(table), words, updates, operations, not in_range(table))
 
 
 # FLOAT64 REFERENCE
@@ -196,7 +203,10 @@ def words_to_complex(words):
 # CYCLE COST
 
 
-def job_cycles(length, sweeps, nodes, depth, verify=False, first_block=61):
-    """Cycles of one LMS job from the job request to done, with the EP pass taken as len + M + 33."""
+def job_cycles(length, sweeps, nodes, depth, verify=False, first_block=61, singular=False):
+    """Cycles of one LMS job from the job request to done, with the EP pass taken as len + M + 33.
+
+    A job that the range check ends with SINGULAR skips the table writes and the store."""
     ep_pass = length + depth + 33
-    return ep_pass + LMS_FRAME * (length * sweeps + 3) + 5 * nodes + first_block + 283 + (65 if verify else 0)
+    tail = 4 * nodes + 301 if singular else 6 * nodes + 305
+    return ep_pass + LMS_FRAME * (length * sweeps + 3) + first_block + tail + (65 if verify else 0)

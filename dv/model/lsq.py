@@ -2,7 +2,7 @@ from math import factorial
 
 import numpy as np
 
-from .build import FRAC_ONE
+from .build import EP_PEAK_RESET, FRAC_ONE, SAMPLE_ONE
 from .lms import adapt_float
 
 # ORTHOGONAL BASIS
@@ -111,8 +111,19 @@ def normalise(x, y):
     return np.vdot(y, x) / np.vdot(y, y)
 
 
-def error_power(x_al, y_tilde):
-    return float(np.sum(np.abs(x_al - y_tilde) ** 2) / np.sum(np.abs(x_al) ** 2))
+EP_PEAK = EP_PEAK_RESET / SAMPLE_ONE
+
+
+def error_power(x_al, y_tilde, peak=None):
+    """EP over every sample, or, with peak in full-scale units below one, without the samples within
+    two of a sample of x_al above it, as the block measures EP."""
+    x_al = np.asarray(x_al)
+    keep = slice(None)
+    if peak is not None and peak < 1.0:
+        above = (np.abs(x_al) > peak).astype(int)
+        keep = np.convolve(above, np.ones(5, dtype=int), mode="same") == 0
+    error = np.abs(x_al - y_tilde)[keep]
+    return float(np.sum(error ** 2) / np.sum(np.abs(x_al[keep]) ** 2))
 
 
 def integer_lag(x, y, max_lag, length=256):
@@ -135,12 +146,13 @@ def integer_lag(x, y, max_lag, length=256):
 class IlaLoop:
     """Floating-point indirect learning of a memory-polynomial predistorter against a PA function."""
 
-    def __init__(self, pa_block, order=5, depth=3, lam=2.0 ** -20, capture=1024):
+    def __init__(self, pa_block, order=5, depth=3, lam=2.0 ** -20, capture=1024, ep_peak=EP_PEAK):
         self.pa_block = pa_block
         self.order = order
         self.depth = depth
         self.lam = lam
         self.capture = capture
+        self.ep_peak = ep_peak
         self.coefs = identity_coefs(order, depth)
         self.eps = []
 
@@ -150,7 +162,7 @@ class IlaLoop:
         window = slice(start, start + self.capture)
         xs, ys, us = x[window], y[window], u[window]
         y_tilde = ys * normalise(xs, ys)
-        self.eps.append(error_power(xs, y_tilde))
+        self.eps.append(error_power(xs, y_tilde, self.ep_peak))
         post = fit(y_tilde, us, self.lam, self.order, self.depth)
         if two_pass:
             target = actuator(xs, post, self.order, self.depth)
@@ -180,8 +192,8 @@ def gain_table(x, table):
 class JointLoop(IlaLoop):
     """Polynomial rounds by ILA with the table at unity, then LMS rounds of the table with the polynomial frozen."""
 
-    def __init__(self, pa_block, order=5, depth=3, lam=2.0 ** -20, capture=1024, nodes=32):
-        super().__init__(pa_block, order, depth, lam, capture)
+    def __init__(self, pa_block, order=5, depth=3, lam=2.0 ** -20, capture=1024, nodes=32, ep_peak=EP_PEAK):
+        super().__init__(pa_block, order, depth, lam, capture, ep_peak)
         self.table = np.ones(nodes, dtype=complex)
         self.table_eps = []
 
@@ -193,7 +205,7 @@ class JointLoop(IlaLoop):
         window = slice(start, start + self.capture)
         xs, ys = x[window], y[window]
         y_tilde = ys * normalise(xs, ys)
-        self.table_eps.append(error_power(xs, y_tilde))
+        self.table_eps.append(error_power(xs, y_tilde, self.ep_peak))
         index, frac = table_position(xs, len(self.table))
         self.table = adapt_float(xs, xs - y_tilde, index, frac * FRAC_ONE, self.table, mu, sweeps)
         return self.table

@@ -1,25 +1,8 @@
 from cocotb.triggers import FallingEdge, ReadOnly, ReadWrite, RisingEdge
 
-from model import align, control, lms
+from model import control, lms
 from model.build import LAT_TOTAL
 from model.control import State, Status
-from tb_loop import read_capture
-
-
-LMS_MU_MIN = 4
-
-
-# CONTROL MODEL
-
-class SpecModel(control.ControlModel):
-    """The control model with the LMS step exponent limited to LMS_MU_MIN .. 31, as the interface
-    specification now has it. The model still takes 1 .. 31, so smaller exponents are refused here."""
-
-    def execute(self, cmd, outcome=None, next_index=None):
-        if cmd.op == control.Op.LMS and cmd.channel < self.channels and (cmd.arg >> 8 & 0x3F) < LMS_MU_MIN:
-            self.chan[cmd.channel].lut_staged = False
-            return Status.BAD_COMMAND
-        return super().execute(cmd, outcome, next_index)
 
 
 # COEFFICIENT WINDOW
@@ -74,31 +57,9 @@ async def table_errors(chan, label):
 
 async def expect(chan, cmd, status):
     """A command of an AdaptingChannel whose modelled status the test relies on."""
-    if cmd.op == control.Op.ALIGN:
-        record = await align_step(chan, cmd)
-    else:
-        record = await chan.step(cmd)
+    record = await chan.step(cmd)
     assert record.status == status, (f"ch{chan.ch} {control.Op(cmd.op).name}: model and design give "
                                      f"{Status(record.status).name}, the test needs {Status(status).name}")
-    return record
-
-
-async def align_step(chan, cmd):
-    """ALIGN with its outcome from the alignment model on the capture. An aligned capture is then
-    observed by the channel, which gives the model the stream for the next LMS."""
-    record = await chan.bench.run(cmd, 400000)
-    c = chan.model.chan[chan.ch]
-    outcome = control.Outcome()
-    if c.last_capture is not None and chan.model.buffer.valid and chan.model.buffer.channel == chan.ch:
-        image, _ = await read_capture(chan.bench, chan.loop, chan.ch, c.last_capture[0])
-        result = align.align(image, cmd.arg & 0x7F, chan.corr_len, chan.min_peak)
-        if result.status != align.ALIGN_OK:
-            outcome.align = "range"
-    expected = chan.model.execute(cmd, outcome)
-    assert record.status == expected, (f"ch{chan.ch} ALIGN: seen {Status(record.status).name}, "
-                                       f"model {Status(expected).name}")
-    if expected == Status.OK:
-        await chan.observe()
     return record
 
 

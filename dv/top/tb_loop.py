@@ -257,14 +257,16 @@ class AdaptingChannel:
 
     EP_TOLERANCE = 1e-5  # relative, the solver's reciprocal and Newton steps against an exact quotient
 
-    def __init__(self, bench, loop, model, channel, corr_len=256, min_peak=0x3F000000):
+    def __init__(self, bench, loop, model, channel, corr_len=None, min_peak=None, ep_peak=None):
         self.bench = bench
         self.loop = loop
         self.model = model
         self.ch = channel
-        self.corr_len = corr_len
-        self.min_peak = min_peak
+        self.corr_len = control.GLOBAL["ALIGN_CORR_LEN"].reset if corr_len is None else corr_len
+        self.min_peak = control.GLOBAL["ALIGN_MIN_PEAK"].reset if min_peak is None else min_peak
+        self.ep_peak = control.GLOBAL["EP_PEAK"].reset if ep_peak is None else ep_peak
         self.aligned = None
+        self.capture_start = None
         self.errors = []
         self.lms_cycles = []
         self.last_tdd_gap = None
@@ -275,37 +277,81 @@ class AdaptingChannel:
         assert record.status == expected, (f"ch{self.ch} {control.Op(cmd.op).name}: seen "
                                            f"{control.Status(record.status).name}, model {control.Status(expected).name}")
 
+    def _aligns(self, cmd, outcome):
+        """Window of the alignment that the command runs on a fresh capture of this channel, or None."""
+        model = self.model
+        c = model.chan[self.ch]
+        if outcome.fault or outcome.align != "ok" or cmd.channel != self.ch or c.state == control.State.FAULT:
+            return None
+        if cmd.op == control.Op.ALIGN:
+            if control.fields_ok(cmd) and model.buffer.valid and model.buffer.channel == self.ch:
+                return cmd.arg & 0x7F
+            return None
+        if cmd.op == control.Op.VERIFY and outcome.capture == "ok":
+            verifiable = c.state in (control.State.POLY, control.State.TABLE, control.State.TRACKING)
+            if verifiable and c.last_capture is not None and c.last_win is not None:
+                return c.last_win
+        return None
+
     async def step(self, cmd, outcome=None, timeout_cycles=400000, next_index=None):
+        """One command; ALIGN and VERIFY take their alignment outcome from the model's alignment of the
+        capture, and SOLVE, VERIFY and LMS their EP from the channel once it has been checked."""
         if cmd.op in (control.Op.CAPTURE, control.Op.VERIFY):
             self.capture_pushed = self.loop.cycle
         record = await self.bench.run(cmd, timeout_cycles)
         outcome = outcome or control.Outcome()
+        win = self._aligns(cmd, outcome)
+        if win is not None:
+            length = self.model.chan[self.ch].last_capture[0]
+            result = await self.observe(length, win)
+            if result.status != align.ALIGN_OK:
+                outcome.align = "range"
         if cmd.op in (control.Op.SOLVE, control.Op.VERIFY, control.Op.LMS):
             outcome.ep = await self.bench.ep(self.ch)
+        if cmd.op == control.Op.LMS and outcome.aligned is None:
+            outcome.aligned = self.aligned
         expected = self.model.execute(cmd, outcome, next_index)
         self._expect(cmd, record, expected)
+        if self._measured(cmd, outcome, expected):
+            self.check_ep(control.Op(cmd.op).name, outcome.ep)
         return record
+
+    def _measured(self, cmd, outcome, status):
+        """True when the command measured the EP of the aligned capture the channel last observed."""
+        if self.aligned is None or cmd.op not in (control.Op.SOLVE, control.Op.VERIFY, control.Op.LMS):
+            return False
+        if cmd.op == control.Op.VERIFY and outcome.align != "ok":
+            return False
+        return status in (control.Status.OK, control.Status.ROLLED_BACK, control.Status.SINGULAR)
 
     # Capture buffer
 
-    async def observe(self):
+    async def observe(self, length=None, win=None):
         """Reads the channel's capture and aligns it with the model, for the EP check and the next LMS."""
         c = self.model.chan[self.ch]
-        length = c.last_capture[0]
+        length = c.last_capture[0] if length is None else length
+        win = c.last_win if win is None else win
         image, start = await read_capture(self.bench, self.loop, self.ch, length, self.capture_pushed)
-        result = align.align(image, c.last_win, self.corr_len, self.min_peak)
-        assert result.status == align.ALIGN_OK, f"ch{self.ch}: the model finds no alignment of the capture"
+        result = align.align(image, win, self.corr_len, self.min_peak)
+        self.capture_start = start
+        if result.status != align.ALIGN_OK:
+            self.aligned = None
+            self.log.info(f"ch{self.ch} capture at loop cycle {start}: the model finds ALIGN_RANGE")
+            return result
         self.aligned = align.stream(image, result)
         self.log.info(f"ch{self.ch} capture at loop cycle {start}: lag {result.lag}, fraction {result.coarse} "
-                      f"then {result.mu}, gain {result.gain}, EP {align.error_power(*self.aligned):.3e}")
+                      f"then {result.mu}, gain {result.gain}, EP {self.model_ep():.3e}")
         return result
+
+    def model_ep(self):
+        return align.error_power(*self.aligned, peak=self.ep_peak)
 
     def fail(self, message):
         self.log.error(message)
         self.errors.append(message)
 
     def check_ep(self, label, ep):
-        expected = align.error_power(*self.aligned)
+        expected = self.model_ep()
         if abs(ep - expected) > self.EP_TOLERANCE * expected:
             self.fail(f"{label}: EP {ep:.6e}, model {expected:.6e}")
 
@@ -319,11 +365,7 @@ class AdaptingChannel:
         return await self.verify()
 
     async def verify(self):
-        record = await self.step(control.verify(self.ch))
-        if record.status in (control.Status.OK, control.Status.ROLLED_BACK):
-            await self.observe()
-            self.check_ep("VERIFY", await self.bench.ep(self.ch))
-        return record
+        return await self.step(control.verify(self.ch))
 
     async def lms(self, mu_exp, sweeps, label="LMS"):
         """LMS on the capture in the buffer: status, EP, cycles and the staged table against the model."""
@@ -336,11 +378,12 @@ class AdaptingChannel:
         record = await self.bench.pop()
         assert record is not None and record.tag == cmd.tag, f"ch{self.ch} LMS record {record}"
         ep = await self.bench.ep(self.ch)
-        expected = self.model.execute(cmd, control.Outcome(ep=ep, aligned=self.aligned))
+        outcome = control.Outcome(ep=ep, aligned=self.aligned)
+        expected = self.model.execute(cmd, outcome)
         self._expect(cmd, record, expected)
         self.log.info(f"{label}: mu 2^-{mu_exp}, {sweeps} sweeps, {control.Status(expected).name} "
                       f"{cycles} cycles after the push, EP {ep:.3e}")
-        if expected in (control.Status.OK, control.Status.ROLLED_BACK):
+        if self._measured(cmd, outcome, expected):
             self.check_ep(label, ep)
         if expected == control.Status.OK:
             self.lms_cycles.append(cycles)

@@ -1,16 +1,17 @@
 import cocotb
 import numpy as np
 
-from model import control, lsq, pa, signals
+from model import align, control, lsq, pa, signals
 from model.control import At, ControlModel, Outcome, Status
 from tb_control import Bench
-from tb_loop import LOOP_DELAY, configure_channels, qam_loop
+from tb_loop import LAT_PORT, LAT_TAP, LOOP_DELAY, configure_channels, qam_loop, read_capture
 
 CAPTURE_LEN = 1024
 ROUND_BUDGET = 60000
 ACLR_GAIN_MIN = 20.0
 ACLR_MODEL_TOLERANCE = 1.5
 WORSE_TAPS = (1.0, 0.45 + 0.3j, -0.25j)
+MODEL_MARGIN = 16  # source rows ahead of a capture that fill the memory taps of the float model
 
 
 class Channel:
@@ -73,23 +74,21 @@ async def test_three_rounds(dut):
     ch = 2 % bench.channels
     chan = Channel(bench, model, ch)
 
-    # Floating-point model of the same structure on the same signal and PA
+    # Floating-point model of the same structure on the same signal and PA. Each round fits on the
+    # source rows that the block captured, because a fit on another window lands up to 3 dB away.
     x = loop.source.x[:, ch]
     reference = lsq.IlaLoop(pa.PowerAmplifier(loop.paths[ch].pa.drive).block, bench.order, bench.depth)
-    model_out = [reference.output(x)]
-    for _ in range(3):
-        reference.round(x, start=4096)
-        model_out.append(reference.output(x))
+    model_out = reference.output(x)
     model_aclr = []
 
-    def model_window(round_number, first):
+    def model_window(first):
         """Model ACLR over the same input samples as the PA output window that starts at loop cycle first."""
-        row = loop.input_index(first - 125)
-        return signals.aclr_db(np.roll(model_out[round_number], -row)[:8192])
+        row = loop.input_index(first - LAT_PORT)
+        return signals.aclr_db(np.roll(model_out, -row)[:8192])
 
     await wait_cycles(bench, loop, 9000)
     aclr = [measure_aclr(loop, ch, loop.cycle - 8192)]
-    model_aclr.append(model_window(0, loop.cycle - 8192))
+    model_aclr.append(model_window(loop.cycle - 8192))
     cycles = []
     kept = []
     rolled_back = []
@@ -97,6 +96,7 @@ async def test_three_rounds(dut):
         # CAPTURE to commit-ready
         commands = [control.capture(ch, CAPTURE_LEN, trig_tdd=True), control.align(ch, 64), control.solve(ch, 20)]
         start = bench.cycle
+        pushed_at = loop.cycle
         for cmd in commands:
             await bench.push(cmd)
         while (await bench.queue_status())[1] < 3:
@@ -107,21 +107,27 @@ async def test_three_rounds(dut):
             outcome = Outcome(ep=await bench.ep(ch)) if cmd.op == control.Op.SOLVE else None
             expected = model.execute(cmd, outcome)
             assert record.tag == cmd.tag and record.status == expected, f"round {round_number}: {record}"
+        _, c0 = await read_capture(bench, loop, ch, CAPTURE_LEN, since=pushed_at)
+        row = loop.input_index(c0 + align.A0 - LAT_TAP)
 
         target = loop.cycle + 3000
         await chan.step(control.commit(ch, At.SAMPLE, target), next_index=loop.cycle)
         record = await chan.step(control.verify(ch))
         if record.status == Status.ROLLED_BACK:
             rolled_back.append(round_number)
+        else:
+            reference.round(np.roll(x, MODEL_MARGIN - row), start=MODEL_MARGIN)
+            model_out = reference.output(x)
         status = await chan.check_status()
         assert status["state"] == control.State.POLY, status
         kept.append(status["round"])
         await wait_cycles(bench, loop, 8192 + 200)
         first = max(target + 200, loop.cycle - 8192)
         aclr.append(measure_aclr(loop, ch, first))
-        model_aclr.append(model_window(round_number, first))
+        model_aclr.append(model_window(first))
         bench.log.info(f"round {round_number}: {cycles[-1]} cycles to commit-ready, {kept[-1]} rounds kept, "
-                       f"ACLR {aclr[-1]:.1f} dB (model {model_aclr[-1]:.1f} dB), EP {await bench.ep(ch):.3e}")
+                       f"ACLR {aclr[-1]:.1f} dB (model {model_aclr[-1]:.1f} dB), EP {await bench.ep(ch):.3e}, "
+                       f"capture from source row {row}")
 
     bench.log.info(f"ACLR without predistortion {aclr[0]:.1f} dB (model {model_aclr[0]:.1f} dB)")
     errors = []

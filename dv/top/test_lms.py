@@ -7,7 +7,7 @@ from cocotb.triggers import FallingEdge
 from model import control, lms
 from model.build import FRAC_ONE, LAT_TOTAL, STAGE_LUT, STAGE_POLY
 from model.channel import ChannelModel
-from model.control import At, Command, Op, Outcome, State, Status
+from model.control import At, Command, ControlModel, Op, Outcome, State, Status
 from model.ingress import AT_NOW, AT_SAMPLE, Arm
 from model.mag import envelope
 from tb_control import Bench, check_records
@@ -16,7 +16,6 @@ from tb_lms import (
     converge,
     describe,
     expect,
-    SpecModel,
     identity_errors,
     lane,
     loop_edge,
@@ -69,7 +68,7 @@ async def start(dut, full_scale_channel=None):
     await configure_channels(bench)
     await bench.write_reg("CONV_THRESHOLD", control.f32_bits(CONV_THRESHOLD))
     await bench.write_reg("VERIFY_MARGIN", control.f32_bits(VERIFY_MARGIN))
-    model = SpecModel(bench.channels, verify_margin=VERIFY_MARGIN, conv_threshold=CONV_THRESHOLD, nodes=bench.nodes)
+    model = ControlModel(bench.channels, verify_margin=VERIFY_MARGIN, conv_threshold=CONV_THRESHOLD, nodes=bench.nodes)
     return bench, loop, model
 
 
@@ -506,11 +505,9 @@ async def test_lms_meets_commands(dut):
     if [r.tag for r in records] != [job.tag, waiting.tag]:
         errors.append(f"records {[str(r) for r in records]}: the CAPTURE of ch{other} did not wait for the "
                       f"aborted LMS")
-    state = model.chan[ch]
-    state.lut_staged = False
-    state.lut_banks[1 - state.lut_select] = control.UNKNOWN
-    model.trip(ch)
-    check_records(records, [job, waiting], {job.tag: Status.FAULT, waiting.tag: model.execute(waiting)})
+    expected = {job.tag: model.execute(job, Outcome(fault=True))}
+    expected[waiting.tag] = model.execute(waiting)
+    check_records(records, [job, waiting], expected)
     errors += await status_errors(chan, "after the trip during LMS")
     errors += await status_errors(other_chan, "after the CAPTURE behind the aborted LMS")
     try:

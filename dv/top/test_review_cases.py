@@ -81,8 +81,7 @@ async def verify_after_pa_drift(dut):
     if not kept / EP_AGREEMENT <= again <= kept * EP_AGREEMENT:
         errors.append(f"SOLVE measured EP {again:.3e} for the version that VERIFY measured at {kept:.3e}")
     low = eps[-1][1]
-    margin = control.bits_f32(control.GLOBAL["VERIFY_MARGIN"].reset)
-    if not verified > low * (1 + margin):
+    if not verified > model.rise_limit(low):
         errors.append(f"the drift does not discriminate: EP {verified:.3e} within the margin of {low:.3e}")
     if record.status != Status.OK:
         errors.append(f"VERIFY after the drift: {Status(record.status).name}")

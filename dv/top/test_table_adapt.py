@@ -2,7 +2,7 @@ import cocotb
 import numpy as np
 
 from model import control, lms
-from model.control import At, ControlModel, Outcome, State, Status, f32_bits
+from model.control import At, ControlModel, Outcome, State, Status
 from model.fixed import binary32_to_coef
 from tb_control import Bench
 from tb_loop import AdaptingChannel, start_loop
@@ -14,10 +14,6 @@ TABLE_LEN = 256
 WIN = 8
 MU_EXP = 9
 SWEEPS = 2
-
-# A converged channel measures EP near 3e-6 from most captures and up to about 6e-5 from a few, so
-# the rise test gets an absolute floor at that level.
-VERIFY_FLOOR = 2.0 ** -14
 
 
 # MODEL SELF-CHECK
@@ -77,7 +73,7 @@ async def test_lms_model(dut):
 
     # Control model: checks, states, the rise test with its floor and the rollback of a table commit
     floor = 2.0 ** -12
-    model = ControlModel(4, nodes=nodes, verify_floor=floor)
+    model = ControlModel(4, nodes=nodes, verify_margin=0.25, verify_floor=floor)
     aligned = (samples.x_i, samples.x_q, samples.x_i - samples.e_i, samples.x_q - samples.e_q)
     sequence = [
         (control.lms(0), Outcome(), Status.NOT_CONVERGED),
@@ -132,7 +128,64 @@ async def test_lms_model(dut):
         errors.append("the rollback of a table commit did not restore the table before it")
     if tables[33] != lms.identity_words(nodes):
         errors.append("CLEAR did not restore the identity table")
+
+    # The mu range, ALIGN_RANGE in VERIFY, a diverging table and a trip during LMS, on channel 1
+    errors += singular_and_fault_cases(model, nodes, aligned)
     assert not errors, "; ".join(errors)
+
+
+def diverging_capture(length, nodes):
+    """x_al beyond full scale against an inverted observation: the table heads for a gain of about 5."""
+    x_i = np.full(length, 40000, dtype=np.int64)
+    x_q = np.zeros(length, dtype=np.int64)
+    y_i = np.full(length, -(1 << 17), dtype=np.int64)
+    return x_i, x_q, y_i, x_q.copy()
+
+
+def singular_and_fault_cases(model, nodes, aligned):
+    errors = []
+    c = model.chan[1]
+    sequence = [
+        (control.lms(1, mu_exp=3), Outcome(), Status.BAD_COMMAND),
+        (control.lms(1, mu_exp=4), Outcome(), Status.NOT_CONVERGED),
+        (control.capture(1, 64), Outcome(), Status.OK),
+        (control.align(1, 8), Outcome(), Status.OK),
+        (control.solve(1), Outcome(ep=0.2), Status.OK),
+        (control.commit(1), Outcome(), Status.OK),
+        (control.verify(1), Outcome(ep=1e-3), Status.OK),
+        (control.solve(1), Outcome(ep=1e-3), Status.OK),
+        (control.commit(1), Outcome(), Status.OK),
+        (control.verify(1), Outcome(align="range"), Status.ROLLED_BACK),
+        (control.verify(1), Outcome(align="range"), Status.ALIGN_RANGE),
+        (control.verify(1), Outcome(ep=1e-3), Status.OK),
+        (control.solve(1), Outcome(ep=1e-3), Status.OK),
+        (control.commit(1), Outcome(), Status.OK),
+        (control.verify(1), Outcome(ep=1e-3), Status.OK),
+        (control.lms(1, mu_exp=4, sweeps=4), Outcome(ep=1e-3, aligned=diverging_capture(64, nodes)), Status.SINGULAR),
+        (control.commit(1), Outcome(), Status.NOTHING_STAGED),
+        (control.capture(1, 64), Outcome(), Status.OK),
+        (control.align(1, 8), Outcome(), Status.OK),
+        (control.lms(1, mu_exp=4), Outcome(ep=1e-3, aligned=aligned, fault=True), Status.FAULT),
+    ]
+    rounds = []
+    for number, (cmd, outcome, expected) in enumerate(sequence):
+        seen = model.execute(cmd, outcome)
+        rounds.append(c.round)
+        if seen != expected:
+            errors.append(f"channel 1 step {number + 1} {control.Op(cmd.op).name}: model {Status(seen).name}, "
+                          f"expected {expected.name}")
+        if number == 9 and (model.buffer.aligned or model.buffer.owner == 1 or c.round != 1):
+            errors.append("a VERIFY rolled back on ALIGN_RANGE left the capture aligned, the lease held or the round")
+        if number == 15:
+            if c.last_lms is None or not c.last_lms.singular or c.lut_staged or model.buffer.owner == 1:
+                errors.append("the diverging LMS was not SINGULAR with nothing staged and the lease ended")
+            if model.table_copy(1, active=False) != lms.identity_words(nodes):
+                errors.append("the diverging LMS wrote the shadow table")
+            if not c.converged:
+                errors.append("the SINGULAR LMS changed the converged flag")
+    if c.state != State.FAULT or c.lut_staged or model.table_copy(1, active=False) != control.UNKNOWN:
+        errors.append("a trip during LMS left the table staged or its shadow known")
+    return errors
 
 
 # TABLE ROUNDS
@@ -144,8 +197,7 @@ async def test_table_rounds(dut):
     bench = Bench(dut)
     loop = await start_loop(bench)
     ch = 1 % bench.channels
-    await bench.write_reg("VERIFY_FLOOR", f32_bits(VERIFY_FLOOR))
-    model = ControlModel(bench.channels, nodes=bench.nodes, verify_floor=VERIFY_FLOOR)
+    model = ControlModel(bench.channels, nodes=bench.nodes)
     chan = AdaptingChannel(bench, loop, model, ch)
     c = model.chan[ch]
 
@@ -164,7 +216,6 @@ async def test_table_rounds(dut):
     for _ in range(4):
         await chan.step(control.capture(ch, TABLE_LEN, trig_tdd=True))
         await chan.step(control.align(ch, WIN))
-        await chan.observe()
         await chan.lms(MU_EXP, SWEEPS)
         await chan.step(control.solve(ch))
         await chan.commit(At.NEXT_TDD)

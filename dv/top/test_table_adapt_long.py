@@ -1,10 +1,10 @@
 import cocotb
 import numpy as np
 
-from model import control, lms, lsq, pa, signals
-from model.control import At, ControlModel, Outcome, State, Status, f32_bits
+from model import align, control, lms, lsq, pa, signals
+from model.control import At, ControlModel, Outcome, State, Status
 from tb_control import Bench
-from tb_loop import AdaptingChannel, input_word, outputs_by_row, start_loop, wait_loop
+from tb_loop import LAT_TAP, AdaptingChannel, input_word, outputs_by_row, start_loop, wait_loop
 
 LATENCY = 125
 SWAP_SLACK = 4
@@ -18,11 +18,8 @@ SWEEPS = 4
 ACLR_WINDOW = 8192
 ACLR_GAIN_MIN = 20.0
 ACLR_MODEL_TOLERANCE = 1.5
-MODEL_CAPTURE_START = 4096
 
-# Firmware raises the rise test by an absolute floor once EP nears the converter floor. On this loop
-# a converged channel measures EP near 3e-6 from most captures and up to about 6e-5 from a few.
-VERIFY_FLOOR = 2.0 ** -14
+MODEL_MARGIN = 16  # source rows ahead of a capture that fill the memory taps of the float model
 
 # Bring-up of the requirements
 BRING_UP_CHANNEL = 2
@@ -40,7 +37,7 @@ TRACK_ROUNDS = 10
 # the PA takes stronger memory taps between its COMMIT and VERIFY. The float model then predicts an EP
 # far above the rise limit. A table adapted on a changed PA and committed after the PA is restored
 # proved no good stimulus, because its baseline is of the same size as the rise it causes.
-LAST_MU = 3
+LAST_MU = control.LMS_MU_MIN
 LAST_SWEEPS = 4
 WORSE_TAPS = (1.0, 0.45 + 0.3j, -0.25j)
 
@@ -52,7 +49,13 @@ def predicted_ep(loop, channel, coefs, table_words, order, depth, start=4096, le
     u = lsq.actuator(lsq.gain_table(x, lms.words_to_complex(table_words)), coefs, order, depth)
     y = pa.PowerAmplifier(path.drive, path.taps).block(u)
     window = slice(start, start + length)
-    return lsq.error_power(x[window], y[window] * lsq.normalise(x[window], y[window]))
+    return lsq.error_power(x[window], y[window] * lsq.normalise(x[window], y[window]), lsq.EP_PEAK)
+
+
+def captured_source(chan):
+    """The source rolled so that the rows of the channel's last aligned capture start at MODEL_MARGIN."""
+    row = chan.loop.input_index(chan.capture_start + align.A0 - LAT_TAP)
+    return np.roll(chan.loop.source.x[:, chan.ch], MODEL_MARGIN - row)
 
 
 # THREE POLYNOMIAL ROUNDS AND TABLE ADAPTATION
@@ -63,13 +66,13 @@ async def test_table_aclr(dut):
     """Three polynomial rounds, then table rounds to TRACKING; ACLR against no predistortion and the float model."""
     bench = Bench(dut)
     loop = await start_loop(bench)
-    await bench.write_reg("VERIFY_FLOOR", f32_bits(VERIFY_FLOOR))
     ch = 2 % bench.channels
-    model = ControlModel(bench.channels, nodes=bench.nodes, verify_floor=VERIFY_FLOOR)
+    model = ControlModel(bench.channels, nodes=bench.nodes)
     chan = AdaptingChannel(bench, loop, model, ch)
     c = model.chan[ch]
 
-    # Floating-point model of the same structure on the same signal and PA
+    # Floating-point model of the same structure on the same signal and PA. It adapts on the source
+    # rows of every kept hardware round, because a fit on another capture window lands up to 3 dB away.
     x = loop.source.x[:, ch]
     reference = lsq.JointLoop(pa.PowerAmplifier(loop.paths[ch].pa.drive).block, bench.order, bench.depth,
                               capture=CAPTURE_LEN, nodes=bench.nodes)
@@ -87,31 +90,37 @@ async def test_table_aclr(dut):
     # Polynomial rounds
     verify = []
     for _ in range(POLY_ROUNDS):
-        record = await chan.poly_round(CAPTURE_LEN, WIN)
+        await chan.step(control.capture(ch, CAPTURE_LEN, trig_tdd=True))
+        await chan.step(control.align(ch, WIN))
+        rows = captured_source(chan)
+        await chan.step(control.solve(ch))
+        await chan.commit()
+        record = await chan.verify()
         verify.append(Status(record.status).name)
+        if record.status == Status.OK:
+            reference.round(rows, start=MODEL_MARGIN)
         await chan.check_status()
-    for _ in range(c.round):
-        reference.round(x, start=MODEL_CAPTURE_START)
     await wait_loop(bench, loop, loop.cycle + ACLR_WINDOW + 200)
     first = loop.cycle - ACLR_WINDOW
     aclr["polynomial"] = (measured_aclr(first), model_aclr(first))
-    bench.log.info(f"polynomial rounds: VERIFY {verify}, {c.round} kept, converged {c.converged}")
+    bench.log.info(f"polynomial rounds: VERIFY {verify}, {c.round} kept, converged {c.converged}, "
+                   f"float model EPs {[f'{ep:.2e}' for ep in reference.eps]}")
 
     # Table rounds
     verify = []
     for _ in range(TABLE_ROUNDS_MAX):
         await chan.step(control.capture(ch, CAPTURE_LEN, trig_tdd=True))
         await chan.step(control.align(ch, WIN))
-        await chan.observe()
+        rows = captured_source(chan)
         await chan.lms(MU_EXP, SWEEPS)
         await chan.commit(At.NEXT_TDD)
         record = await chan.verify()
         verify.append(Status(record.status).name)
+        if record.status == Status.OK:
+            reference.table_round(rows, 2.0 ** -MU_EXP, SWEEPS, start=MODEL_MARGIN)
         await chan.check_status()
         if c.state == State.TRACKING:
             break
-    for _ in range(c.lut_version):
-        reference.table_round(x, 2.0 ** -MU_EXP, SWEEPS, start=MODEL_CAPTURE_START)
     quiet = loop.cycle if chan.last_tdd_gap is None else max(loop.cycle, chan.last_tdd_gap[1] + LATENCY + 400)
     await wait_loop(bench, loop, quiet + ACLR_WINDOW)
     first = loop.cycle - ACLR_WINDOW
@@ -180,9 +189,8 @@ async def test_tracking_rounds(dut):
     bench = Bench(dut)
     loop = await start_loop(bench)
     ch = 3 % bench.channels
-    await bench.write_reg("VERIFY_FLOOR", f32_bits(VERIFY_FLOOR))
     await bench.write_reg("IRQ_ENABLE", 1 << control.IRQ_FAULT)
-    model = ControlModel(bench.channels, nodes=bench.nodes, verify_floor=VERIFY_FLOOR)
+    model = ControlModel(bench.channels, nodes=bench.nodes)
     chan = AdaptingChannel(bench, loop, model, ch)
     c = model.chan[ch]
 
@@ -197,7 +205,6 @@ async def test_tracking_rounds(dut):
     for _ in range(5):
         await chan.step(control.capture(ch, TABLE_LEN, trig_tdd=True))
         await chan.step(control.align(ch, TRACK_WIN))
-        await chan.observe()
         await chan.lms(MU_EXP, TRACK_SWEEPS)
         await chan.commit()
         await chan.verify()
@@ -211,7 +218,6 @@ async def test_tracking_rounds(dut):
         if not model.capture_usable(ch):
             await chan.step(control.capture(ch, TABLE_LEN, trig_tdd=True))
             await chan.step(control.align(ch, TRACK_WIN))
-            await chan.observe()
         _, cycles = await chan.lms(MU_EXP, TRACK_SWEEPS, label=f"tracking round {number + 1}")
         await chan.commit()
         record = await chan.verify()
@@ -230,7 +236,6 @@ async def test_tracking_rounds(dut):
     if not model.capture_usable(ch):
         await chan.step(control.capture(ch, TABLE_LEN, trig_tdd=True))
         await chan.step(control.align(ch, TRACK_WIN))
-        await chan.observe()
     await chan.lms(LAST_MU, LAST_SWEEPS, label="last LMS")
     assert c.lut_staged and model.table_copy(ch, active=False) != control.UNKNOWN, "no table staged"
     good_taps = loop.paths[ch].pa.taps.copy()
