@@ -374,9 +374,11 @@ test_capture: alignment_lags              lags 0, +-64 and inside align, +-65 an
                                           also with win 8 and 1
 test_capture: alignment_fraction_gain...  fractions 0.1 to 0.5 with complex loop gains
 test_capture: alignment_zero_capture      a zero capture gives ALIGN_RANGE and SOLVE then NOT_ALIGNED
-test_adapt: three_rounds                  three bring-up rounds with the model's status after every command,
-                                          CAPTURE to commit-ready under 60,000 cycles, ACLR at least 20 dB
-                                          better than without predistortion and within 1.5 dB of the model
+test_adapt: three_rounds                  three bring-up rounds with default registers and the model's status
+                                          after every command, every round kept, CAPTURE to commit-ready under
+                                          60,000 cycles, ACLR after round 3 at least 20 dB better than without
+                                          predistortion and within 1.5 dB of the model fitted on the rows the
+                                          block captured, on the same output window
 test_adapt: four_channels_interleaved     sixteen commands of four channels in one queue all complete OK in
                                           channel order and each channel's ACLR improves on its own PA
 test_adapt: lease_timeout                 the waiting channel gets the buffer after LEASE_TIMEOUT, the old
@@ -398,30 +400,87 @@ gives more than 1e-2. The staged postdistorter must then have a gain, summed ove
 of one for envelopes up to 0.3. The taps alone need not be identity, because the memory taps can take
 up a residual fraction of a sample.
 
-A VERIFY may roll back a round of the three-round test when EP from one capture rises by more than
-VERIFY_MARGIN, which happens near the converter floor. The ACLR after three rounds is then compared
-with the model after the same number of kept rounds.
+The floating-point model fits on the source rows that the block captured, found by locating the
+start of each capture through the capture window, because the ACLR of the model itself spreads by
+3 dB over output windows of 8,192 samples.
 
-The ACLR target of the requirements includes table adaptation, which is not built (LMS completes
-with BAD_COMMAND), so three polynomial rounds are measured against the model of the same three rounds.
+Table adaptation
+~~~~~~~~~~~~~~~~
+
+The table tests run the same closed loop. The models check every status, both table copies bit for
+bit (the model runs the LMS of ``units/lms.rst`` with softfloat on the block's aligned capture) and EP
+within 1e-5. The directed tests of ``test_lms`` raise CONV_THRESHOLD to 1.0 and VERIFY_MARGIN to 1024,
+so that two 256-sample rounds converge and no round rolls back, and use mu = 2^-4 after raising the PA
+drive by 1.15, so that the adapted table moves far enough from unity to tell the banks apart.
+
+========================================  ======================================================================
+Test                                      Checks
+========================================  ======================================================================
+test_table_adapt: lms_model               the model's binary32 LMS against float64 with the update delay of 6
+                                          (and 100 times farther with 0, 5 or 7), the update count, the 18-bit
+                                          conversion, the control model's check order, table states, table
+                                          rollback, mu range, ALIGN_RANGE rollback, SINGULAR and trips
+test_table_adapt: table_rounds            polynomial rounds of 512 samples to convergence, LMS refused before,
+                                          LMS rounds of 256 samples with COMMIT at next_tdd and VERIFY until
+                                          TRACKING, SOLVE refused in TABLE, both table copies bit for bit
+test_table_adapt_long: table_aclr         three polynomial rounds, then table rounds until TRACKING with default
+                                          registers: ACLR at least 20 dB better than without predistortion and
+                                          within 1.5 dB of the model after table adaptation; LMS cycles logged
+test_table_adapt_long: bring_up           the eight commands of the requirements on channel 2, every status
+                                          against the model, the swap on sample 0x3A000
+test_table_adapt_long: tracking_rounds    DR-6: ten rounds of LMS, COMMIT and VERIFY on a steady PA with no FAULT
+                                          nor IRQ_FAULT, then a table commit on a changed PA rolled back by
+                                          VERIFY, with the active table and ``tx_out`` restored
+test_lms: refusals                        every LMS refusal in check order: BAD_COMMAND for stage, mu 0 to 3 and
+                                          above 31 and sweeps 0, NOT_CONVERGED in IDLE and in POLY before
+                                          convergence, STATE with a polynomial candidate staged, NO_CAPTURE,
+                                          NOT_ALIGNED, STALE_CAPTURE, FAULT, and NOT_CONVERGED after CLEAR
+test_lms: table_readback                  both table copies against the model after LMS, a refused SOLVE and
+                                          COMMIT; a COMMIT at a sample index swaps on that sample; ``tx_out``
+                                          with random gaps equals the sample-path model with the converted
+                                          read-back table; CLEAR gives identity in all four copies
+test_lms: full_scale_last_node            runs beyond full scale: node N-1 is adapted and read, bit-exact
+test_lms: tracking_and_clear              two table rounds reach TRACKING as the model says, SOLVE gets STATE,
+                                          CLEAR gives IDLE, round 0, EP 0, identity copies and pass-through
+test_lms: reset_during_table_swap         a 2-cycle reset with the tag inside the gain table after its select
+                                          flipped; an access in the first cycle after reset, selects 0, empty
+                                          queues, identity copies and pass-through
+test_lms: lms_meets_commands              window accesses during LMS get PSLVERR, another channel's CAPTURE
+                                          waits for the lease, a trip during LMS gives FAULT and the waiting
+                                          CAPTURE then completes with its own data
+========================================  ======================================================================
 
 Adaptation results
 ~~~~~~~~~~~~~~~~~~
 
-Measured by ``test_adapt.three_rounds`` on channel 2 of the default build, on the simulator.
+Measured on channel 2 of the default build, on the simulator, with default registers.
+``test_adapt.three_rounds`` runs in ``make test`` and ``test_table_adapt_long.table_aclr`` in
+``make test-long``.
 
-========================================================  ==============  =======================
+========================================================  ==============  ===================================
 Result                                                    Target          Measured
-========================================================  ==============  =======================
-CAPTURE to commit-ready (1,024 samples, 15 coefficients)  under 60,000    54,482 cycles
-ACLR without predistortion                                                35.7 dB (model 35.6 dB)
-ACLR after three polynomial rounds                        20 dB better    57.8 dB, 22.1 dB better
-Difference from the floating-point model                  1.5 dB or less  0.3 dB (model 58.1 dB)
-========================================================  ==============  =======================
+========================================================  ==============  ===================================
+CAPTURE to commit-ready (1,024 samples, 15 coefficients)  under 60,000    56,216 cycles at most
+ACLR without predistortion (three_rounds, table_aclr)                     35.7, 35.3 dB (model 35.6, 35.2 dB)
+ACLR after three polynomial rounds (three_rounds)         20 dB better    58.0 dB (model 56.9 dB)
+ACLR after table adaptation (table_aclr)                  20 dB better    61.6 dB, 26.3 dB better
+Difference from the floating-point model after table      1.5 dB or less  1.1 dB (model 60.5 dB)
+adaptation
+LMS, 1,024 samples, 4 sweeps, 32 nodes                                    79,548 cycles from push to record
+========================================================  ==============  ===================================
 
-In this run the third VERIFY rolled its round back, because EP rose from 1.0e-5 to 1.6e-5, more than
-VERIFY_MARGIN. Two rounds were kept and the model was compared after two rounds. The channel was
-converged after the second round.
+All three rounds of ``three_rounds`` were kept. In ``table_aclr`` two table rounds reached TRACKING.
+
+Error power and VERIFY
+~~~~~~~~~~~~~~~~~~~~~~
+
+``test_ep_accuracy.ep_spread_steady_bank`` (``make test-long``) measures what limits one EP. After two
+rounds on the closed-loop PA it runs 20 VERIFYs of the held bank at random intervals and 10 with the
+PA drive raised by 3.5 %, reads each capture through the window and computes EP independently in
+floating point with the loop's exact delay, gain and phase. Every SOLVE and VERIFY EP must equal the
+model's within 1e-4, lie within 25 % of the best EP of its capture and align at lag 0, and the worse
+PA must reach three times the steady long-run EP. The shares of delay, Farrow filter, gain, lane
+rounding and converter are logged, and the figures are in ``units/observation.rst``.
 
 Protection and review cases
 ---------------------------
@@ -473,7 +532,8 @@ value of any window is known whatever the phase of the windows.
        round is fitted and committed. Its VERIFY measures more than the last kept EP plus the margin
        and must still complete with OK, because its baseline is the EP of its own capture. The
        SOLVE of the second round must also measure the first version within a factor of four of
-       what its VERIFY measured.
+       what its VERIFY measured. The two EPs come from different captures through the same
+       arithmetic, so the factor covers capture content only. The last run gave 1.1.
    * - ``test_review_cases.poly_commit_after_reset``
      - A polynomial with strong delayed taps committed on the first or the second valid sample
        after a one-cycle reset, under full traffic. Every output equals the model, whose tap
