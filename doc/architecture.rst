@@ -116,8 +116,9 @@ replica with P, and fits the predistorter with the basis on the aligned referenc
 P(x_al), following the proposed structure in "Analysis of different predistortion structures and
 efficient least-square adaptive algorithms" (section 4). The gain table adapts only after the polynomial
 stage has converged, with the polynomial stage treated as part of the PA, following "Joint Polynomial and
-Look-Up-Table Predistortion Power Amplifier Linearization". Table adaptation by LMS is not built in this
-release.
+Look-Up-Table Predistortion Power Amplifier Linearization" (section II-C). The LMS job sweeps the aligned
+capture on the solver's complex FMA pipeline, one sample every 19 cycles with a fixed update delay of six
+samples, and stages the whole table in the shadow bank (``units/lms.rst``).
 
 Cycle budget of one ILA round (N = 1024, K·M = 15):
 
@@ -125,11 +126,11 @@ Cycle budget of one ILA round (N = 1024, K·M = 15):
 Phase                                        Cycles
 ===========================================  ==========
 CAPTURE (settle 256, margin, 1024 samples)   1,600
-ALIGN (131 lags, 8 per pass, fine and gain)  5,000
+ALIGN (131 lags, 8 per pass, fine and gain)  7,000
 replica load, 34 correlation passes          37,000
 equilibration, Cholesky, solves, EP          8,000
 conversion of 3 x 64 nodes, shadow writes    3,000
-total, CAPTURE to commit-ready               54,600
+total, CAPTURE to commit-ready               56,600
 ===========================================  ==========
 
 The requirement is under 60,000 cycles. The measured figure is reported in the README with the make

@@ -10,6 +10,7 @@ Hadleigh-DPD
    units/actuator
    units/observation
    units/solver
+   units/lms
    units/control
    design_review
    testplan
