@@ -32,8 +32,10 @@ hdp_mpoly      memory polynomial as M interpolated 64-node tables, two banks    
 hdp_prot       TDD gating, power limit and ramp, meters, saturation count          units/actuator
 hdp_cap        observation grant, switch control, capture into two RAMs            units/observation
 hdp_align      delay search, fractional delay, Farrow filters, gain, replica       units/observation
-hdp_corr       orthogonal basis, four complex MAC lanes, binary32 results          units/observation
-hdp_solve      complex binary32 FMA, microcoded Cholesky, solves, conversion       units/solver
+hdp_corr       orthogonal basis, four complex MAC lanes, binary32 results, LMS     units/observation
+               samples
+hdp_solve      complex binary32 FMA, microcoded Cholesky, solves, conversion,      units/solver,
+               per-entry LMS                                                       units/lms
 hdp_seq        command queue, dispatch, channel states, lease, commit, rollback    units/control
 hdp_regs       APB4 registers, windows, interrupt                                  units/control
 =============  ==================================================================  ================
