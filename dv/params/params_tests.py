@@ -83,6 +83,9 @@ async def started(dut, amplifier=channel_pa):
     loop = white_loop(bench, amplifier)
     loop.start()
     await configure_channels(bench, LOOP_DELAY, SETTLE)
+    # Firmware sets EP_PEAK to the 0.1 % CCDF amplitude of its signal. The uniform envelope of these
+    # benches reaches 0.97 of full scale throughout, so no sample is left out of EP.
+    await bench.write_reg("EP_PEAK", 0x8000)
     bench.log.info(f"build: {bench.channels} channels, order {bench.order}, depth {bench.depth}, "
                    f"{bench.nodes} nodes")
     return bench, loop
