@@ -52,12 +52,18 @@ class VerifyTrials:
 
     async def round(self, lambda_exp=GOOD_LAMBDA):
         """CAPTURE, ALIGN, SOLVE, COMMIT and VERIFY; returns the VERIFY status, baseline and EP."""
+        status, baseline, ep, _ = await self.measured_round(lambda_exp, measure=False)
+        return status, baseline, ep
+
+    async def measured_round(self, lambda_exp=GOOD_LAMBDA, measure=True):
+        """As round, with the model's long-run EP of the committed bank when measure is set."""
         status, baseline = await self.fit(lambda_exp)
         assert status == Status.OK, f"SOLVE lambda 2^-{lambda_exp}: {Status(status).name}"
         await self.step(control.commit(self.ch))
+        model_ep = self.long_run_ep(await self.active_coefs()) if measure else None
         status, ep = await self.step(control.verify(self.ch))
         self.log(status, baseline, ep)
-        return status, baseline, ep
+        return status, baseline, ep, model_ep
 
     def log(self, status, baseline, ep):
         self.bench.log.info(f"VERIFY {Status(status).name}, baseline {baseline:.3e}, EP {ep:.3e}, "
@@ -82,7 +88,8 @@ class VerifyTrials:
         """EP of a bank over the whole periodic source in the floating-point loop model.
 
         The reference is aligned by the best fractional delay, as ALIGN does, because a bank fitted
-        in the loop carries whatever fraction of a sample its alignment left.
+        in the loop carries whatever fraction of a sample its alignment left. The samples near the
+        peaks above the reset EP_PEAK are left out, as the block leaves them out of its EP.
         """
         n = len(self.source)
         twice = np.tile(self.source, 2)
@@ -93,7 +100,7 @@ class VerifyTrials:
 
         def error(delay):
             reference = np.fft.ifft(spectrum * np.exp(ramp * delay))
-            return lsq.error_power(reference, y * lsq.normalise(reference, y))
+            return lsq.error_power(reference, y * lsq.normalise(reference, y), lsq.EP_PEAK)
 
         return minimize_scalar(error, bounds=(-DELAY_SEARCH, DELAY_SEARCH), method="bounded").fun
 
@@ -122,8 +129,21 @@ async def good_bank_trials(dut, trials):
     bench, loop = await start(dut)
     chan = VerifyTrials(bench, loop, 1 % bench.channels)
     await chan.converge()
-    results = [await chan.round() for _ in range(trials)]
+    kept_ep = chan.long_run_ep(await chan.active_coefs())
+    results = []
+    model_ratios = []
+    for _ in range(trials):
+        status, baseline, ep, model_ep = await chan.measured_round()
+        results.append((status, baseline, ep))
+        model_ratios.append(model_ep / kept_ep)
+        bench.log.info(f"model long-run EP of the refit over the bank it replaced {model_ratios[-1]:.2f}")
+        if status != Status.ROLLED_BACK:
+            kept_ep = model_ep
     rolled, text = summary("unchanged bank", results)
+
+    # Model view of every refit
+    text += ("; model long-run EP of each refit over the bank it replaced: "
+             + ", ".join(f"{r:.2f}" for r in model_ratios))
     bench.log.info(text)
     loop.stop()
     return rolled, text
