@@ -482,6 +482,33 @@ model's within 1e-4, lie within 25 % of the best EP of its capture and align at 
 PA must reach three times the steady long-run EP. The shares of delay, Farrow filter, gain, lane
 rounding and converter are logged, and the figures are in ``units/observation.rst``.
 
+VERIFY statistics
+~~~~~~~~~~~~~~~~~
+
+These tests run the closed loop on channel 1 with default registers. Rounds of CAPTURE (1,024 samples,
+tdd_on), ALIGN (window 64), SOLVE (ila, lambda 2^-20), COMMIT (now) and VERIFY first bring the channel
+to convergence. A trial is then one more round of one of two kinds. For an unchanged bank the PA stays
+as it is and the refit must be kept. For a worse bank the SOLVE uses lambda 2^-8, which shrinks the
+equilibrated fit, the floating-point loop model must give the committed bank a long-run EP (with the
+peaks left out, as the block's EP) at least three times that of the converged bank, and VERIFY must
+roll it back. Every status is checked against the control model, and the log gives the baseline,
+the VERIFY EP and the model's long-run EP of every refit.
+
+=================================================  ======  ===================  ===========================
+Test                                               Trials  Rollbacks required   Last run
+=================================================  ======  ===================  ===========================
+test_verify_stats.verify_keeps_good_bank           3       none                 2 of 3, listed as failing
+test_verify_stats.verify_rolls_back_worse_bank     3       all three            3 of 3
+test_verify_stats_long.verify_keeps_good_bank_20   20      at most one          7 of 20
+test_verify_stats_long.verify_rolls_back_worse_    20      at least 19          20 of 20
+bank_20
+=================================================  ======  ===================  ===========================
+
+The twenty-trial module runs in ``make test-long`` (about 40 minutes a test). The refits that were
+rolled back in the unchanged-bank trials are about three times worse than the bank they replaced by the
+model's long-run EP, so the rule is right to roll them back. The floating-point model with the same
+procedure rolls back 1 to 10 of 20 such refits (median 5.5).
+
 Protection and review cases
 ---------------------------
 
