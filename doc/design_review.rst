@@ -3,9 +3,9 @@ Design review
 
 The architecture was reviewed before design work by reviewers who had no part in it and read only the
 requirements and the plan. Table adaptation, which changed the architecture, was reviewed the same way
-before its design by one reviewer who read only the requirements and the specification (rows R3). Each finding below was shown with a failing case, the plan was fixed, and the
-last column names the test or run that covers it. A finding whose covering test has not landed or does
-not pass is marked open.
+before its design by one reviewer who read only the requirements and the specification (rows R3). Each
+finding below was shown with a failing case, the plan was fixed, and the last column names the test or
+run that covers it. A finding whose covering test has not landed or does not pass is marked open.
 
 =====  ==================================================  ========  ==========================================  ===========================
 Id     Failing case                                        Severity  Fix                                         Covered by

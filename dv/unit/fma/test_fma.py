@@ -88,7 +88,7 @@ async def random_classes(dut):
 
 @cocotb.test()
 async def result_coverage(dut):
-    """Every result class the brief lists must actually occur in the random stream."""
+    """Every result class of the stimulus plan must actually occur in the random stream."""
     source = VectorSource(SEED + 1)
     seen = Counter()
     vectors = [source.draw() for _ in range(RANDOM_VECTORS // 4)]
