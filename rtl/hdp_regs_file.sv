@@ -323,6 +323,7 @@ module hdp_regs_file
     unique case (reg_addr)
       REG_ID: global_rdata = HDP_ID_VALUE;
       REG_BUILD: global_rdata = BUILD_VALUE;
+      REG_VERSION: global_rdata = HDP_VERSION_VALUE;
       REG_CMD_WORD0: global_rdata = word0_q;
       REG_QUEUE_STATUS: global_rdata = {15'd0, overflow_q, 3'd0, compl_count, 3'd0, queue_count};
       REG_COMPLETION:

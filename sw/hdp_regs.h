@@ -6,6 +6,7 @@
 /* Global registers */
 #define HDP_ID                  0x000u
 #define HDP_BUILD               0x004u
+#define HDP_VERSION             0x008u
 #define HDP_CMD_WORD0           0x010u
 #define HDP_CMD_WORD1           0x014u
 #define HDP_QUEUE_STATUS        0x018u
@@ -23,6 +24,9 @@
 #define HDP_EP_PEAK             0x050u
 
 #define HDP_ID_VALUE            0x48445031u
+#define HDP_VERSION_VALUE       0x00010000u  /* release 1.0 */
+#define HDP_VERSION_MAJOR(v)    (((v) >> 16) & 0xFFFFu)
+#define HDP_VERSION_MINOR(v)    ((v) & 0xFFFFu)
 
 /* Reset values */
 #define HDP_CONV_THRESHOLD_RESET     0x3A800000u

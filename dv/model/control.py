@@ -174,6 +174,7 @@ class Record:
 # REGISTER MAP
 
 ID_VALUE = 0x48445031
+VERSION_VALUE = 0x00010000
 
 
 @dataclass(frozen=True)
@@ -188,6 +189,7 @@ class Reg:
 GLOBAL_REGS = [
     Reg("ID", 0x000, "RO", ID_VALUE),
     Reg("BUILD", 0x004, "RO", 0),
+    Reg("VERSION", 0x008, "RO", VERSION_VALUE),
     Reg("CMD_WORD0", 0x010, "RW", 0),
     Reg("CMD_WORD1", 0x014, "WO", 0),
     Reg("QUEUE_STATUS", 0x018, "RO", 0, 0x11F1F),

@@ -42,6 +42,8 @@ async def test_id_build_and_reset_values(dut):
     bench = Bench(dut)
     await bench.start()
     assert await bench.read_reg("ID") == control.ID_VALUE
+    version = await bench.read_reg("VERSION")
+    assert version == control.VERSION_VALUE, f"VERSION {version:#x}, expected {control.VERSION_VALUE:#x}"
     build = await bench.read_reg("BUILD")
     assert build == bench.regs.build, f"BUILD {build:#x}, expected {bench.regs.build:#x}"
     errors = await check_reset_values(bench)
