@@ -392,7 +392,23 @@ test_adapt: commit_tag_in_flight...       a tag that enters before WAIT_TIMEOUT 
                                           one times out
 test_adapt: fault_during_solve            a trip ends the SOLVE with FAULT and the waiting CAPTURE of another
                                           channel then runs
+test_singular_solve: singular_after_...   R3-3 with SINGULAR_THRESHOLD 2.0 and CONV_THRESHOLD 1.0: a SOLVE that
+                                          keeps an unverified commit ends SINGULAR, records that commit's EP
+                                          without the convergence test and leaves both polynomial copies, and
+                                          the VERIFY after it neither rolls back nor tests. With VERIFY_MARGIN
+                                          -0.99 the next SOLVE rolls its commit back instead
 ========================================  ======================================================================
+
+Command scripts
+~~~~~~~~~~~~~~~
+
+A command sequence that the requirements write out is kept as a script in ``dv/tests/cases/`` and
+parsed by ``tb_control.read_script``. Each line is a command name, ``ch=`` and the fields of that
+command in the notation of the requirements (``len=1024``, ``trig=tdd_on``, ``lambda=2^-20``,
+``at=sample:0x3A000``), and each field is encoded as the command table of the interface
+specification gives it. A missing, unknown or repeated field fails the test. ``STATUS ... ->``
+names what the test reads back from SNAP_STATUS and SNAP_EP: state, round, error power and fault.
+``bringup_ch2.txt`` holds the bring-up of transmitter 2.
 
 The alignment tests run a nearly linear loop (drive 0.05, memory filter 1, 0, 0), on which an aligned
 capture gives an EP below 1e-3 after SOLVE (the model gives about 1e-6), while an error of one sample
@@ -426,8 +442,9 @@ test_table_adapt: table_rounds            polynomial rounds of 512 samples to co
 test_table_adapt_long: table_aclr         three polynomial rounds, then table rounds until TRACKING with default
                                           registers: ACLR at least 20 dB better than without predistortion and
                                           within 1.5 dB of the model after table adaptation; LMS cycles logged
-test_table_adapt_long: bring_up           the eight commands of the requirements on channel 2, every status
-                                          against the model, the swap on sample 0x3A000
+test_bringup: bring_up                    the eight commands of the requirements on channel 2, read from
+                                          their script, every status and the STATUS read-back against the
+                                          model, the swap on sample 0x3A000
 test_table_adapt_long: tracking_rounds    DR-6: ten rounds of LMS, COMMIT and VERIFY on a steady PA with no FAULT
                                           nor IRQ_FAULT, then a table commit on a changed PA rolled back by
                                           VERIFY, with the active table and ``tx_out`` restored

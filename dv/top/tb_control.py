@@ -1,4 +1,6 @@
 import os
+from dataclasses import dataclass
+from pathlib import Path
 
 import cocotb
 from cocotb.clock import Clock
@@ -6,7 +8,7 @@ from cocotb.triggers import FallingEdge, RisingEdge, Timer
 from cocotbext.apb import ApbBus, ApbMaster
 
 from model import control
-from model.control import GLOBAL, Record, chan_addr
+from model.control import GLOBAL, At, Command, Op, Record, chan_addr
 
 CLOCK_PERIOD_PS = 2714
 
@@ -176,3 +178,136 @@ def check_records(records, pushed, model_status):
     assert len(records) == len(pushed), f"{len(records)} records for {len(pushed)} commands"
     assert not errors, "; ".join(errors)
 
+
+
+# COMMAND SCRIPTS
+
+CASES = Path(__file__).resolve().parents[1] / "tests" / "cases"
+
+SCRIPT_FIELDS = {
+    Op.CAPTURE: ("len", "trig"),
+    Op.ALIGN: ("win",),
+    Op.SOLVE: ("stage", "mode", "lambda"),
+    Op.LMS: ("stage", "mu", "sweeps"),
+    Op.COMMIT: ("at",),
+    Op.VERIFY: (),
+    Op.STATUS: (),
+    Op.CLEAR: (),
+}
+STAGES = {"poly": 0, "lut": 1}
+TRIGGERS = {"now": 0, "tdd_on": 1}
+MODES = {"ila": 0, "two_pass": 1}
+COMMIT_AT = {"now": At.NOW, "sample": At.SAMPLE, "next_tdd": At.NEXT_TDD}
+READBACK = ("state", "round", "error power", "fault")
+
+
+class ScriptError(ValueError):
+    pass
+
+
+@dataclass
+class ScriptLine:
+    number: int
+    text: str
+    cmd: Command
+    readback: tuple = ()
+
+
+def _number(text, bits, where):
+    try:
+        value = int(text, 0)
+    except ValueError:
+        raise ScriptError(f"{where}: {text!r} is not a number") from None
+    if not 0 <= value < 1 << bits:
+        raise ScriptError(f"{where}: {value} does not fit {bits} bits")
+    return value
+
+
+def _exponent(text, where):
+    """Exponent e of a step written 2^-e."""
+    if not text.startswith("2^-"):
+        raise ScriptError(f"{where}: {text!r} is not written 2^-e")
+    return _number(text[3:], 6, where)
+
+
+def _choice(table, text, where):
+    if text not in table:
+        raise ScriptError(f"{where}: {text!r} is not one of {', '.join(table)}")
+    return table[text]
+
+
+def parse_command(text, number=0):
+    """One script line as the command words of the interface specification, and what STATUS reads back."""
+    where = f"line {number}"
+    body, arrow, wanted = text.partition("->")
+    words = body.split()
+    if not words:
+        raise ScriptError(f"{where}: no command")
+    try:
+        op = Op[words[0]]
+    except KeyError:
+        raise ScriptError(f"{where}: unknown command {words[0]!r}") from None
+    if op == Op.NOP:
+        raise ScriptError(f"{where}: unknown command {words[0]!r}")
+
+    fields = {}
+    for word in words[1:]:
+        key, equals, value = word.partition("=")
+        if not equals or not value or key in fields:
+            raise ScriptError(f"{where}: cannot read {word!r}")
+        fields[key] = value
+    if "ch" not in fields:
+        raise ScriptError(f"{where}: no channel")
+    channel = _number(fields.pop("ch"), 4, where)
+    if sorted(fields) != sorted(SCRIPT_FIELDS[op]):
+        raise ScriptError(f"{where}: {op.name} takes ch and {', '.join(SCRIPT_FIELDS[op]) or 'nothing else'}, "
+                          f"given {', '.join(fields) or 'nothing else'}")
+
+    # Argument A and B
+    arg = param = 0
+    if op == Op.CAPTURE:
+        arg = _number(fields["len"], 13, where)
+        param = _choice(TRIGGERS, fields["trig"], where)
+    elif op == Op.ALIGN:
+        arg = _number(fields["win"], 7, where)
+    elif op == Op.SOLVE:
+        arg = (_choice(STAGES, fields["stage"], where) | _choice(MODES, fields["mode"], where) << 4
+               | _exponent(fields["lambda"], where) << 8)
+    elif op == Op.LMS:
+        arg = _choice(STAGES, fields["stage"], where) | _exponent(fields["mu"], where) << 8
+        param = _number(fields["sweeps"], 8, where)
+    elif op == Op.COMMIT:
+        at, colon, sample = fields["at"].partition(":")
+        arg = int(_choice(COMMIT_AT, at, where))
+        if (arg == At.SAMPLE) != bool(colon):
+            raise ScriptError(f"{where}: at=sample needs the sample index, as at=sample:T, and only it")
+        param = _number(sample, 32, where) if colon else 0
+
+    readback = ()
+    if arrow:
+        if op != Op.STATUS:
+            raise ScriptError(f"{where}: only STATUS reads anything back")
+        readback = tuple(name.strip() for name in wanted.split(","))
+        unknown = [name for name in readback if name not in READBACK]
+        if unknown or not readback:
+            raise ScriptError(f"{where}: STATUS reads back {', '.join(READBACK)}, given {wanted.strip()!r}")
+    return ScriptLine(number, text.strip(), Command(op, channel, 0, arg, param), readback)
+
+
+def read_script(name):
+    """Every non-blank line of a command script in dv/tests/cases; # starts a comment."""
+    lines = []
+    for number, text in enumerate((CASES / name).read_text().splitlines(), 1):
+        text = text.split("#", 1)[0]
+        if text.strip():
+            lines.append(parse_command(text, number))
+    if not lines:
+        raise ScriptError(f"{name}: no commands")
+    return lines
+
+
+def snapshot_fields(status_word, ep):
+    """The STATUS read-back names of a script, from SNAP_STATUS and SNAP_EP."""
+    fields = control.decode_status(status_word)
+    return {"state": control.State(fields["state"]).name, "round": fields["round"], "error power": ep,
+            "fault": fields["fault"]}

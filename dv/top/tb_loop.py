@@ -390,10 +390,12 @@ class AdaptingChannel:
             await self.check_tables(label, mu_exp, sweeps)
         return record, cycles
 
-    async def commit(self, at=control.At.NOW, sample=0, next_index=None, tdd_gap=64):
-        """COMMIT; with next_tdd a TDD-off period is placed once the commit is armed."""
+    async def commit(self, at=control.At.NOW, sample=0, next_index=None, tdd_gap=64, cmd=None):
+        """COMMIT, or the given COMMIT command; with next_tdd a TDD-off period is placed once the commit is armed."""
         c = self.model.chan[self.ch]
-        cmd = control.commit(self.ch, at, sample)
+        if cmd is None:
+            cmd = control.commit(self.ch, at, sample)
+        at = cmd.arg & 3
         if at != control.At.NEXT_TDD or not (c.poly_staged or c.lut_staged):
             return await self.step(cmd, next_index=next_index)
         await self.bench.push(cmd)

@@ -4,10 +4,9 @@ import numpy as np
 from model import align, control, lms, lsq, pa, signals
 from model.control import At, ControlModel, Outcome, State, Status
 from tb_control import Bench
-from tb_loop import LAT_TAP, AdaptingChannel, input_word, outputs_by_row, start_loop, wait_loop
+from tb_loop import LAT_TAP, AdaptingChannel, outputs_by_row, start_loop, wait_loop
 
 LATENCY = 125
-SWAP_SLACK = 4
 SOURCE_PERIOD = 16384
 CAPTURE_LEN = 1024
 WIN = 64
@@ -20,10 +19,6 @@ ACLR_GAIN_MIN = 20.0
 ACLR_MODEL_TOLERANCE = 1.5
 
 MODEL_MARGIN = 16  # source rows ahead of a capture that fill the memory taps of the float model
-
-# Bring-up of the requirements
-BRING_UP_CHANNEL = 2
-BRING_UP_COMMIT_SAMPLE = 0x3A000
 
 # Tracking rounds, short so that ten of them fit one run. The loop delay is programmed exactly, so win 8
 # finds it.
@@ -138,44 +133,6 @@ async def test_table_aclr(dut):
         errors.append(f"ACLR improved {gain:.1f} dB, target {ACLR_GAIN_MIN} dB")
     if abs(aclr["table"][0] - aclr["table"][1]) > ACLR_MODEL_TOLERANCE:
         errors.append(f"ACLR {aclr['table'][0]:.1f} dB after table adaptation, float model {aclr['table'][1]:.1f} dB")
-    loop.stop()
-    assert not errors, "; ".join(errors)
-
-
-# BRING-UP OF CHANNEL 2
-
-
-@cocotb.test(timeout_time=1500, timeout_unit="ms")
-async def test_bring_up(dut):
-    """The eight commands of the requirements on channel 2, every status against the model."""
-    bench = Bench(dut)
-    loop = await start_loop(bench)
-    assert bench.channels > BRING_UP_CHANNEL, "the bring-up needs channel 2"
-    ch = BRING_UP_CHANNEL
-    model = ControlModel(bench.channels, nodes=bench.nodes)
-    chan = AdaptingChannel(bench, loop, model, ch)
-
-    await chan.step(control.capture(ch, 1024, trig_tdd=True))
-    await chan.step(control.align(ch, 64))
-    await chan.step(control.solve(ch, lambda_exp=20, two_pass=False))
-    record = await chan.step(control.commit(ch, At.SAMPLE, BRING_UP_COMMIT_SAMPLE), next_index=loop.cycle)
-    await chan.verify()
-    await chan.step(control.lms(ch, mu_exp=9, sweeps=4))
-    await chan.commit(At.NEXT_TDD)
-    status = await chan.check_status()
-    ep = control.bits_f32(await bench.read_reg("SNAP_EP", ch))
-    bench.log.info(f"bring-up STATUS: state {State(status['state']).name}, round {status['round']}, "
-                   f"EP {ep:.3e}, fault {status['fault']}")
-
-    # Every valid sample counts, so the sample index is the loop cycle. The first output that leaves the
-    # identity channel changed must be the tagged sample.
-    errors = list(chan.errors)
-    if record.status == Status.OK:
-        first = BRING_UP_COMMIT_SAMPLE
-        changed = [k for k in range(first - 400, first + 100)
-                   if loop.tx_raw[k + LATENCY] >> (32 * ch) & 0xFFFFFFFF != input_word(loop, ch, k)]
-        if not changed or not first <= changed[0] < first + SWAP_SLACK:
-            errors.append(f"first changed output from sample {changed[0] if changed else None}, COMMIT at {first}")
     loop.stop()
     assert not errors, "; ".join(errors)
 
