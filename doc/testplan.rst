@@ -144,12 +144,13 @@ Tests
      - Thresholds 0x8000 and above disable a stage. Both disabled gives exact pass-through; each stage
        alone equals the model.
      - T = 0x8000, 0x8001, 0xFFFF
-   * - ``test_sample_cfr.cfr_papr_target``
-     - The crest-factor target on the NR downlink from the start of a slot (input PAPR at least
-       10 dB), below. CFR_SKIPPED equals the model.
-     - 
    * - ``test_sample_cfr.cfr_papr_nr_full_load``
-     - The same carriers fully loaded, below.
+     - The crest-factor requirement on fully loaded NR carriers, four runs of four channels with
+       sixteen seeds, below. CFR_SKIPPED equals the model.
+     - 
+   * - ``test_sample_cfr.cfr_papr_target``
+     - A stress case beyond the requirement: the same carriers from the start of a slot (input
+       PAPR at least 10 dB), below.
      - 
    * - ``test_sample_cfr.cfr_papr_qam_carriers``
      - The earlier multicarrier 16-QAM case, below.
@@ -158,20 +159,22 @@ Tests
 Crest-factor target
 ~~~~~~~~~~~~~~~~~~~
 
-We measure the target on the downlink that an NR radio unit feeds the block. ``dv/top/tb_ofdm.py``
-generates it in the testbench. Each channel gets 16,384 samples at 368.64 Msps from the start of a
-slot, drawn from seed c mod 4 for channel c:
+The requirement is a PAPR at 0.1 % CCDF of 8.0 dB or less on 16,384 samples of a multicarrier QAM
+signal, with 2.5 % added EVM at most. We measure it on the downlink that an NR radio unit feeds the
+block, generated in the testbench by ``dv/top/tb_ofdm.py``. Each channel gets 16,384 samples at
+368.64 Msps:
 
 * three 25 MHz carriers with 30 kHz subcarriers and 65 PRBs each, centred 834 subcarriers apart
   (−25.02, 0 and +25.02 MHz), so 73.4 MHz of the 75 MHz band is occupied,
 * an FFT of 12,288 points and a normal cyclic prefix of 864 samples (960 for symbol 0, the first of
   a half subframe),
-* equal energy in every resource element, with QPSK PDCCH in a 24-PRB CORESET of each carrier in
-  symbol 0 and 256-QAM PDSCH on every PRB from symbol 1 on,
+* equal energy in every resource element, 256-QAM PDSCH on every PRB of every symbol,
 * −15 dBFS rms, rounded to 16 bits.
 
-Symbol 0 is quieter than the PDSCH symbols, so the PAPR at 0.1 % CCDF is 10.1 to 10.5 dB. The test
-requires at least 10 dB.
+A stretch of fully loaded carriers this long is close to complex Gaussian, whose PAPR at 0.1 % CCDF
+is about 8.4 dB. ``cfr_papr_nr_full_load`` is the case of the requirement. It runs four times in one
+simulation, with channel c of run r drawn from seed 4r + c, so every channel sees four seeds and the
+run covers sixteen. Every channel of every run must meet both limits.
 
 The pulse is a Kaiser-windowed (beta 6) lowpass whose edge is the occupied edge (36.72 MHz, 0.0996 of
 the sample rate), scaled so that tap 31 is one (16,384). Both stages use it with W = 4. The
@@ -179,16 +182,47 @@ thresholds are 7.7 dB (stage 1) and 7.8 dB (stage 2) above the rms of the channe
 windows and all 63 taps of both stages are written over APB, as firmware would.
 
 PAPR is read at 0.1 % of the CCDF of ``|y|²`` and the added EVM is ``sqrt(Σ|y − x|² / Σ|x|²)``,
-both on ``tx_out`` with identity tables. CFR_SKIPPED of every channel must equal the model's count.
-We also log, without a check, the PAPR after stage 1 from the model and the power of ``y − x`` beyond
-±37.5 MHz relative to the power of ``x`` (Welch, 1,024-point segments).
+both on ``tx_out`` with identity tables. The output equals the model sample by sample on every
+channel, and CFR_SKIPPED of every channel, which counts from reset, equals the model's count summed
+over the runs. We also log, without a check, the PAPR after stage 1 from the model and the power of
+``y − x`` beyond ±37.5 MHz relative to the power of ``x`` (Welch, 1,024-point segments).
 
-Two more cases run the same way:
+Two more cases run the same way, once each:
 
-* ``cfr_papr_nr_full_load`` uses the same carriers with PDSCH in every symbol.
+* ``cfr_papr_target`` is a stress case beyond the requirement. It starts each channel at a slot
+  boundary (seed c mod 4), with QPSK PDCCH in a 24-PRB CORESET of each carrier in symbol 0. Symbol 0
+  is quieter than the PDSCH symbols, which lifts the input PAPR to 10.1 to 10.5 dB, and the test
+  requires at least 10 dB in.
 * ``cfr_papr_qam_carriers`` is the earlier case: 16 carriers of 16-QAM, each at 1/96 of the sample
   rate with raised-cosine roll-off 0.22, spaced by 0.012 of the sample rate, −12 dBFS rms, the same
   signal on every channel (seed 0), with a Kaiser sinc of cut-off 0.12.
+
+Results of ``cfr_papr_nr_full_load`` (``make test``):
+
+=======  ====  ============  =============  =============
+Channel  Seed  PAPR in (dB)  PAPR out (dB)  Added EVM (%)
+=======  ====  ============  =============  =============
+0        0     8.00          7.69           1.63
+0        4     8.13          7.72           1.50
+0        8     8.21          7.73           2.12
+0        12    8.60          7.73           2.33
+1        1     7.95          7.71           1.51
+1        5     8.16          7.69           1.63
+1        9     8.12          7.72           1.55
+1        13    7.91          7.63           1.01
+2        2     8.27          7.72           1.63
+2        6     8.00          7.71           1.17
+2        10    8.31          7.72           1.71
+2        14    8.53          7.74           2.53
+3        3     8.56          7.71           2.25
+3        7     8.39          7.73           2.09
+3        11    8.39          7.72           1.82
+3        15    8.26          7.73           1.94
+=======  ====  ============  =============  =============
+
+Seed 14 on channel 2 misses the EVM limit by 0.03 %, with the output equal to the model, so the test
+is listed as failing. The other fifteen meet both limits. The out-of-band power added was −52.0 to
+−59.7 dBc and CFR_SKIPPED stayed zero.
 
 .. list-table::
    :header-rows: 1
@@ -207,13 +241,6 @@ Two more cases run the same way:
      - 7.87, 6.54, 8.10, 6.67
      - −43.4, −45.0, −43.1, −44.0
      - 0, 1, 0, 2
-   * - ``cfr_papr_nr_full_load``, channels 0 to 3
-     - 8.00, 7.95, 8.27, 8.56
-     - 7.69, 7.71, 7.72, 7.71
-     - 7.69, 7.71, 7.72, 7.71
-     - 1.63, 1.51, 1.63, 2.25
-     - −55.6, −57.8, −55.4, −53.3
-     - 0, 0, 0, 0
    * - ``cfr_papr_qam_carriers``, every channel
      - 8.63
      - 7.73
@@ -222,15 +249,10 @@ Two more cases run the same way:
      - −43.4
      - 0
 
-Targets are an output PAPR of 8.0 dB or less and an added EVM of 2.5 % or less. The output equals
-the model sample by sample on every channel.
-
-The target case misses the EVM limit, and no CFR could meet it on this signal. The smallest change
+The stress case misses the EVM limit, and no CFR could meet it on this signal. The smallest change
 that brings the PAPR to 8.0 dB is to clip every sample except the 16 largest to one level, and that
-alone adds 3.2, 2.49, 3.8 and 3.0 % EVM on channels 0 to 3, with no limit on the spectrum. A fully
-loaded stretch of the same carriers is close to complex Gaussian and has a PAPR of 7.9 to 8.6 dB at 0.1 % CCDF, which is the
-case that ``cfr_papr_nr_full_load`` runs. The 10 to 11 dB often quoted for OFDM holds at 0.01 %, or
-for the CCDF of the peak of each symbol.
+alone adds 3.2, 2.49, 3.8 and 3.0 % EVM on channels 0 to 3, with no limit on the spectrum. The 10 to
+11 dB often quoted for OFDM holds at 0.01 %, or for the CCDF of the peak of each symbol.
 
 Points the specification leaves open
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

@@ -183,11 +183,15 @@ QAM_RMS = FULL_SCALE * 10 ** (-12 / 20)
 QAM_CUTOFF = 0.12
 NR_RMS = FULL_SCALE * 10 ** (-15 / 20)
 NR_SEEDS = 4
+FULL_LOAD_RUNS = 4
 
 
-def nr_input(coreset_prbs):
+def nr_input(coreset_prbs, seeds=None):
+    """NR downlink of channel c from seed seeds[c], or from seed c mod NR_SEEDS."""
+
     def make(channel):
-        rng = np.random.default_rng(channel % NR_SEEDS)
+        seed = channel % NR_SEEDS if seeds is None else seeds[channel]
+        rng = np.random.default_rng(seed)
         return to_fixed(nr_downlink(rng, PAPR_SAMPLES, NR_RMS, coreset_prbs=coreset_prbs))
 
     return make
@@ -199,9 +203,9 @@ def qam_input(channel):
     return np.round(z.real).astype(np.int64), np.round(z.imag).astype(np.int64)
 
 
-async def papr_case(dut, make_input, pulse, papr_in_min=None):
-    """Both stages on every channel, set up over APB from the rms of that channel's input."""
-    bench, models = await prepared(dut)
+async def papr_run(dut, bench, models, make_input, pulse, papr_in_min=None, label=""):
+    """Both stages on every channel, set up over APB from the rms of that channel's input; returns the
+    errors and the (PAPR in, PAPR out, added EVM) of every channel."""
     inputs = [make_input(channel) for channel in range(bench.channels)]
     settings = []
     for channel, (x_i, x_q) in enumerate(inputs):
@@ -220,6 +224,7 @@ async def papr_case(dut, make_input, pulse, papr_in_min=None):
     assert_latency(stim, rec, dut._log)
 
     errors = []
+    figures = []
     out = slice(LAT_TOTAL, LAT_TOTAL + PAPR_SAMPLES)
     valid = np.ones(PAPR_SAMPLES, dtype=np.int64)
     for channel, (x_i, x_q) in enumerate(inputs):
@@ -227,34 +232,59 @@ async def papr_case(dut, make_input, pulse, papr_in_min=None):
         y = rec.i[out, channel] + 1j * rec.q[out, channel]
         first_i, first_q, _ = cfr_stage(x_i, x_q, valid, np.full(PAPR_SAMPLES, settings[channel][0]),
                                         np.full(PAPR_SAMPLES, 4), pulse)
+
+        # CFR_SKIPPED counts from reset, so the model's counts of earlier runs add up
+        model = models[channel]
+        model.skipped_total = getattr(model, "skipped_total", 0) + model.last.skipped
         word = await bench.apb().read(chan_addr(channel, "CFR_SKIPPED"))
         skipped = int.from_bytes(word, "little")
+
         papr_in, papr_out, evm = papr_db(x), papr_db(y), added_evm(x, y)
-        dut._log.info("ch%d: thresholds %s, PAPR in %.2f dB, after stage 1 (model) %.2f dB, out %.2f dB, "
+        figures.append((papr_in, papr_out, evm))
+        dut._log.info("%sch%d: thresholds %s, PAPR in %.2f dB, after stage 1 (model) %.2f dB, out %.2f dB, "
                       "added EVM %.2f %%, added power beyond 37.5 MHz %.1f dBc, CFR_SKIPPED %d (model %d)",
-                      channel, settings[channel], papr_in, papr_db(first_i + 1j * first_q), papr_out,
-                      100 * evm, out_of_band_db(x, y), skipped, models[channel].last.skipped)
+                      label, channel, settings[channel], papr_in, papr_db(first_i + 1j * first_q), papr_out,
+                      100 * evm, out_of_band_db(x, y), skipped, model.skipped_total)
         if papr_in_min is not None and papr_in < papr_in_min:
-            errors.append(f"ch{channel}: input PAPR {papr_in:.2f} dB, below {papr_in_min} dB")
+            errors.append(f"{label}ch{channel}: input PAPR {papr_in:.2f} dB, below {papr_in_min} dB")
         if papr_out > PAPR_TARGET_DB:
-            errors.append(f"ch{channel}: PAPR {papr_out:.2f} dB")
+            errors.append(f"{label}ch{channel}: PAPR {papr_out:.2f} dB")
         if evm > EVM_LIMIT:
-            errors.append(f"ch{channel}: added EVM {100 * evm:.2f} %")
-        if skipped != models[channel].last.skipped:
-            errors.append(f"ch{channel}: CFR_SKIPPED {skipped}, model {models[channel].last.skipped}")
+            errors.append(f"{label}ch{channel}: added EVM {100 * evm:.2f} %")
+        if skipped != model.skipped_total:
+            errors.append(f"{label}ch{channel}: CFR_SKIPPED {skipped}, model {model.skipped_total}")
+    return errors, figures
+
+
+async def papr_case(dut, make_input, pulse, papr_in_min=None):
+    bench, models = await prepared(dut)
+    errors, _ = await papr_run(dut, bench, models, make_input, pulse, papr_in_min)
     assert not errors, "; ".join(errors)
 
 
 @cocotb.test()
 async def cfr_papr_target(dut):
-    """NR downlink from a slot start, PAPR at least 10 dB in, to 8.0 dB with at most 2.5 % added EVM."""
+    """Stress case beyond the requirement: NR downlink from a slot start, PAPR at least 10 dB in, to
+    8.0 dB with at most 2.5 % added EVM."""
     await papr_case(dut, nr_input(CORESET_PRBS), band_pulse(), NR_PAPR_MIN_DB)
 
 
 @cocotb.test()
 async def cfr_papr_nr_full_load(dut):
-    """The same carriers with PDSCH on every PRB of every symbol."""
-    await papr_case(dut, nr_input(None), band_pulse())
+    """The crest-factor requirement: fully loaded NR carriers, a new seed on every channel in every run."""
+    bench, models = await prepared(dut)
+    errors = []
+    table = []
+    for run in range(FULL_LOAD_RUNS):
+        seeds = [bench.channels * run + channel for channel in range(bench.channels)]
+        found, figures = await papr_run(dut, bench, models, nr_input(None, seeds), band_pulse(),
+                                        label=f"run {run} ")
+        errors += found
+        table += [(channel, seed, *figure) for channel, (seed, figure) in enumerate(zip(seeds, figures))]
+    for channel, seed, papr_in, papr_out, evm in sorted(table):
+        dut._log.info("ch%d seed %d: PAPR in %.2f dB, out %.2f dB, added EVM %.2f %%", channel, seed, papr_in,
+                      papr_out, 100 * evm)
+    assert not errors, "; ".join(errors)
 
 
 @cocotb.test()
