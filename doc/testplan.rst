@@ -40,7 +40,8 @@ Model
 ~~~~~
 
 The model follows the interface specification and the unit notes for CFR and the actuator, bit for
-bit. It processes the stream between reset edges, so that every sample in flight at a reset edge is
+bit. A bank leaves identity only once every node of every tap has been written since the last reset
+or CLEAR, so a partly written bank reads as identity. It processes the stream between reset edges, so that every sample in flight at a reset edge is
 lost and the samples after it see zero history, identity banks with bank select 0, a restarted
 sample index and (with the register route) CFR disabled. For every cycle it predicts ``tready``,
 ``tx_out_valid`` and ``tx_out_data`` of every channel, the cycles of ``tag_issued``, ``lut_swapped``
@@ -127,6 +128,27 @@ Tests
        their tables within about 20 cycles of the clear are not compared, because the cycle in which
        it acts is not specified at the ports.
      - clear with tables active
+   * - ``test_table_storage.reset_during_stage_swap``
+     - A swap of the gain table alone, then of the polynomial alone, with reset one cycle before the
+       stage reads its table, in that cycle, one cycle after the select flipped and with the tag half
+       way through the stage. A transfer is made in the first cycle that accepts one, both selects
+       read 0, and a swap of both stages with no write after the reset passes every sample through.
+     - 
+   * - ``test_table_storage.shadow_writes_under_full_traffic``
+     - Every channel carries a sample in every cycle while whole shadow banks of both stages are
+       written on the solver's write port and the active banks, which hold tables, are read. Four
+       rounds of writes, each swapped at a sample index (both stages twice, then each alone).
+     - 
+   * - ``test_table_storage.partial_bank_stays_identity``
+     - A shadow bank written all but its last word reads as identity in both stages once swapped in.
+       Its last word written later from the shadow puts the whole table in use. After CLEAR one word
+       written into a bank that still holds a table leaves it identity.
+     - 
+   * - ``test_table_storage.last_node_gaps_and_swaps``
+     - Envelopes at and above full scale, 30 % of the samples, among ordinary samples and gaps while
+       both stages swap between two banks whose last nodes differ, each stage alone and both
+       together. After the writes, both banks of both stages are read at node N−1.
+     - fraction 4096 in both banks of both stages
    * - ``test_sample_cfr.cfr_isolated_peaks``
      - With the identity pulse, a lone peak leaves stage 1 with magnitude T ± 3 LSB and its phase,
        checked without the model, and all other samples are unchanged. Peaks just above T, at full

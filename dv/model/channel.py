@@ -176,11 +176,17 @@ class ChannelModel:
                 last = c + sum(len(nodes) for nodes in table) - 1
                 read = POLY_READ_OFFSET if stage == 0 else LUT_READ_OFFSET
                 (poly_ops if stage == 0 else lut_ops).append((last + 2 - read - start, "write", table))
+            elif kind == "nodes":
+                # a part of a bank, seen as one write at its last word
+                stage, words = payload
+                read = POLY_READ_OFFSET if stage == 0 else LUT_READ_OFFSET
+                (poly_ops if stage == 0 else lut_ops).append((c + len(words) + 1 - read - start, "nodes", words))
             elif kind == "rewrite":
-                # first word of a bank that already holds this table, so the bank is live from it
+                # first word of a bank that already holds this table, which leaves the bank identity
                 stage, table = payload
                 read = POLY_READ_OFFSET if stage == 0 else LUT_READ_OFFSET
-                (poly_ops if stage == 0 else lut_ops).append((c + 2 - read - start, "write", table))
+                word = [(0, 0, *table[0][0])]
+                (poly_ops if stage == 0 else lut_ops).append((c + 2 - read - start, "nodes", word))
             elif kind == "clear":
                 lut_ops.append((c + 1 - LUT_READ_OFFSET - start, "clear", None))
                 poly_ops.append((c + 1 - POLY_READ_OFFSET - start, "clear", None))

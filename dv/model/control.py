@@ -337,6 +337,14 @@ def decode_status(word):
 UNKNOWN = "unknown"  # a table whose contents the model was not given the samples for
 
 
+@dataclass(frozen=True)
+class AbortedWrite:
+    """An identity bank whose job a trip aborted in its writes. It stays identity unless every node was
+    written before the abort, so it reads as identity or as the whole result."""
+
+    table: object = UNKNOWN  # what the job would have written
+
+
 @dataclass
 class Outcome:
     """What the engines and the environment do with one command.
@@ -449,7 +457,20 @@ class ControlModel:
         bank = c.lut_banks[c.lut_select if active else 1 - c.lut_select]
         if bank is None:
             return identity_words(self.nodes)
+        if isinstance(bank, AbortedWrite):
+            return UNKNOWN
         return bank
+
+    def table_choices(self, ch, active=True):
+        """Every table copy the window may read, or UNKNOWN."""
+        c = self.chan[ch]
+        bank = c.lut_banks[c.lut_select if active else 1 - c.lut_select]
+        if isinstance(bank, AbortedWrite):
+            if bank.table == UNKNOWN:
+                return UNKNOWN
+            return [identity_words(self.nodes), bank.table]
+        copy = self.table_copy(ch, active)
+        return UNKNOWN if copy == UNKNOWN else [copy]
 
     # EP, verification and convergence
 
@@ -515,7 +536,7 @@ class ControlModel:
         if c.state == State.FAULT and cmd.op not in (Op.STATUS, Op.CLEAR):
             return Status.FAULT
         if o.fault and cmd.op in (Op.SOLVE, Op.LMS):
-            self._fault_in_job(c, cmd)
+            self._fault_in_job(c, cmd, o)
             self.trip(cmd.channel)
             return Status.FAULT
         if cmd.op == Op.COMMIT:
@@ -529,10 +550,22 @@ class ControlModel:
             return Status.FAULT
         return result
 
-    def _fault_in_job(self, c, cmd):
-        """A trip during SOLVE or LMS drops the job's result. An abort may leave the shadow partly written."""
-        if cmd.op == Op.LMS:
-            c.lut_banks[1 - c.lut_select] = UNKNOWN
+    def _fault_in_job(self, c, cmd, o):
+        """A trip during SOLVE or LMS drops the job's result. An abort may leave the shadow partly written,
+        and a partly written identity bank stays identity."""
+        if cmd.op != Op.LMS:
+            return
+        shadow = 1 - c.lut_select
+        start = self.table_copy(c.channel)
+        result = None
+        if fields_ok(cmd) and o.aligned is not None and start != UNKNOWN:
+            result = adapt(lms_samples(*o.aligned, self.nodes), start, cmd.arg >> 8 & 0x3F, cmd.param & 0xFF)
+            if result.singular:
+                return
+        if c.lut_banks[shadow] is None:
+            c.lut_banks[shadow] = AbortedWrite(UNKNOWN if result is None else result.table)
+        else:
+            c.lut_banks[shadow] = UNKNOWN
 
     def trip(self, ch):
         c = self.chan[ch]

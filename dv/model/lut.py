@@ -7,30 +7,47 @@ from .mag import envelope
 
 
 class BankedTable:
-    """Two banks of complex gain nodes with identity flags and a bank select."""
+    """Two banks of complex gain nodes with identity flags and a bank select.
+
+    A bank leaves identity only once every node of every tap has been written since the last reset or
+    CLEAR, so a partly written bank still reads as identity."""
 
     def __init__(self, taps, nodes):
         self.taps = taps
         self.nodes = nodes
         self.banks = [np.zeros((taps, nodes, 2), dtype=np.int64) for _ in range(2)]
+        self.written = [np.zeros((taps, nodes), dtype=bool) for _ in range(2)]
         self.identity = [True, True]
         self.select = 0
 
     def reset(self):
-        self.identity = [True, True]
+        self.clear()
         self.select = 0
 
     def clear(self):
         self.identity = [True, True]
+        for written in self.written:
+            written[:] = False
 
     def write_shadow(self, table):
         shadow = 1 - self.select
         self.banks[shadow] = np.array(table, dtype=np.int64).reshape(self.taps, self.nodes, 2)
+        self.written[shadow][:] = True
         self.identity[shadow] = False
+
+    def write_nodes(self, words):
+        """Some nodes of the shadow bank, as (tap, node, gain_i, gain_q)."""
+        shadow = 1 - self.select
+        for tap, node, gain_i, gain_q in words:
+            self.banks[shadow][tap, node] = (gain_i, gain_q)
+            self.written[shadow][tap, node] = True
+        self.identity[shadow] = self.identity[shadow] and not self.written[shadow].all()
 
     def apply_op(self, kind, payload):
         if kind == "write":
             self.write_shadow(payload)
+        elif kind == "nodes":
+            self.write_nodes(payload)
         elif kind == "clear":
             self.clear()
 

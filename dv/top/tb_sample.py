@@ -80,6 +80,11 @@ class Stimulus:
         self.events.append((cycle, channel, "table", (stage, table)))
         return cycle + sum(len(nodes) for nodes in table)
 
+    def nodes(self, cycle, channel, stage, words):
+        """Write some nodes of a bank, as (tap, node, gain_i, gain_q), one per cycle; returns the next free cycle."""
+        self.events.append((cycle, channel, "nodes", (stage, [tuple(int(v) for v in word) for word in words])))
+        return cycle + len(words)
+
     def arm(self, cycle, channel, at, lut=True, poly=True, sample=0):
         self.events.append((cycle, channel, "arm", Arm(at=at, lut=lut, poly=poly, sample=sample)))
 
@@ -266,6 +271,14 @@ class SampleBench:
                         tables.add(cycle)
                         at(cycle, self._table_word(channel, stage, tap, node, int(gain_i), int(gain_q)))
                         cycle += 1
+            elif kind == "nodes":
+                stage, words = payload
+                for tap, node, gain_i, gain_q in words:
+                    if cycle in tables:
+                        raise ValueError(f"two table writes in cycle {cycle}")
+                    tables.add(cycle)
+                    at(cycle, self._table_word(channel, stage, tap, node, gain_i, gain_q))
+                    cycle += 1
             elif kind == "arm":
                 arms.setdefault(cycle, {})[channel] = payload
             elif kind in ("disarm", "clear"):
