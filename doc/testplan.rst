@@ -315,6 +315,13 @@ order and depth well conditioned.
    * - ``full_scale_last_node``
      - The test of the same name: envelopes at and above full scale use node N-1 exactly.
      - all four
+   * - ``reset_during_stage_swap``
+     - The test of the same name: reset with the swap tag of one stage at that stage, a transfer in
+       the first cycle after it, and identity in both banks afterwards.
+     - all four
+   * - ``last_node_gaps_and_swaps``
+     - The test of the same name: node N-1 of both banks of both stages read under gaps and swaps.
+     - all four
    * - ``ila_round``
      - BUILD reads the build. CAPTURE (512), ALIGN, SOLVE, COMMIT and VERIFY of the highest channel.
        Both capture memories are read through the window and aligned with the observation model, and

@@ -23,6 +23,7 @@ from tb_control import Bench  # noqa: E402
 from tb_loop import LOOP_DELAY, Loop, Source, as_int, configure_channels  # noqa: E402
 from test_sample_path import full_scale_last_node, random_traffic  # noqa: E402,F401
 from test_sample_swap import swap_at_sample  # noqa: E402,F401
+from test_table_storage import last_node_gaps_and_swaps, reset_during_stage_swap  # noqa: E402,F401
 
 CAPTURE_LEN = 512
 ALIGN_WIN = 8

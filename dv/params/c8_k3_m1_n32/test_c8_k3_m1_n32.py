@@ -7,7 +7,9 @@ from params_tests import (  # noqa: E402,F401
     all_channels_adapt,
     full_scale_last_node,
     ila_round,
+    last_node_gaps_and_swaps,
     lms_round,
     random_traffic,
+    reset_during_stage_swap,
     swap_at_sample,
 )
