@@ -516,6 +516,12 @@ test_lms: reset_during_table_swap         a 2-cycle reset with the tag inside th
 test_lms: lms_meets_commands              window accesses during LMS get PSLVERR, another channel's CAPTURE
                                           waits for the lease, a trip during LMS gives FAULT and the waiting
                                           CAPTURE then completes with its own data
+test_table_abort: lms_trip_in_table_...  on every channel an LMS committed, so that the shadow is the bank that
+                                          reset left identity, then the same LMS with the limit enabled 16, 40,
+                                          64 and 96 cycles before an undisturbed one completes (timed on the
+                                          completion interrupt). The shadow table copy must read identity or
+                                          the whole result of the model's LMS, never a part of it, and CLEAR
+                                          gives identity in every copy
 ========================================  ======================================================================
 
 Adaptation results
