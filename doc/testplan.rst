@@ -131,7 +131,8 @@ Tests
    * - ``test_table_storage.reset_during_stage_swap``
      - A swap of the gain table alone, then of the polynomial alone, with reset one cycle before the
        stage reads its table, in that cycle, one cycle after the select flipped and with the tag half
-       way through the stage. A transfer is made in the first cycle that accepts one, both selects
+       way through the stage. A sample and an APB read of ID are made in the first cycle that accepts
+       them, both selects
        read 0, and a swap of both stages with no write after the reset passes every sample through.
      - 
    * - ``test_table_storage.shadow_writes_under_full_traffic``

@@ -1,8 +1,10 @@
 import cocotb
 import numpy as np
+from cocotb.triggers import FallingEdge, ReadOnly
 
 from model.build import FRAC_ONE, LAT_LUT, LAT_MPOLY, POLY_NODES, STAGE_LUT, STAGE_POLY
 from model.channel import LUT_READ_OFFSET, POLY_READ_OFFSET
+from model.control import GLOBAL, ID_VALUE
 from model.ingress import AT_NOW, AT_SAMPLE
 from model.lut import interpolate, round_saturate
 from model.mag import envelope
@@ -43,11 +45,34 @@ def reset_points(read, latency):
             "inside the stage": read + latency // 2}
 
 
+async def read_after_resets(dut, resets, seen):
+    """An APB read of ID with its setup phase in the cycle after each reset and its access phase in the
+    first cycle with pready, counted like the stimulus that starts in the same step."""
+    cycle = -1
+    for reset in resets:
+        while cycle < reset + 1:
+            await FallingEdge(dut.clk)
+            cycle += 1
+        dut.psel.value = 1
+        dut.penable.value = 0
+        dut.pwrite.value = 0
+        dut.paddr.value = GLOBAL["ID"].offset
+        await FallingEdge(dut.clk)
+        cycle += 1
+        dut.penable.value = 1
+        await ReadOnly()
+        seen.append((reset, int(dut.pready.value), int(dut.prdata.value), int(dut.pslverr.value)))
+        await FallingEdge(dut.clk)
+        cycle += 1
+        dut.psel.value = 0
+        dut.penable.value = 0
+
+
 @cocotb.test()
 async def reset_during_stage_swap(dut):
     """Reset with the swap tag of the gain table alone, then of the polynomial alone, at the stage.
 
-    A transfer is made in the first cycle after every reset. A swap of both stages without any write
+    A sample and an APB read are made in the first cycle after every reset. A swap of both stages without any write
     then follows, which must pass every sample through, because reset leaves both banks identity."""
     bench, models = await prepared(dut)
     build = bench.build
@@ -81,7 +106,15 @@ async def reset_during_stage_swap(dut):
         dut._log.info("%s swap: reset %s in cycle %d", name, point, reset)
         base += span
 
+    reads = []
+    probe = cocotb.start_soon(read_after_resets(dut, resets, reads))
     rec = await run_and_check(dut, bench, models, stim, latency=False)
+    await probe
+    for reset, ready, data, error in reads:
+        assert (ready, data, error) == (1, ID_VALUE, 0), (
+            f"read of ID in the first cycle after the reset in cycle {reset}: pready {ready}, "
+            f"data {data:#x}, PSLVERR {error}")
+    assert len(reads) == len(resets), f"{len(reads)} reads for {len(resets)} resets"
     for reset in resets:
         assert not rec.tready[reset + 1].any(), f"tready in the cycle after the reset in cycle {reset}"
         assert rec.tready[reset + 2].all(), f"no transfer in the first cycle after the reset in cycle {reset}"
