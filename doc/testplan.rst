@@ -132,8 +132,8 @@ Tests
      - A swap of the gain table alone, then of the polynomial alone, with reset one cycle before the
        stage reads its table, in that cycle, one cycle after the select flipped and with the tag half
        way through the stage. A sample and an APB read of ID are made in the first cycle that accepts
-       them, both selects
-       read 0, and a swap of both stages with no write after the reset passes every sample through.
+       them, both selects read 0, and a swap of both stages with no write after the reset passes
+       every sample through.
      - 
    * - ``test_table_storage.shadow_writes_under_full_traffic``
      - Every channel carries a sample in every cycle while whole shadow banks of both stages are
@@ -286,8 +286,9 @@ Points the specification leaves open
   ``tx_out_valid`` low for a few cycles after a reset edge. The model follows the interface
   specification.
 * The actuator note lets the polynomial taps of the first M − 1 samples after a reset reach back to
-  whatever the pipeline held. Because reset also sets the identity flags, this shows only when a
-  polynomial is committed within M − 1 samples of a reset, which no test does.
+  whatever the pipeline held. Because reset also sets the identity flags and a bank leaves identity
+  only once all 64·M of its nodes are written, no polynomial can be in use within M − 1 samples of a
+  reset, so this never shows at the ports.
 
 Build parameters
 ----------------
