@@ -445,7 +445,7 @@ test_adapt: commit_tag_in_flight...       a tag that enters before WAIT_TIMEOUT 
                                           one times out
 test_adapt: fault_during_solve            a trip ends the SOLVE with FAULT and the waiting CAPTURE of another
                                           channel then runs
-test_singular_solve: singular_after_...   R3-3 with SINGULAR_THRESHOLD 2.0 and CONV_THRESHOLD 1.0: a SOLVE that
+test_singular_solve: singular_after...    R3-3 with SINGULAR_THRESHOLD 2.0 and CONV_THRESHOLD 1.0: a SOLVE that
                                           keeps an unverified commit ends SINGULAR, records that commit's EP
                                           without the convergence test and leaves both polynomial copies, and
                                           the VERIFY after it neither rolls back nor tests. With VERIFY_MARGIN
@@ -518,7 +518,7 @@ test_lms: reset_during_table_swap         a 2-cycle reset with the tag inside th
 test_lms: lms_meets_commands              window accesses during LMS get PSLVERR, another channel's CAPTURE
                                           waits for the lease, a trip during LMS gives FAULT and the waiting
                                           CAPTURE then completes with its own data
-test_table_abort: lms_trip_in_table_...  on every channel an LMS committed, so that the shadow is the bank that
+test_table_abort: lms_trip_in_table...    on every channel an LMS committed, so that the shadow is the bank that
                                           reset left identity, then the same LMS with the limit enabled 16, 40,
                                           64 and 96 cycles before an undisturbed one completes (timed on the
                                           completion interrupt). The shadow table copy must read identity or
