@@ -118,8 +118,9 @@ def memory_table(depth):
 
 @cocotb.test()
 async def poly_commit_after_reset(dut):
-    """A polynomial committed on the first or second valid sample after a one-cycle reset: the
-    delayed taps of those samples must see zero history, not the samples lost in the reset."""
+    """A polynomial committed on the first or second valid sample after a one-cycle reset, into a
+    shadow bank that still holds a whole table from before the reset and got one word after it.
+    The bank must stay identity, so neither the stale table nor the samples lost in the reset show."""
     bench = RewriteBench(dut)
     await bench.start()
     await bench.release_reset()
@@ -135,8 +136,9 @@ async def poly_commit_after_reset(dut):
         stim.valid[: n - TAIL, channel] = 1
         stim.i[:, channel], stim.q[:, channel] = gaussian_iq(rng, n, 12000)
 
-    # The bank that is the shadow after every reset holds the table before the first reset, so one
-    # word written after a reset clears its identity flag with the whole table in place.
+    # The bank that is the shadow after every reset holds the table before the first reset. One word
+    # written after a reset leaves it identity, because a bank leaves identity only once every node
+    # of every tap has been written since the reset.
     cycle = 2
     for channel in range(bench.channels):
         cycle = stim.table(cycle, channel, STAGE_POLY, table)
