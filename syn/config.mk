@@ -18,7 +18,7 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 # MACROS
 # Every macro that the RAM wrappers can pick is listed; a LEF that no instance uses costs nothing.
 HDP_MACROS = fakeram7_2048x39 fakeram_256x64 fakeram7_256x32 fakeram7_128x64 fakeregfile_64x64 \
-  fakeregfile_128x64
+  fakeregfile_128x64 fakeregfile_32x46
 export ADDITIONAL_LEFS = $(foreach macro,$(HDP_MACROS),$(PLATFORM_DIR)/lef/$(macro).lef)
 export ADDITIONAL_LIBS = $(foreach macro,$(HDP_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
 export MACRO_PLACE_HALO = 2 2
