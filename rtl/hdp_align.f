@@ -7,6 +7,7 @@ rtl/hdp_capmem_if.sv
 rtl/hdp_tbl_wr_if.sv
 rtl/hdp_stream_if.sv
 rtl/hdp_mag.sv
+rtl/hdp_ram_1r1w.sv
 rtl/hdp_lut_table.sv
 rtl/hdp_lut_cmul.sv
 rtl/hdp_lut_saturate.sv

@@ -19,7 +19,7 @@ module hdp_lut
     $error("hdp_lut CHANNEL out of range");
   end
 
-  localparam int unsigned LAT_GAIN = 2;
+  localparam int unsigned LAT_GAIN = 3;  // registered read, slope, interpolation
   localparam int unsigned LAT_CMUL = 2;
   localparam int unsigned LAT_AFTER_MAG = LAT_GAIN + LAT_CMUL + 1;
   localparam int unsigned PRODUCT_W = SAMPLE_W + COEF_W + 1;
@@ -45,6 +45,8 @@ module hdp_lut
   logic read_bank;
   logic write_bank;
   logic [1:0] identity_q;
+  logic [LUT_NODES-1:0] written_q[2];
+  logic [LUT_NODES-1:0] written_next;
   logic swapped_q;
   logic write;
   logic write_q;
@@ -59,18 +61,31 @@ module hdp_lut
   assign write = tbl_wr.valid && !tbl_wr.replica && 32'(tbl_wr.channel) == CHANNEL &&
       tbl_wr.stage == STAGE_LUT && 32'(tbl_wr.node) < LUT_NODES;
 
+  // The table arrays are not reset, so a bank stays identity until every node has been written
+  // since the last reset or clear.
+  always_comb begin
+    written_next = written_q[write_bank];
+    written_next[write_node_q[$clog2(LUT_NODES)-1:0]] = 1'b1;
+  end
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       select_q   <= 1'b0;
       swapped_q  <= 1'b0;
       identity_q <= 2'b11;
+      written_q  <= '{default: '0};
       write_q    <= 1'b0;
     end else begin
       select_q  <= read_bank;
       swapped_q <= read_bank != select_q;
       write_q   <= write;
-      if (bank.clear[CHANNEL]) identity_q <= 2'b11;
-      else if (write_q) identity_q[write_bank] <= 1'b0;
+      if (bank.clear[CHANNEL]) begin
+        identity_q <= 2'b11;
+        written_q  <= '{default: '0};
+      end else if (write_q) begin
+        written_q[write_bank] <= written_next;
+        if (&written_next) identity_q[write_bank] <= 1'b0;
+      end
     end
   end
 
@@ -88,7 +103,6 @@ module hdp_lut
   hdp_lut_table #(
       .NODES(LUT_NODES),
       .BANKS(2),
-      .READ_STAGES(1),
       .IDENTITY(COEF_ONE)
   ) u_table (
       .clk(clk),

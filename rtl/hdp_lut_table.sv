@@ -1,10 +1,9 @@
-// Interpolated complex gain table with one or two banks held in flops.
+// Interpolated complex gain table with one or two banks in even and odd node arrays.
 module hdp_lut_table
   import hdp_pkg::*;
 #(
     parameter int unsigned NODES = 32,
     parameter int unsigned BANKS = 2,
-    parameter int unsigned READ_STAGES = 1,  // 2 puts a register between read and subtract
     parameter hdp_coef_t IDENTITY = COEF_ONE
 ) (
     input logic clk,
@@ -15,7 +14,7 @@ module hdp_lut_table
     input logic      [NODE_W-1:0] wr_node,
     input hdp_coef_t              wr_data,
 
-    // interpolated read, gain valid READ_STAGES + 1 cycles later
+    // interpolated read, gain valid three cycles later
     input  logic                   rd_bank,
     input  logic                   rd_identity,
     input  logic      [NODE_W-1:0] rd_index,
@@ -23,91 +22,116 @@ module hdp_lut_table
     output hdp_coef_t              gain
 );
 
-  localparam int unsigned ADDR_W = $clog2(NODES);
+  localparam int unsigned NODE_BITS = $clog2(NODES);
+  localparam int unsigned HALF_DEPTH = NODES / 2;
+  localparam int unsigned ARRAY_DEPTH = BANKS * HALF_DEPTH;
+  localparam int unsigned ARRAY_ADDR_W = $clog2(ARRAY_DEPTH);
+  localparam int unsigned ENTRY_W = $bits(hdp_coef_t);
   localparam int unsigned DIFF_W = COEF_W + 1;
   localparam int unsigned MAC_W = COEF_W + FRAC_W + 2;
 
-  if (BANKS < 1 || BANKS > 2 || READ_STAGES < 1 || READ_STAGES > 2) begin : g_parameter_check
-    $error("hdp_lut_table supports one or two banks and one or two read stages");
+  if (BANKS < 1 || BANKS > 2 || NODES < 4 || NODES > 2 ** NODE_W || 2 ** NODE_BITS != NODES)
+  begin : g_parameter_check
+    $error("hdp_lut_table supports one or two banks of a power-of-two node count");
   end
 
-  // STORAGE
-  // One array per bank keeps each under the flop-memory limit of synthesis.
-  logic write_bank;
-  hdp_coef_t bank_left[BANKS];
-  hdp_coef_t bank_right[BANKS];
-  logic [ADDR_W-1:0] index;
-  logic [ADDR_W-1:0] next_index;
+  // ADDRESSES
+  // Left node n and right node n+1 always have opposite parity, so the even array is read at
+  // (n+1)/2 and the odd array at n/2 in the same cycle. The bank is the top address bit.
+  logic [NODE_BITS-1:0] left_node;
+  logic [NODE_BITS-1:0] write_node;
+  logic [NODE_BITS-2:0] even_row;
+  logic [NODE_BITS-2:0] odd_row;
+  logic [ARRAY_ADDR_W-1:0] even_rd_addr;
+  logic [ARRAY_ADDR_W-1:0] odd_rd_addr;
+  logic [ARRAY_ADDR_W-1:0] wr_addr;
 
-  if (BANKS == 2) begin : g_two_banks
-    assign write_bank = wr_bank;
-  end else begin : g_one_bank
-    assign write_bank = 1'b0;
+  assign left_node  = rd_index[NODE_BITS-1:0];
+  assign write_node = wr_node[NODE_BITS-1:0];
+  assign odd_row    = left_node[NODE_BITS-1:1];
+  assign even_row   = odd_row + (NODE_BITS - 1)'(left_node[0]);
+
+  if (BANKS == 2) begin : g_bank_bit
+    assign even_rd_addr = {rd_bank, even_row};
+    assign odd_rd_addr  = {rd_bank, odd_row};
+    assign wr_addr      = {wr_bank, write_node[NODE_BITS-1:1]};
+  end else begin : g_no_bank_bit
+    assign even_rd_addr = even_row;
+    assign odd_rd_addr  = odd_row;
+    assign wr_addr      = write_node[NODE_BITS-1:1];
+
     /* verilator lint_off UNUSEDSIGNAL */
     logic unused_bank;  // one bank ignores the selects
     /* verilator lint_on UNUSEDSIGNAL */
     assign unused_bank = wr_bank ^ rd_bank;
   end
 
-  assign index = rd_index[ADDR_W-1:0];
-  assign next_index = index + 1'b1;
-
-  for (genvar bank = 0; bank < BANKS; bank++) begin : g_bank
-    hdp_coef_t storage[NODES];
-
-    always_ff @(posedge clk) begin
-      if (wr_en && 32'(write_bank) == bank) storage[wr_node[ADDR_W-1:0]] <= wr_data;
-    end
-
-    assign bank_left[bank]  = storage[index];
-    assign bank_right[bank] = storage[next_index];
-  end
-
-  // READ BOTH NODES
-  hdp_coef_t stored_left;
-  hdp_coef_t stored_right;
-  hdp_coef_t left;
-  hdp_coef_t right;
-
-  if (BANKS == 2) begin : g_pick_bank
-    assign stored_left  = bank_left[rd_bank];
-    assign stored_right = bank_right[rd_bank];
-  end else begin : g_only_bank
-    assign stored_left  = bank_left[0];
-    assign stored_right = bank_right[0];
-  end
-
-  always_comb begin
-    if (rd_identity) begin
-      left  = IDENTITY;
-      right = IDENTITY;
-    end else begin
-      left  = stored_left;
-      right = stored_right;
-    end
-  end
-
-  hdp_coef_t left_q;
-  hdp_coef_t right_q;
-  logic [FRAC_W:0] frac_q;
-
-  if (READ_STAGES == 2) begin : g_read_register
-    always_ff @(posedge clk) begin
-      left_q  <= left;
-      right_q <= right;
-      frac_q  <= rd_frac;
-    end
-  end else begin : g_read_direct
-    assign left_q  = left;
-    assign right_q = right;
-    assign frac_q  = rd_frac;
-  end
-
-  if (ADDR_W < NODE_W) begin : g_narrow
+  if (NODE_BITS < NODE_W) begin : g_narrow
     /* verilator lint_off UNUSEDSIGNAL */
     logic unused_high;  // node numbers stay below NODES, callers decode the range
     /* verilator lint_on UNUSEDSIGNAL */
-    assign unused_high = ^{wr_node[NODE_W-1:ADDR_W], rd_index[NODE_W-1:ADDR_W]};
+    assign unused_high = ^{wr_node[NODE_W-1:NODE_BITS], rd_index[NODE_W-1:NODE_BITS]};
+  end
+
+  // NODE ARRAYS
+  logic [ENTRY_W-1:0] even_data;
+  logic [ENTRY_W-1:0] odd_data;
+
+  hdp_ram_1r1w #(
+      .WIDTH(ENTRY_W),
+      .DEPTH(ARRAY_DEPTH),
+      .LEAST_AREA(1'b1)
+  ) u_even (
+      .clk(clk),
+      .wr_en(wr_en && !write_node[0]),
+      .wr_addr(wr_addr),
+      .wr_data(wr_data),
+      .rd_en(1'b1),
+      .rd_addr(even_rd_addr),
+      .rd_data(even_data)
+  );
+
+  hdp_ram_1r1w #(
+      .WIDTH(ENTRY_W),
+      .DEPTH(ARRAY_DEPTH),
+      .LEAST_AREA(1'b1)
+  ) u_odd (
+      .clk(clk),
+      .wr_en(wr_en && write_node[0]),
+      .wr_addr(wr_addr),
+      .wr_data(wr_data),
+      .rd_en(1'b1),
+      .rd_addr(odd_rd_addr),
+      .rd_data(odd_data)
+  );
+
+  // READ STAGE
+  logic odd_left_q;
+  logic identity_q;
+  logic [FRAC_W:0] frac_q;
+
+  always_ff @(posedge clk) begin
+    odd_left_q <= left_node[0];
+    identity_q <= rd_identity;
+    frac_q     <= rd_frac;
+  end
+
+  // NODE ORDER AND IDENTITY
+  // The arrays are never reset, so the identity flag must override whatever they return.
+  hdp_coef_t left;
+  hdp_coef_t right;
+
+  always_comb begin
+    if (identity_q) begin
+      left  = IDENTITY;
+      right = IDENTITY;
+    end else if (odd_left_q) begin
+      left  = odd_data;
+      right = even_data;
+    end else begin
+      left  = even_data;
+      right = odd_data;
+    end
   end
 
   // SLOPE
@@ -118,10 +142,10 @@ module hdp_lut_table
   logic [FRAC_W:0] weight_q;
 
   always_ff @(posedge clk) begin
-    diff_i_q <= DIFF_W'(right_q.i) - DIFF_W'(left_q.i);
-    diff_q_q <= DIFF_W'(right_q.q) - DIFF_W'(left_q.q);
-    base_i_q <= left_q.i;
-    base_q_q <= left_q.q;
+    diff_i_q <= DIFF_W'(right.i) - DIFF_W'(left.i);
+    diff_q_q <= DIFF_W'(right.q) - DIFF_W'(left.q);
+    base_i_q <= left.i;
+    base_q_q <= left.q;
     weight_q <= frac_q;
   end
 

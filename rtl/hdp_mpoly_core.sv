@@ -25,8 +25,7 @@ module hdp_mpoly_core
     output logic      swapped    // pulse, first cycle with the new active bank
 );
 
-  localparam int unsigned LAT_READ = 2;
-  localparam int unsigned LAT_GAIN = LAT_READ + 1;
+  localparam int unsigned LAT_GAIN = 3;  // registered read, slope, interpolation
   localparam int unsigned LAT_CMUL = 2;
   localparam int unsigned LAT_SUM = 3;  // pair sums, total with rounding, saturation
   localparam int unsigned LAT_AFTER_MAG = LAT_GAIN + LAT_CMUL + LAT_SUM;
@@ -35,6 +34,8 @@ module hdp_mpoly_core
   localparam int unsigned SUM_W = TAP_W + 2;
   localparam int unsigned PAIRS = (MEMORY_DEPTH + 1) / 2;
   localparam int unsigned DATA_DELAY = MEMORY_DEPTH - 1 + LAT_GAIN;
+  localparam int unsigned ENTRIES = MEMORY_DEPTH * POLY_NODES;  // every node of every tap
+  localparam int unsigned ENTRY_W = $clog2(ENTRIES);
 
   if (LAT_MAG + LAT_AFTER_MAG != LAT_MPOLY) begin : g_latency_check
     $error("hdp_mpoly_core pipeline does not match LAT_MPOLY");
@@ -63,6 +64,8 @@ module hdp_mpoly_core
   logic select_q;
   logic read_bank;
   logic [1:0] identity_q;
+  logic [ENTRIES-1:0] written_q[2];
+  logic [ENTRIES-1:0] written_next;
   logic swapped_q;
   logic write_q;
   logic [1:0] write_tap_q;
@@ -79,18 +82,31 @@ module hdp_mpoly_core
   // A write in the swap cycle goes to the bank just left, which no sample reads again.
   assign write_bank = BANKS == 2 ? ~read_bank : 1'b0;
 
+  // The tables are not reset, so a bank stays identity until every node of every tap has been
+  // written since the last reset or identity setting.
+  always_comb begin
+    written_next = written_q[write_bank];
+    written_next[ENTRY_W'({write_tap_q, write_node_q})] = 1'b1;
+  end
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       select_q   <= 1'b0;
       swapped_q  <= 1'b0;
       identity_q <= 2'b11;
+      written_q  <= '{default: '0};
       write_q    <= 1'b0;
     end else begin
       select_q  <= read_bank;
       swapped_q <= read_bank != select_q;
       write_q   <= wr_en;
-      if (set_identity) identity_q <= 2'b11;
-      else if (write_q) identity_q[write_bank] <= 1'b0;
+      if (set_identity) begin
+        identity_q <= 2'b11;
+        written_q  <= '{default: '0};
+      end else if (write_q) begin
+        written_q[write_bank] <= written_next;
+        if (&written_next) identity_q[write_bank] <= 1'b0;
+      end
     end
   end
 
@@ -130,7 +146,6 @@ module hdp_mpoly_core
     hdp_lut_table #(
         .NODES(POLY_NODES),
         .BANKS(BANKS),
-        .READ_STAGES(LAT_READ),
         .IDENTITY(tap == 0 ? COEF_ONE : '0)
     ) u_table (
         .clk(clk),

@@ -52,7 +52,7 @@ package hdp_pkg;
   localparam int unsigned LAT_CFR_STAGE = 44;
   localparam int unsigned LAT_CFR = 2 * LAT_CFR_STAGE;
   localparam int unsigned LAT_MAG = 9;  // envelope, inside LAT_LUT and LAT_MPOLY
-  localparam int unsigned LAT_LUT = 14;
+  localparam int unsigned LAT_LUT = 15;
   localparam int unsigned LAT_MPOLY = 17;
   localparam int unsigned LAT_PROT = 4;
   localparam int unsigned LAT_EGRESS = 1;

@@ -5,9 +5,10 @@ import numpy as np
 from cocotb.triggers import FallingEdge
 
 from model import align, control, lms, pa, signals
+from model.build import LAT_CFR, LAT_EGRESS, LAT_INGRESS, LAT_LUT, LAT_MPOLY, LAT_PROT
 
-LAT_TAP = 1 + 88  # input to the reference tap
-LAT_TAP_TO_OUT = 14 + 17 + 4 + 1  # reference tap to tx_out
+LAT_TAP = LAT_INGRESS + LAT_CFR  # input to the reference tap
+LAT_TAP_TO_OUT = LAT_LUT + LAT_MPOLY + LAT_PROT + LAT_EGRESS  # reference tap to tx_out
 BLOCK = 32
 TB_DELAY = 160  # tx_out to the observation input, at least BLOCK
 LOOP_DELAY = LAT_TAP_TO_OUT + TB_DELAY + pa.FractionalDelay.CENTRE

@@ -5,7 +5,7 @@ import numpy as np
 from cocotb.clock import Clock
 from cocotb.triggers import FallingEdge, ReadOnly, RisingEdge
 
-from model.build import STAGE_LUT, STAGE_POLY, Build, LAT_TOTAL
+from model.build import LAT_CFR, LAT_INGRESS, LAT_LUT, LAT_MAG, LAT_TOTAL, STAGE_LUT, STAGE_POLY, Build
 from model.fixed import pack_iq, unpack_iq
 from model.ingress import Arm
 
@@ -561,12 +561,12 @@ def assert_latency(stim, rec, log):
 
 
 TAG_ISSUED_DELAY = 1
-LUT_SWAPPED_DELAY = 1 + 88 + 9 + 1  # ingress, CFR, envelope, then the first cycle with the new select
-POLY_SWAPPED_DELAY = 1 + 88 + 14 + 9 + 1
+LUT_SWAPPED_DELAY = LAT_INGRESS + LAT_CFR + LAT_MAG + 1  # ingress, CFR, envelope, then the first cycle with the new select
+POLY_SWAPPED_DELAY = LAT_INGRESS + LAT_CFR + LAT_LUT + LAT_MAG + 1
 
 
-LUT_READ_DELAY = 1 + 88 + 9
-POLY_READ_DELAY = 1 + 88 + 14 + 9
+LUT_READ_DELAY = LAT_INGRESS + LAT_CFR + LAT_MAG
+POLY_READ_DELAY = LAT_INGRESS + LAT_CFR + LAT_LUT + LAT_MAG
 
 
 def bank_read_check(models, rec, log, stim):

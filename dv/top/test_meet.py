@@ -2,11 +2,12 @@ import cocotb
 from cocotb.triggers import RisingEdge
 
 from model import control
+from model.build import LAT_TOTAL
 from model.control import At, ControlModel, Outcome, Status
 from tb_control import Bench
 from tb_loop import LOOP_DELAY, as_int, configure_channels, qam_loop
 
-LATENCY = 125
+LATENCY = LAT_TOTAL
 STAGE_LEN = 512
 IRQ_TIMEOUT = 300  # WAIT_TIMEOUT of the calibrated event
 EVENT_WAIT = 1500  # push to the IRQ_STATUS read, beyond the switch settling and the timeout

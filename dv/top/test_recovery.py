@@ -2,11 +2,12 @@ import cocotb
 import numpy as np
 
 from model import control, lsq
+from model.build import LAT_TOTAL
 from model.control import ControlModel, Op, Outcome, State, Status
 from tb_control import Bench
 from tb_loop import configure_channels, qam_loop
 
-LATENCY = 125
+LATENCY = LAT_TOTAL
 CAPTURE_LEN = 1024
 STEADY_LEN = 512
 POLY_NODES = 64

@@ -28,7 +28,7 @@ RANDOM_CYCLES = int(os.environ.get("HDP_RANDOM_CYCLES", "4000"))
 # RANDOM TRAFFIC
 @cocotb.test()
 async def random_traffic_identity(dut):
-    """Identity tables and CFR off: every sample leaves unchanged exactly 125 cycles later."""
+    """Identity tables and CFR off: every sample leaves unchanged exactly LAT_TOTAL cycles later."""
     bench, models = await prepared(dut)
     rng = np.random.default_rng(SEED)
     n = RANDOM_CYCLES

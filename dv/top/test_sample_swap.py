@@ -3,7 +3,7 @@ import copy
 import cocotb
 import numpy as np
 
-from model.build import LAT_TOTAL, STAGE_LUT, STAGE_POLY
+from model.build import LAT_CFR, LAT_INGRESS, LAT_LUT, LAT_MAG, LAT_TOTAL, STAGE_LUT, STAGE_POLY
 from model.ingress import AT_NEXT_TDD, AT_NOW, AT_SAMPLE
 from tb_sample import (
     TAIL,
@@ -205,10 +205,10 @@ RESET_POINTS = {
     "arm cycle": 0,
     "tagged cycle": 1,
     "tag in the CFR": 40,
-    "tag at the gain table": 1 + 88 + 9,
-    "between the stages": 1 + 88 + 12,
-    "tag at the polynomial stage": 1 + 88 + 14 + 9,
-    "tag at the output": 1 + 124,
+    "tag at the gain table": LAT_INGRESS + LAT_CFR + LAT_MAG,
+    "between the stages": LAT_INGRESS + LAT_CFR + LAT_LUT - 2,
+    "tag at the polynomial stage": LAT_INGRESS + LAT_CFR + LAT_LUT + LAT_MAG,
+    "tag at the output": LAT_TOTAL,
     "after the swap": 200,
 }
 

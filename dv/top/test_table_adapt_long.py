@@ -2,11 +2,12 @@ import cocotb
 import numpy as np
 
 from model import align, control, lms, lsq, pa, signals
+from model.build import LAT_TOTAL
 from model.control import At, ControlModel, Outcome, State, Status
 from tb_control import Bench
 from tb_loop import LAT_TAP, AdaptingChannel, input_word, outputs_by_row, start_loop, wait_loop
 
-LATENCY = 125
+LATENCY = LAT_TOTAL
 SWAP_SLACK = 4
 SOURCE_PERIOD = 16384
 CAPTURE_LEN = 1024

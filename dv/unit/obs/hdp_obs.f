@@ -13,6 +13,7 @@ rtl/hdp_ram_sp.sv
 rtl/hdp_cap_ctrl.sv
 rtl/hdp_cap.sv
 rtl/hdp_mag.sv
+rtl/hdp_ram_1r1w.sv
 rtl/hdp_lut_table.sv
 rtl/hdp_lut_cmul.sv
 rtl/hdp_lut_saturate.sv
