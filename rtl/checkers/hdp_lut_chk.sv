@@ -1,18 +1,24 @@
 // Assertions on the gain-table bank swap, shadow writes, latency and sideband.
 module hdp_lut_chk
   import hdp_pkg::*;
-(
-    input logic      clk,
-    input logic      rst_n,
-    input logic      select_q,
-    input logic      read_bank,
-    input logic      swap_tag,
-    input logic      swapped_q,
-    input logic      write_q,
-    input logic      write_bank,
-    input hdp_side_t in_side,
-    input hdp_side_t out_side,
-    input logic      out_sat
+#(
+    parameter int unsigned NODES = 32
+) (
+    input logic                          clk,
+    input logic                          rst_n,
+    input logic                          select_q,
+    input logic                          read_bank,
+    input logic                          swap_tag,
+    input logic                          swapped_q,
+    input logic                          write_q,
+    input logic                          write_bank,
+    input logic      [$clog2(NODES)-1:0] write_node,
+    input logic                          clear,
+    input logic                          read_identity,
+    input logic      [$clog2(NODES)-1:0] read_index,
+    input hdp_side_t                     in_side,
+    input hdp_side_t                     out_side,
+    input logic                          out_sat
 );
 
   // CYCLES SINCE RESET
@@ -33,7 +39,13 @@ module hdp_lut_chk
 
   // BANK SELECT
   select_only_on_tag :
-  assert property (@(posedge clk) disable iff (!rst_n) $changed(select_q) && $past(rst_n) |-> $past(swap_tag))
+  assert property (@(posedge clk) disable iff (!rst_n) $changed(
+      select_q
+  ) && $past(
+      rst_n
+  ) |-> $past(
+      swap_tag
+  ))
   else $error("gain-table bank select changed without a tagged sample");
 
   read_follows_tag :
@@ -49,6 +61,20 @@ module hdp_lut_chk
   assert property (@(posedge clk) disable iff (!rst_n) write_q |-> write_bank != read_bank)
   else $error("gain-table write into the bank being read");
 
+  // WRITTEN NODES
+  // Our own record of the nodes written into each bank since the last reset or clear.
+  logic [NODES-1:0] written_q[2];
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || clear) written_q <= '{default: '0};
+    else if (write_q) written_q[write_bank][write_node] <= 1'b1;
+  end
+
+  read_only_written :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !read_identity |-> written_q[read_bank][read_index] && written_q[read_bank][read_index+1'b1])
+  else $error("gain-table read of a node never written into a bank that is not identity");
+
   // LATENCY AND SIDEBAND
   sideband_latency :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -60,7 +86,9 @@ module hdp_lut_chk
 
 endmodule
 
-bind hdp_lut hdp_lut_chk u_lut_chk (
+bind hdp_lut hdp_lut_chk #(
+    .NODES(LUT_NODES)
+) u_lut_chk (
     .clk(clk),
     .rst_n(rst_n),
     .select_q(select_q),
@@ -69,6 +97,10 @@ bind hdp_lut hdp_lut_chk u_lut_chk (
     .swapped_q(swapped_q),
     .write_q(write_q),
     .write_bank(write_bank),
+    .write_node(write_node_q[$clog2(LUT_NODES)-1:0]),
+    .clear(bank.clear[CHANNEL]),
+    .read_identity(identity_q[read_bank]),
+    .read_index(env.index[$clog2(LUT_NODES)-1:0]),
     .in_side(in.side),
     .out_side(out.side),
     .out_sat(out_sat)

@@ -2,21 +2,27 @@
 module hdp_mpoly_chk
   import hdp_pkg::*;
 #(
-    parameter int unsigned BANKS = 2
+    parameter int unsigned BANKS = 2,
+    parameter int unsigned MEMORY_DEPTH = 3
 ) (
-    input logic      clk,
-    input logic      rst_n,
-    input logic      select_q,
+    input logic                   clk,
+    input logic                   rst_n,
+    input logic                   select_q,
     /* verilator lint_off UNUSEDSIGNAL */
-    input logic      read_bank,   // unused by the one-bank replica
-    input logic      swap_tag,
-    input logic      swapped_q,
-    input logic      write_q,
-    input logic      write_bank,
+    input logic                   read_bank,                    // unused by the one-bank replica
+    input logic                   swap_tag,
+    input logic                   swapped_q,
+    input logic                   write_q,
+    input logic                   write_bank,
     /* verilator lint_on UNUSEDSIGNAL */
-    input hdp_side_t in_side,
-    input hdp_side_t out_side,
-    input logic      out_sat
+    input logic      [       1:0] write_tap,
+    input logic      [NODE_W-1:0] write_node,
+    input logic                   set_identity,
+    input logic                   read_identity,
+    input logic      [NODE_W-1:0] read_index   [MEMORY_DEPTH],
+    input hdp_side_t              in_side,
+    input hdp_side_t              out_side,
+    input logic                   out_sat
 );
 
   // CYCLES SINCE RESET
@@ -37,7 +43,13 @@ module hdp_mpoly_chk
 
   // BANK SELECT
   select_only_on_tag :
-  assert property (@(posedge clk) disable iff (!rst_n) $changed(select_q) && $past(rst_n) |-> $past(swap_tag))
+  assert property (@(posedge clk) disable iff (!rst_n) $changed(
+      select_q
+  ) && $past(
+      rst_n
+  ) |-> $past(
+      swap_tag
+  ))
   else $error("polynomial bank select changed without a tagged sample");
 
   swapped_marks_change :
@@ -58,6 +70,25 @@ module hdp_mpoly_chk
     assert property (@(posedge clk) disable iff (!rst_n) !select_q && !swapped_q);
   end
 
+  // WRITTEN NODES
+  // Our own record of the nodes written into each bank of each tap since the last reset or
+  // identity setting. Every tap of one output reads the same bank in the same cycle.
+  logic [POLY_NODES-1:0] written_q[2][MEMORY_DEPTH];
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || set_identity) written_q <= '{default: '{default: '0}};
+    else if (write_q && 32'(write_tap) < MEMORY_DEPTH)
+      written_q[write_bank][write_tap][write_node] <= 1'b1;
+  end
+
+  for (genvar tap = 0; tap < MEMORY_DEPTH; tap++) begin : g_tap
+    read_only_written :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        !read_identity |-> written_q[read_bank][tap][read_index[tap]] &&
+        written_q[read_bank][tap][read_index[tap]+1'b1])
+    else $error("polynomial read of a node never written into a bank that is not identity");
+  end
+
   // LATENCY AND SIDEBAND
   sideband_latency :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -70,7 +101,8 @@ module hdp_mpoly_chk
 endmodule
 
 bind hdp_mpoly_core hdp_mpoly_chk #(
-    .BANKS(BANKS)
+    .BANKS(BANKS),
+    .MEMORY_DEPTH(MEMORY_DEPTH)
 ) u_mpoly_chk (
     .clk(clk),
     .rst_n(rst_n),
@@ -80,6 +112,11 @@ bind hdp_mpoly_core hdp_mpoly_chk #(
     .swapped_q(swapped_q),
     .write_q(write_q),
     .write_bank(write_bank),
+    .write_tap(write_tap_q),
+    .write_node(write_node_q),
+    .set_identity(set_identity),
+    .read_identity(identity_q[read_bank]),
+    .read_index(index_q),
     .in_side(in_side),
     .out_side(out_side),
     .out_sat(out_sat)
