@@ -68,6 +68,7 @@ module hdp_mpoly_core
   logic [ENTRIES-1:0] written_next;
   logic swapped_q;
   logic write_q;
+  logic write_in_range;
   logic [1:0] write_tap_q;
   logic [NODE_W-1:0] write_node_q;
   hdp_coef_t write_data_q;
@@ -81,6 +82,8 @@ module hdp_mpoly_core
 
   // A write in the swap cycle goes to the bank just left, which no sample reads again.
   assign write_bank = BANKS == 2 ? ~read_bank : 1'b0;
+
+  assign write_in_range = 32'(write_tap_q) < MEMORY_DEPTH;
 
   // The tables are not reset, so a bank stays identity until every node of every tap has been
   // written since the last reset or identity setting.
@@ -103,7 +106,7 @@ module hdp_mpoly_core
       if (set_identity) begin
         identity_q <= 2'b11;
         written_q  <= '{default: '0};
-      end else if (write_q) begin
+      end else if (write_q && write_in_range) begin
         written_q[write_bank] <= written_next;
         if (&written_next) identity_q[write_bank] <= 1'b0;
       end
