@@ -14,7 +14,7 @@ module hdp_lut_chk
     input logic                          write_bank,
     input logic      [$clog2(NODES)-1:0] write_node,
     input logic                          clear,
-    input logic                          read_identity,
+    input logic      [              1:0] identity,
     input logic      [$clog2(NODES)-1:0] read_index,
     input hdp_side_t                     in_side,
     input hdp_side_t                     out_side,
@@ -72,8 +72,26 @@ module hdp_lut_chk
 
   read_only_written :
   assert property (@(posedge clk) disable iff (!rst_n)
-      !read_identity |-> written_q[read_bank][read_index] && written_q[read_bank][read_index+1'b1])
+      !identity[read_bank] |-> written_q[read_bank][read_index] && written_q[read_bank][read_index+1'b1])
   else $error("gain-table read of a node never written into a bank that is not identity");
+
+  // IDENTITY FLAGS
+  identity_until_written :
+  assert property (@(posedge clk) disable iff (!rst_n) (identity[0] || &written_q[0]) &&
+      (identity[1] || &written_q[1]))
+  else $error("gain-table bank left identity before every node was written");
+
+  logic past_bank_q;
+  logic past_in_use_q;  // identity flag of the bank read in the previous cycle
+
+  always_ff @(posedge clk) begin
+    past_bank_q   <= read_bank;
+    past_in_use_q <= identity[read_bank];
+  end
+
+  identity_in_use_by_clear_only :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !clear && !swap_tag |=> identity[past_bank_q] == past_in_use_q);
 
   // LATENCY AND SIDEBAND
   sideband_latency :
@@ -99,7 +117,7 @@ bind hdp_lut hdp_lut_chk #(
     .write_bank(write_bank),
     .write_node(write_node_q[$clog2(LUT_NODES)-1:0]),
     .clear(bank.clear[CHANNEL]),
-    .read_identity(identity_q[read_bank]),
+    .identity(identity_q),
     .read_index(env.index[$clog2(LUT_NODES)-1:0]),
     .in_side(in.side),
     .out_side(out.side),

@@ -9,7 +9,7 @@ module hdp_mpoly_chk
     input logic                   rst_n,
     input logic                   select_q,
     /* verilator lint_off UNUSEDSIGNAL */
-    input logic                   read_bank,                    // unused by the one-bank replica
+    input logic                   read_bank,                   // unused by the one-bank replica
     input logic                   swap_tag,
     input logic                   swapped_q,
     input logic                   write_q,
@@ -18,8 +18,8 @@ module hdp_mpoly_chk
     input logic      [       1:0] write_tap,
     input logic      [NODE_W-1:0] write_node,
     input logic                   set_identity,
-    input logic                   read_identity,
-    input logic      [NODE_W-1:0] read_index   [MEMORY_DEPTH],
+    input logic      [       1:0] identity,
+    input logic      [NODE_W-1:0] read_index  [MEMORY_DEPTH],
     input hdp_side_t              in_side,
     input hdp_side_t              out_side,
     input logic                   out_sat
@@ -77,17 +77,46 @@ module hdp_mpoly_chk
 
   always_ff @(posedge clk) begin
     if (!rst_n || set_identity) written_q <= '{default: '{default: '0}};
-    else if (write_q && 32'(write_tap) < MEMORY_DEPTH)
-      written_q[write_bank][write_tap][write_node] <= 1'b1;
+    else if (write_q)
+      for (int unsigned tap = 0; tap < MEMORY_DEPTH; tap++)
+      if (32'(write_tap) == tap) written_q[write_bank][tap][write_node] <= 1'b1;
   end
 
   for (genvar tap = 0; tap < MEMORY_DEPTH; tap++) begin : g_tap
     read_only_written :
     assert property (@(posedge clk) disable iff (!rst_n)
-        !read_identity |-> written_q[read_bank][tap][read_index[tap]] &&
+        !identity[read_bank] |-> written_q[read_bank][tap][read_index[tap]] &&
         written_q[read_bank][tap][read_index[tap]+1'b1])
     else $error("polynomial read of a node never written into a bank that is not identity");
   end
+
+  // IDENTITY FLAGS
+  logic [1:0] all_written;
+
+  always_comb begin
+    for (int unsigned bank = 0; bank < 2; bank++) begin
+      all_written[bank] = 1'b1;
+      for (int unsigned tap = 0; tap < MEMORY_DEPTH; tap++)
+      all_written[bank] = all_written[bank] && &written_q[bank][tap];
+    end
+  end
+
+  identity_until_written :
+  assert property (@(posedge clk) disable iff (!rst_n) (identity[0] || all_written[0]) &&
+      (identity[1] || all_written[1]))
+  else $error("polynomial bank left identity before every node was written");
+
+  logic past_bank_q;
+  logic past_in_use_q;  // identity flag of the bank read in the previous cycle
+
+  always_ff @(posedge clk) begin
+    past_bank_q   <= read_bank;
+    past_in_use_q <= identity[read_bank];
+  end
+
+  identity_in_use_by_clear_only :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !set_identity && !swap_tag |=> identity[past_bank_q] == past_in_use_q);
 
   // LATENCY AND SIDEBAND
   sideband_latency :
@@ -115,7 +144,7 @@ bind hdp_mpoly_core hdp_mpoly_chk #(
     .write_tap(write_tap_q),
     .write_node(write_node_q),
     .set_identity(set_identity),
-    .read_identity(identity_q[read_bank]),
+    .identity(identity_q),
     .read_index(index_q),
     .in_side(in_side),
     .out_side(out_side),
