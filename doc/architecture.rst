@@ -55,20 +55,21 @@ Stage                  Cycles
 ingress register       1
 hdp_cfr stage 1        44
 hdp_cfr stage 2        44
-hdp_lut                14
+hdp_lut                15
 hdp_mpoly              17
 hdp_prot               4
 egress register        1
-total, port to port    125
+total, port to port    126
 =====================  ======
 
-The requirement is at most 128 cycles, so three cycles remain.
+The requirement is at most 128 cycles, so two cycles remain.
 
 Memories
 --------
 
-* Gain tables and polynomial tables are flop arrays (2,304 bits per bank and table), because the
-  interpolation reads two nodes per cycle.
+* Gain tables and polynomial tables keep even and odd nodes in two 1R1W register files each, so the
+  interpolation reads both nodes in one cycle. The RAM wrapper picks the macro by placed area
+  (``units/actuator.rst``).
 * The two capture memories are 4096 x 32 each, built from two ``fakeram7_2048x39`` macros behind
   ``hdp_ram_sp``.
 * The solver's working matrix sits in 1R1W register files and the per-channel coefficient store in a

@@ -67,9 +67,9 @@ per clock and never back-pressures: ``s_axis_tx_tready`` is high in every cycle 
 with ``tvalid`` low is an upstream gap. It enters the pipeline as a zero sample marked invalid and
 leaves at the same latency with ``tx_out_valid`` low and ``tx_out_data`` zero.
 
-The latency is 125 cycles for every sample, every gap pattern and every coefficient swap. A sample
+The latency is 126 cycles for every sample, every gap pattern and every coefficient swap. A sample
 presented in cycle t (transferred at the clock edge that ends cycle t) is on ``tx_out_data`` in cycle
-t + 125. CFR takes 88 of these cycles, the gain table 14, the polynomial stage 17, protection 4 and the
+t + 126. CFR takes 88 of these cycles, the gain table 15, the polynomial stage 17, protection 4 and the
 input and output registers one each.
 
 ``tdd_tx_on[c]`` is sampled together with the sample of channel ``c`` and travels with it. A sample that
@@ -102,10 +102,12 @@ sample is computed from exactly one bank per stage and the latency does not chan
 output u(s) of the polynomial stage uses the new polynomial tables on v(s−1) and v(s−2), which the gain
 table produced with its old bank. The model does the same.
 
-Each bank has an identity flag. Reset and CLEAR set the flags of both banks of both stages, and the
-first write into a bank clears its flag. A bank with its flag set reads as unity gain (gain table and
-polynomial tap 0) or zero (polynomial taps 1 .. M−1), so an identity channel passes every sample
-through exactly.
+Each bank has an identity flag. Reset and CLEAR set the flags of both banks of both stages. A bank's
+flag is cleared only once every node of the bank (every node of every tap, for the polynomial stage)
+has been written since the last reset or CLEAR, because the tables themselves are not reset. A bank
+with its flag set reads as unity gain (gain table and polynomial tap 0) or zero (polynomial taps
+1 .. M−1), so an identity channel passes every sample through exactly. Every job that writes a stage
+writes all of its nodes.
 
 Observation input
 -----------------
@@ -197,9 +199,18 @@ Checks are made when a command is dispatched, in this order: BAD_CHANNEL, BAD_CO
 channel is in FAULT and the command is not STATUS or CLEAR), then the command's own checks below. A
 failed command changes no active coefficients, clears the staged flag of the stage it was producing,
 and the queue continues. The one exception to an untouched shadow is a SOLVE or LMS that a power-limit
-trip aborts while it writes its result. The shadow bank and copy of that stage are then partly written,
-their identity flag is cleared and the shadow window reads the partly written copy, until CLEAR, which
-the channel in FAULT needs anyway.
+trip aborts while it writes its result. The job writes the shadow bank node by node and then the
+shadow copy in the coefficient store.
+
+* Aborted in the table writes, the shadow bank holds some new nodes and the copy is unchanged. A
+  shadow bank that was identity stays identity, since not every node was written. A shadow bank that
+  held a table now holds a mixture of old and new nodes.
+* Aborted in the store, the shadow bank holds the whole new table and has left identity, and the copy
+  is partly written with its identity flag cleared.
+
+In both cases the shadow window reads the copy as it is, until CLEAR, which the channel in FAULT
+needs anyway. The nodes that an aborted job wrote stay recorded until reset or CLEAR, so the bank
+leaves identity once later writes have covered the rest.
 
 The shared engines (capture, alignment, solver) are granted round-robin among the channel slots that
 request them. Every command ends with exactly one completion record.

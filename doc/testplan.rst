@@ -54,7 +54,7 @@ Checks made by every test
   (ready, valid, sample data, gap data) in the log.
 * No output bit is unknown.
 * Where the test has no reset, the output valid pattern equals the accepted input pattern shifted by
-  exactly 125 cycles and by no other shift from 105 to 145.
+  exactly 126 cycles and by no other shift from 106 to 146.
 * Where the test swaps, the swap pulses are in the cycles the model gives, the bank that every valid
   sample reads in each stage (the select monitor XOR its tag, in its read cycle) equals the model, and
   the first output that departs from a run of the model without that swap is the tagged sample.
@@ -73,7 +73,7 @@ Tests
      - Cover points
    * - ``test_sample_path.random_traffic_identity``
      - Identity tables and CFR disabled: every accepted sample, each with a unique value, leaves
-       unchanged exactly 125 cycles later on all channels, under five gap patterns.
+       unchanged exactly 126 cycles later on all channels, under five gap patterns.
      - gap patterns none, random 20 %, bursts, alternate, sparse 70 %
    * - ``test_sample_path.random_traffic``
      - Both CFR stages (sinc pulse in stage 1, identity pulse in stage 2), random gain and polynomial
@@ -263,7 +263,7 @@ order and depth well conditioned.
      - Builds
    * - ``random_traffic``
      - The test of the same name on 1,500 random cycles: bit-exact against the model under gaps, both
-       stages committed at a sample index and one swapped back, latency 125 cycles.
+       stages committed at a sample index and one swapped back, latency 126 cycles.
      - all four
    * - ``swap_at_sample``
      - The test of the same name: swaps of both stages and of each alone, each on its tagged sample.

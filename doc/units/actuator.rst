@@ -33,7 +33,7 @@ Unit                   Constant                     L
 =====================  ===========================  =======
 hdp_ingress            ``LAT_INGRESS``              1
 hdp_mag                ``LAT_MAG``                  9
-hdp_lut                ``LAT_LUT``, with hdp_mag    14
+hdp_lut                ``LAT_LUT``, with hdp_mag    15
 hdp_mpoly              ``LAT_MPOLY``, with hdp_mag  17
 hdp_replica            ``LAT_MPOLY``                17
 hdp_prot               ``LAT_PROT + LAT_EGRESS``    5
@@ -141,8 +141,8 @@ output is
 
 where the products and sums are exact. A sample is clipped when either part saturates.
 
-The pipeline after hdp_mag is: node read and difference, interpolation, partial products, sums with
-the rounding constant, saturation (5 registers, 14 with hdp_mag).
+The pipeline after hdp_mag is: node read, difference, interpolation, partial products, sums with the
+rounding constant, saturation (6 registers, 15 with hdp_mag).
 
 Polynomial stage (hdp_mpoly)
 ----------------------------
@@ -169,6 +169,51 @@ sums of tap pairs, total with the rounding constant, saturation (8 registers, 17
 The datapath is the module hdp_mpoly_core, with a parameter for one or two banks, so that the replica
 computes the same numbers.
 
+Table storage
+-------------
+
+Every interpolated table (the gain table, each polynomial tap and each replica tap) is one
+hdp_lut_table. Its nodes are held in two 1R1W arrays of 36-bit entries (I and Q of 18 bits), one for
+the even and one for the odd nodes, so that both nodes of an interpolation are read in the same
+cycle. For left node n the even array is read at (n+1)/2 and the odd array at n/2, and the two words
+are swapped when n is odd. The bank is the top address bit, so each array holds BANKS x NODES/2
+entries. A write goes to the array of its node's parity, at the shadow bank.
+
+The read is registered in every build: the address is applied in the read cycle and the words are
+used one cycle later. The identity flag and the parity of n are registered alongside, and an identity
+bank replaces both words by the identity value. This is why the gain table has 15 cycles and not 14.
+A write and a read never meet on one address, because the write goes to the other bank (or, in the
+one-bank replica, returns the old word, as a flop table did).
+
+The arrays go through the RAM wrapper hdp_ram_1r1w, which picks flops or one of the platform's
+register files by placed area. A macro counts with its halo of 2 um on every side, and a flop bit
+counts 0.45 um², measured by synthesis of the gain table in flops at 16 and 32 nodes (the flop with
+its write and read multiplexers). The candidates are:
+
+======================  =============  ===================
+Storage                 Size (um)      Area with halo (um²)
+======================  =============  ===================
+fakeregfile_32x46       6.08 x 16.8    209.7
+fakeregfile_64x64       8.36 x 28.0    395.5
+fakeregfile_128x64      8.36 x 33.6    464.7
+flops                                  0.45 per bit
+======================  =============  ===================
+
+Every build of the tested set gains from the register files, so no table stays in flops. An array
+would stay in flops below about 465 bits (12 entries), which no build has.
+
+==========================================  ========================  ==============  ==============
+Table (entries per array)                   Storage per table         Area with halo  Area in flops
+==========================================  ========================  ==============  ==============
+gain table, 16 nodes, two banks (16)        2 x fakeregfile_32x46     419             518
+gain table, 32 nodes, two banks (32)        2 x fakeregfile_32x46     419             1,037
+gain table, 64 nodes, two banks (64)        2 x fakeregfile_64x64     791             2,074
+polynomial tap, 64 nodes, two banks (64)    2 x fakeregfile_64x64     791             2,074
+replica tap, 64 nodes, one bank (32)        2 x fakeregfile_32x46     419             1,037
+==========================================  ========================  ==============  ==============
+
+The polynomial stage has one table per tap (1 to 4) and the replica the same number.
+
 Banks, swaps and identity
 -------------------------
 
@@ -185,23 +230,30 @@ share one select and one pair of flags.
   t + LAT_MAG + 1 for a tagged sample that entered the stage in cycle t.
 * A bank whose identity flag is set reads as identity: every node equals ``COEF_ONE`` in the gain table
   and polynomial tap 0, and zero in taps 1 .. M-1. An identity stage passes every sample unchanged.
-* ``bank.clear[CHANNEL]`` sets both identity flags of both stages and leaves the select alone.
+* The tables are not reset. Each bank therefore keeps a record of the nodes written into it (every
+  node of every tap, for the polynomial stage), and its identity flag is cleared by the write that
+  completes the record. A bank leaves identity only once every node has been written since the last
+  reset or clear, by one job or by several.
+* ``bank.clear[CHANNEL]`` sets both identity flags of both stages, empties their records and leaves
+  the select alone.
 
 Table writes come from ``tbl_wr``. The gain table of channel c takes a write with ``valid`` high,
 ``replica`` low, ``channel = c``, ``stage = STAGE_LUT`` and ``node < LUT_NODES``. The polynomial stage
 takes one with ``replica`` low, ``channel = c``, ``stage = STAGE_POLY`` and ``tap < MEMORY_DEPTH``. A
 write presented in cycle w is registered and lands at the end of cycle w+1 in the bank that the sample
-path does not read in cycle w+1 (the shadow), and clears that bank's identity flag. A sample reading
-in cycle w+2 or later sees it. In a swap cycle the write goes to the bank that was active until then,
-which no sample reads again. A clear in the same cycle as a landing write wins, so the flags are set.
+path does not read in cycle w+1 (the shadow), and records its node in that bank. A sample reading in
+cycle w+2 or later sees it. In a swap cycle the write goes to the bank that was active until then,
+which no sample reads again. A clear in the same cycle as a landing write wins, so the flags are set
+and the records are empty.
 
 Replica (hdp_replica)
 ---------------------
 
 The replica is hdp_mpoly_core with one bank and the same M. It takes writes with ``valid`` and
 ``replica`` high, ``stage = STAGE_POLY`` and ``tap < MEMORY_DEPTH``, whatever the channel field, with
-the same one-cycle delay, and the first such write clears its identity flag. ``set_identity`` sets the
-flag. Because there is only one bank, a write lands in the table that samples read, so the loader must
+the same one-cycle delay. Its identity flag is cleared once every node of every tap has been written
+since reset or ``set_identity``, which sets the flag and empties the record. The solver's replica load
+writes all 64 nodes of every tap. Because there is only one bank, a write lands in the table that samples read, so the loader must
 finish before the samples that should use the new table reach the read (LAT_MAG cycles after
 ``in_valid``). ``in_data`` is used as it is whatever ``in_valid`` is, and ``out_valid`` is ``in_valid``
 delayed by 17 cycles. Fed with the same samples as a channel's polynomial stage (gaps as zero) and the
@@ -263,11 +315,18 @@ on the ports ``out_sat`` and ``in_sat`` beside the sample.
 Checks
 ------
 
-The bound checkers (``rtl/checkers/hdp_{ingress,lut,mpoly,prot}_chk.sv``) assert that ``tready`` is low
-in reset, that the bank select changes only on a tagged sample, that shadow writes never land in the
-bank being read, and that each unit keeps its latency and sideband. ``formal/bank_swap.sby`` proves the
-swap rules on a one-tap polynomial stage by k-induction (depth 24): the select changes exactly on a
-tagged sample, every tagged and later sample reads the new bank, ``poly_swapped`` marks the change, a
-shadow write never lands in the bank being read, and the identity flag of the bank in use changes only
-by a clear. The gain table uses the same select and write logic and is covered in simulation by its
-checker.
+The bound checkers (``rtl/checkers/hdp_{ingress,lut,lut_table,mpoly,prot}_chk.sv``) assert that
+``tready`` is low in reset, that the bank select changes only on a tagged sample, that shadow writes
+never land in the bank being read, and that each unit keeps its latency and sideband. For the table
+storage they keep their own record of the nodes written into each bank since the last reset or clear
+and assert that no sample reads a node outside that record from a bank that is not identity, that a
+bank is identity until its record is full, and that every array access carries the bank of its sample
+or write on the top address bit.
+
+``formal/bank_swap.sby`` proves the swap rules by k-induction on the polynomial stage at depth 1 and
+3 and on the gain table, with the table arrays in the register-file models: the select changes exactly
+on a tagged sample, every tagged and later sample reads the new bank, the swap pulse marks the change,
+a shadow write never lands in the bank being read, the identity flag of the bank in use changes only
+by a clear, a bank leaves identity only once every node has been written, and every array read and
+write carries its bank on the top address bit. All taps of one output read in the same cycle with one
+bank, so every output sample is computed from one bank.
