@@ -1,26 +1,30 @@
-// Small polynomial stage with the bank-swap rules as immediate assertions for the prover.
+// Polynomial stage and gain table with the bank-swap rules as immediate assertions for the prover.
 module bank_swap_wrap
   import hdp_pkg::*;
-(
-    input  logic                   clk,
-    input  logic                   rst_n,
-    input  logic                   wr_en,
-    input  logic      [       1:0] wr_tap,
-    input  logic      [NODE_W-1:0] wr_node,
-    input  hdp_coef_t              wr_data,
-    input  logic                   set_identity,
-    input  hdp_iq_t                in_data,
-    input  hdp_side_t              in_side,
-    output hdp_iq_t                out_data,
-    output logic                   out_sat
+#(
+    parameter int unsigned MEMORY_DEPTH = 1
+) (
+    input logic                   clk,
+    input logic                   rst_n,
+    input logic                   wr_en,
+    input logic      [       1:0] wr_tap,
+    input logic      [NODE_W-1:0] wr_node,
+    input hdp_coef_t              wr_data,
+    input logic                   set_identity,
+    input hdp_iq_t                in_data,
+    input hdp_side_t              in_side
 );
 
+  // The rules do not look at the sample values, so the outputs stay open and the prover drops the
+  // datapath behind them.
+  hdp_iq_t out_data;
   hdp_side_t out_side;
+  logic out_sat;
   logic active;
   logic swapped;
 
   hdp_mpoly_core #(
-      .MEMORY_DEPTH(1),
+      .MEMORY_DEPTH(MEMORY_DEPTH),
       .BANKS(2)
   ) u_core (
       .clk(clk),
@@ -41,26 +45,83 @@ module bank_swap_wrap
 
 endmodule
 
-module bank_swap_props (
-    input logic       clk,
-    input logic       rst_n,
-    input logic       select_q,
-    input logic       read_bank,
-    input logic       swap_tag,
-    input logic       swapped_q,
-    input logic       write_q,
-    input logic       write_bank,
-    input logic [1:0] identity_q,
-    input logic       set_identity
+module bank_swap_lut_wrap
+  import hdp_pkg::*;
+#(
+    parameter int unsigned LUT_NODES = 32
+) (
+    input logic                   clk,
+    input logic                   rst_n,
+    input logic                   wr_valid,
+    input logic      [NODE_W-1:0] wr_node,
+    input hdp_coef_t              wr_data,
+    input logic                   clear,
+    input hdp_iq_t                in_data,
+    input hdp_side_t              in_side
 );
 
-  logic reset_seen_q = 1'b0;  // the prover starts from any state, so checks wait for a reset
+  logic out_sat;
+  hdp_tbl_wr_if tbl_wr ();
+  hdp_bank_if #(.NUM_CHANNELS(1)) bank ();
+  hdp_sample_if in ();
+  hdp_sample_if out ();
+
+  assign tbl_wr.valid = wr_valid;
+  assign tbl_wr.replica = 1'b0;
+  assign tbl_wr.channel = '0;
+  assign tbl_wr.stage = STAGE_LUT;
+  assign tbl_wr.tap = '0;
+  assign tbl_wr.node = wr_node;
+  assign tbl_wr.data = wr_data;
+  assign bank.clear = clear;
+  assign in.data = in_data;
+  assign in.side = in_side;
+
+  hdp_lut #(
+      .NUM_CHANNELS(1),
+      .CHANNEL(0),
+      .LUT_NODES(LUT_NODES)
+  ) u_lut (
+      .clk(clk),
+      .rst_n(rst_n),
+      .tbl_wr(tbl_wr.dst),
+      .bank(bank.lut),
+      .in(in.dst),
+      .out(out.src),
+      .out_sat(out_sat)
+  );
+
+endmodule
+
+// SWAP RULES
+// One module serves both stages. The prover starts from any state, so checks wait for a reset.
+module bank_swap_props #(
+    parameter int unsigned ENTRIES = 64
+) (
+    input logic               clk,
+    input logic               rst_n,
+    input logic               select_q,
+    input logic               read_bank,
+    input logic               swap_tag,
+    input logic               swapped_q,
+    input logic               write_q,
+    input logic               write_bank,
+    input logic               write_counts,  // the landing write is inside the table
+    input logic [ENTRIES-1:0] write_onehot,
+    input logic [        1:0] identity_q,
+    input logic [ENTRIES-1:0] written_0,
+    input logic [ENTRIES-1:0] written_1,
+    input logic               set_identity
+);
+
+  logic reset_seen_q = 1'b0;
   logic past_valid_q = 1'b0;
   logic past_read_bank_q;
   logic past_select_q;
   logic past_tag_q;
   logic [1:0] past_identity_q;
   logic past_set_identity_q;
+  logic [ENTRIES-1:0] record_q[2];  // entries written since the last reset or clear
 
   always_ff @(posedge clk) begin
     if (!rst_n) reset_seen_q <= 1'b1;
@@ -70,6 +131,15 @@ module bank_swap_props (
     past_tag_q <= swap_tag;
     past_identity_q <= identity_q;
     past_set_identity_q <= set_identity;
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || set_identity) begin
+      record_q[0] <= '0;
+      record_q[1] <= '0;
+    end else if (write_q && write_counts) begin
+      record_q[write_bank] <= record_q[write_bank] | write_onehot;
+    end
   end
 
   always_ff @(posedge clk) begin
@@ -84,12 +154,44 @@ module bank_swap_props (
       // the identity flag of the bank in use changes only by a clear
       if (!past_set_identity_q && !past_tag_q)
         assert (identity_q[past_read_bank_q] == past_identity_q[past_read_bank_q]);
+      // a bank leaves identity only once every entry has been written since the last clear
+      assert (written_0 == record_q[0]);
+      assert (written_1 == record_q[1]);
+      assert (identity_q[0] || &record_q[0]);
+      assert (identity_q[1] || &record_q[1]);
     end
   end
 
 endmodule
 
-bind hdp_mpoly_core bank_swap_props u_props (
+// STORAGE ADDRESSES
+// Every array read of a sample carries the bank that the sample reads, and every write the bank it
+// lands in, on the top address bit.
+module bank_swap_table_props #(
+    parameter int unsigned BANKS  = 2,
+    parameter int unsigned ADDR_W = 5
+) (
+    input logic              clk,
+    input logic              rd_bank,
+    input logic              wr_bank,
+    input logic [ADDR_W-1:0] even_rd_addr,
+    input logic [ADDR_W-1:0] odd_rd_addr,
+    input logic [ADDR_W-1:0] wr_addr
+);
+
+  always_ff @(posedge clk) begin
+    if (BANKS == 2) begin
+      assert (even_rd_addr[ADDR_W-1] == rd_bank);
+      assert (odd_rd_addr[ADDR_W-1] == rd_bank);
+      assert (wr_addr[ADDR_W-1] == wr_bank);
+    end
+  end
+
+endmodule
+
+bind hdp_mpoly_core bank_swap_props #(
+    .ENTRIES(ENTRIES)
+) u_props (
     .clk(clk),
     .rst_n(rst_n),
     .select_q(select_q),
@@ -98,6 +200,41 @@ bind hdp_mpoly_core bank_swap_props u_props (
     .swapped_q(swapped_q),
     .write_q(write_q),
     .write_bank(write_bank),
+    .write_counts(write_in_range),
+    .write_onehot(ENTRIES'(1) << ENTRY_W'({write_tap_q, write_node_q})),
     .identity_q(identity_q),
+    .written_0(written_q[0]),
+    .written_1(written_q[1]),
     .set_identity(set_identity)
+);
+
+bind hdp_lut bank_swap_props #(
+    .ENTRIES(LUT_NODES)
+) u_props (
+    .clk(clk),
+    .rst_n(rst_n),
+    .select_q(select_q),
+    .read_bank(read_bank),
+    .swap_tag(env.side.swap_lut),
+    .swapped_q(swapped_q),
+    .write_q(write_q),
+    .write_bank(write_bank),
+    .write_counts(1'b1),
+    .write_onehot(LUT_NODES'(1) << write_node_q[$clog2(LUT_NODES)-1:0]),
+    .identity_q(identity_q),
+    .written_0(written_q[0]),
+    .written_1(written_q[1]),
+    .set_identity(bank.clear[CHANNEL])
+);
+
+bind hdp_lut_table bank_swap_table_props #(
+    .BANKS (BANKS),
+    .ADDR_W(ARRAY_ADDR_W)
+) u_table_props (
+    .clk(clk),
+    .rd_bank(rd_bank),
+    .wr_bank(wr_bank),
+    .even_rd_addr(even_rd_addr),
+    .odd_rd_addr(odd_rd_addr),
+    .wr_addr(wr_addr)
 );
