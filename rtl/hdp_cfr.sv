@@ -14,6 +14,7 @@ module hdp_cfr
 );
 
   localparam int unsigned COUNT_W = 32;
+  localparam int unsigned LINE_DELAY = 35;  // excess tap to output sum of a stage
 
   if (CHANNEL >= NUM_CHANNELS) begin : g_bad_channel
     $error("hdp_cfr: CHANNEL %0d out of range", CHANNEL);
@@ -23,6 +24,8 @@ module hdp_cfr
   hdp_side_t stage_side[CFR_STAGES+1];
   logic [CFR_STAGES-1:0] skipped;
   logic [COUNT_W-1:0] skipped_count;
+  hdp_iq_t [CFR_STAGES-1:0] line_in;
+  hdp_iq_t [CFR_STAGES-1:0] line_out;
   logic pulse_mine;
 
   assign stage_data[0] = in.data;
@@ -31,7 +34,9 @@ module hdp_cfr
 
   // STAGES
   for (genvar s = 0; s < CFR_STAGES; s++) begin : g_stage
-    hdp_cfr_stage u_stage (
+    hdp_cfr_stage #(
+        .LINE_DELAY(LINE_DELAY)
+    ) u_stage (
         .clk        (clk),
         .rst_n      (rst_n),
         .threshold  (cfg.chan[CHANNEL].cfr_threshold[s]),
@@ -41,11 +46,23 @@ module hdp_cfr
         .pulse_data (pulse_wr.data),
         .in_data    (stage_data[s]),
         .in_side    (stage_side[s]),
+        .line_in    (line_in[s]),
+        .line_out   (line_out[s]),
         .out_data   (stage_data[s+1]),
         .out_side   (stage_side[s+1]),
         .skipped    (skipped[s])
     );
   end
+
+  // SHARED DELAY LINE
+  hdp_cfr_delay #(
+      .DELAY(LINE_DELAY)
+  ) u_delay (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .in_data (line_in),
+      .out_data(line_out)
+  );
 
   assign out.data = stage_data[CFR_STAGES];
   assign out.side = stage_side[CFR_STAGES];

@@ -1,7 +1,9 @@
 // One peak-cancellation stage of the crest-factor reduction.
 module hdp_cfr_stage
   import hdp_pkg::*;
-(
+#(
+    parameter int unsigned LINE_DELAY = 35
+) (
     input  logic                      clk,
     input  logic                      rst_n,
     input  logic      [ SAMPLE_W-1:0] threshold,    // amplitude, 2^15 and above disables
@@ -11,6 +13,8 @@ module hdp_cfr_stage
     input  hdp_iq_t                   pulse_data,
     input  hdp_iq_t                   in_data,
     input  hdp_side_t                 in_side,
+    output hdp_iq_t                   line_in,      // main path into the shared delay line
+    input  hdp_iq_t                   line_out,     // line_in of LINE_DELAY cycles before
     output hdp_iq_t                   out_data,
     output hdp_side_t                 out_side,
     output logic                      skipped       // a peak found no free generator
@@ -32,7 +36,7 @@ module hdp_cfr_stage
   logic [SAMPLE_W-2:0] threshold_r;
   logic [CFR_WIN_W-1:0] window_r;
   hdp_iq_t clean;
-  hdp_iq_t x_line[1:SUM_AT];
+  hdp_iq_t x_line[1:EXCESS_AT];
   hdp_side_t side_line[1:LAT_CFR_STAGE];
   logic [POWER_W-1:0] power;
   logic peak;
@@ -54,6 +58,10 @@ module hdp_cfr_stage
   logic signed [SUM_W-1:0] sum_i;
   logic signed [SUM_W-1:0] sum_q;
 
+  if (LINE_DELAY != SUM_AT - EXCESS_AT) begin : g_line_check
+    $error("hdp_cfr_stage: LINE_DELAY must be %0d", SUM_AT - EXCESS_AT);
+  end
+
   // SETTINGS
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -73,14 +81,18 @@ module hdp_cfr_stage
   end
 
   // DELAY LINES
+  // Only the part up to the excess product is kept here. The rest of the main path runs
+  // through the register file that both stages share.
   assign clean = in_side.valid ? in_data : '0;
 
   always_ff @(posedge clk) begin
     x_line[1] <= clean;
-    for (int k = 2; k <= SUM_AT; k++) begin
+    for (int k = 2; k <= EXCESS_AT; k++) begin
       x_line[k] <= x_line[k-1];
     end
   end
+
+  assign line_in = x_line[EXCESS_AT];
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -197,8 +209,8 @@ module hdp_cfr_stage
   always_ff @(posedge clk) begin
     logic signed [SUM_W-1:0] acc_i;
     logic signed [SUM_W-1:0] acc_q;
-    acc_i = SUM_W'(x_line[SUM_AT].i);
-    acc_q = SUM_W'(x_line[SUM_AT].q);
+    acc_i = SUM_W'(line_out.i);
+    acc_q = SUM_W'(line_out.q);
     for (int g = 0; g < CFR_GENERATORS; g++) begin
       acc_i = acc_i - SUM_W'(term_i[g]);
       acc_q = acc_q - SUM_W'(term_q[g]);

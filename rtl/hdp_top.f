@@ -52,6 +52,8 @@ rtl/hdp_cfr_cmul.sv
 rtl/hdp_cfr_pulse_store.sv
 rtl/hdp_cfr_pulse_gen.sv
 rtl/hdp_cfr_stage.sv
+rtl/hdp_cfr_regfile.sv
+rtl/hdp_cfr_delay.sv
 rtl/hdp_corr_lane.sv
 rtl/hdp_corr_float.sv
 rtl/hdp_regs_apb.sv

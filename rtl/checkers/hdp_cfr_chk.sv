@@ -1,7 +1,9 @@
 // Assertions on the crest-factor reduction, bound into every hdp_cfr.
 module hdp_cfr_chk
   import hdp_pkg::*;
-(
+#(
+    parameter int unsigned LINE_DELAY = 35
+) (
     input logic                                           clk,
     input logic                                           rst_n,
     input hdp_side_t                                      in_side,
@@ -10,7 +12,9 @@ module hdp_cfr_chk
     input logic      [CFR_STAGES-1:0]                     peak,
     input logic      [CFR_STAGES-1:0][CFR_GENERATORS-1:0] busy,
     input logic      [CFR_STAGES-1:0][CFR_GENERATORS-1:0] start,
-    input logic      [CFR_STAGES-1:0]                     skipped
+    input logic      [CFR_STAGES-1:0]                     skipped,
+    input hdp_iq_t   [CFR_STAGES-1:0]                     line_in,
+    input hdp_iq_t   [CFR_STAGES-1:0]                     line_out
 );
 
   localparam int unsigned AGE_W = 8;
@@ -18,6 +22,7 @@ module hdp_cfr_chk
   logic [AGE_W-1:0] age;  // cycles since reset, saturating at LAT_CFR
   logic armed;  // a reset has been seen
   hdp_side_t expected[LAT_CFR];
+  hdp_iq_t [CFR_STAGES-1:0] line_expected[LINE_DELAY];
 
   // The checker is never synthesized, so it alone may start from an initial value.
   // Nothing before the first reset is checked.
@@ -39,6 +44,13 @@ module hdp_cfr_chk
     end
   end
 
+  always_ff @(posedge clk) begin
+    line_expected[0] <= line_in;
+    for (int k = 1; k < LINE_DELAY; k++) begin
+      line_expected[k] <= line_expected[k-1];
+    end
+  end
+
   // LATENCY AND SIDEBAND
   a_side_delay :
   assert property (@(posedge clk) disable iff (!rst_n || !armed)
@@ -46,6 +58,11 @@ module hdp_cfr_chk
 
   a_side_after_reset :
   assert property (@(posedge clk) disable iff (!rst_n || !armed) int'(age) < LAT_CFR |-> out_side == '0);
+
+  // SHARED DELAY LINE
+  a_line_delay :
+  assert property (@(posedge clk) disable iff (!rst_n || !armed)
+                   int'(age) >= LINE_DELAY |-> line_out == line_expected[LINE_DELAY-1]);
 
   // GENERATORS
   for (genvar s = 0; s < CFR_STAGES; s++) begin : g_stage
@@ -102,7 +119,9 @@ module hdp_cfr_chk
 
 endmodule
 
-bind hdp_cfr hdp_cfr_chk u_cfr_chk (
+bind hdp_cfr hdp_cfr_chk #(
+    .LINE_DELAY(LINE_DELAY)
+) u_cfr_chk (
     .clk          (clk),
     .rst_n        (rst_n),
     .in_side      (in.side),
@@ -111,5 +130,7 @@ bind hdp_cfr hdp_cfr_chk u_cfr_chk (
     .peak         ({g_stage[1].u_stage.peak, g_stage[0].u_stage.peak}),
     .busy         ({g_stage[1].u_stage.busy, g_stage[0].u_stage.busy}),
     .start        ({g_stage[1].u_stage.start, g_stage[0].u_stage.start}),
-    .skipped      (skipped)
+    .skipped      (skipped),
+    .line_in      (line_in),
+    .line_out     (line_out)
 );
