@@ -7,7 +7,8 @@ module hdp_cfr_pulse_store
     input  logic                                        write_en,
     input  logic    [     CFR_TAP_W-1:0]                write_tap,
     input  hdp_iq_t                                     write_data,
-    input  logic    [CFR_GENERATORS-1:0][CFR_TAP_W-1:0] read_tap,
+    input  logic    [CFR_GENERATORS-1:0]                read_busy,   // generator emitting a pulse
+    input  logic    [CFR_GENERATORS-1:0][CFR_TAP_W-1:0] read_tap,    // tap wanted this cycle
     output hdp_iq_t [CFR_GENERATORS-1:0]                read_data,
     output hdp_iq_t                                     tap0,
     output hdp_iq_t                                     tap1,
@@ -16,37 +17,114 @@ module hdp_cfr_pulse_store
 
   localparam int unsigned CENTRE = CFR_TAPS / 2;
   localparam hdp_iq_t UNIT = '{q: '0, i: SAMPLE_W'(1) << (SAMPLE_FRAC - 1)};
+  localparam int unsigned TAP_BITS = $bits(hdp_iq_t);
+  localparam int unsigned FIXED_TAPS = 4;  // taps 0 to 3, read from flops
+  localparam int unsigned RAMS = CFR_GENERATORS / 2;  // one ram per pair of generators
+  localparam int unsigned ADDR_W = 6;
+  localparam int unsigned WORD_W = 2 * TAP_BITS;  // taps 2w and 2w + 1
+  localparam logic [ADDR_W-1:0] FIRST_WORD = ADDR_W'(2);  // taps 4 and 5
 
-  hdp_iq_t taps[CFR_TAPS];
+  hdp_iq_t fixed[FIXED_TAPS];
   logic identity;
+  logic write_ok;
+  logic [ADDR_W-1:0] write_addr;
+  logic [WORD_W-1:0] write_word;
+  logic [WORD_W-1:0] write_mask;
+  logic phase;  // which generator of each pair owns the read of this cycle
+  logic [ADDR_W-1:0] read_addr[RAMS];
+  logic [WORD_W-1:0] read_word[RAMS];
+  logic [CFR_GENERATORS-1:0] owned;  // the read of the previous cycle was this generator's
+  logic [WORD_W-1:0] held[CFR_GENERATORS];
+  hdp_iq_t stored[CFR_GENERATORS];
 
-  function automatic hdp_iq_t tap_value(input logic [CFR_TAP_W-1:0] index);
-    logic [CFR_TAP_W-1:0] safe;
-    // Clamp so that no read can index past the last tap.
-    safe = (int'(index) < CFR_TAPS) ? index : CFR_TAP_W'(CFR_TAPS - 1);
-    if (int'(index) >= CFR_TAPS) return '0;
-    if (identity) return (int'(index) == CENTRE) ? UNIT : '0;
-    return taps[safe];
-  endfunction
+  if (CFR_GENERATORS % 2 != 0) begin : g_pair_check
+    $error("hdp_cfr_pulse_store: generators are served in pairs");
+  end
 
   // WRITES
+  assign write_ok = write_en && int'(write_tap) < CFR_TAPS;
+  assign write_addr = ADDR_W'(write_tap >> 1);
+  assign write_word = {write_data, write_data};
+  assign write_mask = write_tap[0] ? {{TAP_BITS{1'b1}}, {TAP_BITS{1'b0}}} :
+      {{TAP_BITS{1'b0}}, {TAP_BITS{1'b1}}};
+
   always_ff @(posedge clk) begin
-    if (write_en && int'(write_tap) < CFR_TAPS) taps[write_tap] <= write_data;
+    if (write_ok && int'(write_tap) < FIXED_TAPS) fixed[write_tap[1:0]] <= write_data;
   end
 
   always_ff @(posedge clk) begin
     if (!rst_n) identity <= 1'b1;
-    else if (write_en && int'(write_tap) < CFR_TAPS) identity <= 1'b0;
+    else if (write_ok) identity <= 1'b0;
+  end
+
+  // READ SLOTS
+  // Each generator reads one word, two taps, in every other cycle, and uses it over the next
+  // two. A free generator keeps reading the first word so that it is ready for a start in
+  // either phase. Taps 0 to 3 are needed before the first read can return.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      phase <= 1'b0;
+      owned <= '0;
+    end else begin
+      phase <= !phase;
+      for (int g = 0; g < CFR_GENERATORS; g++) begin
+        owned[g] <= (g % 2) == int'(phase);
+      end
+    end
+  end
+
+  for (genvar r = 0; r < RAMS; r++) begin : g_ram
+    logic [CFR_TAP_W-1:0] owner_tap;
+    logic owner_busy;
+
+    assign owner_tap = phase ? read_tap[2*r+1] : read_tap[2*r];
+    assign owner_busy = phase ? read_busy[2*r+1] : read_busy[2*r];
+    assign read_addr[r] = owner_busy ? ADDR_W'(owner_tap >> 1) + 1'b1 : FIRST_WORD;
+
+    hdp_cfr_regfile u_ram (
+        .clk    (clk),
+        .wr_en  (write_ok),
+        .wr_addr(write_addr),
+        .wr_data(write_word),
+        .wr_mask(write_mask),
+        .rd_addr(read_addr[r]),
+        .rd_data(read_word[r])
+    );
+  end
+
+  // GENERATOR TAPS
+  // An odd tap is always the upper half of the held word. An even tap comes straight from the
+  // ram when the word arrives in the cycle it is needed, and from the held word otherwise.
+  for (genvar g = 0; g < CFR_GENERATORS; g++) begin : g_gen
+    always_ff @(posedge clk) begin
+      if (owned[g]) held[g] <= read_word[g/2];
+    end
+
+    always_comb begin
+      if (read_tap[g][0]) stored[g] = held[g][WORD_W-1:TAP_BITS];
+      else if (owned[g]) stored[g] = read_word[g/2][TAP_BITS-1:0];
+      else stored[g] = held[g][TAP_BITS-1:0];
+    end
   end
 
   // READS
+  function automatic hdp_iq_t tap_value(input logic [CFR_TAP_W-1:0] index, input hdp_iq_t value);
+    if (int'(index) >= CFR_TAPS) return '0;
+    if (identity) return (int'(index) == CENTRE) ? UNIT : '0;
+    return value;
+  endfunction
+
   always_comb begin
     for (int g = 0; g < CFR_GENERATORS; g++) begin
-      read_data[g] = tap_value(read_tap[g]);
+      if (int'(read_tap[g]) < FIXED_TAPS) begin
+        read_data[g] = tap_value(read_tap[g], fixed[read_tap[g][1:0]]);
+      end else begin
+        read_data[g] = tap_value(read_tap[g], stored[g]);
+      end
     end
-    tap0 = tap_value(CFR_TAP_W'(0));
-    tap1 = tap_value(CFR_TAP_W'(1));
-    tap2 = tap_value(CFR_TAP_W'(2));
+    tap0 = tap_value(CFR_TAP_W'(0), fixed[0]);
+    tap1 = tap_value(CFR_TAP_W'(1), fixed[1]);
+    tap2 = tap_value(CFR_TAP_W'(2), fixed[2]);
   end
 
 endmodule

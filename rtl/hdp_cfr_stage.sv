@@ -145,6 +145,7 @@ module hdp_cfr_stage
       .write_en  (pulse_write),
       .write_tap (pulse_tap),
       .write_data(pulse_data),
+      .read_busy (busy),
       .read_tap  (read_tap),
       .read_data (read_data),
       .tap0      (tap0),

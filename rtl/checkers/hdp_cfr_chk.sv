@@ -4,25 +4,38 @@ module hdp_cfr_chk
 #(
     parameter int unsigned LINE_DELAY = 35
 ) (
-    input logic                                           clk,
-    input logic                                           rst_n,
-    input hdp_side_t                                      in_side,
-    input hdp_side_t                                      out_side,
-    input logic      [          31:0]                     skipped_count,
-    input logic      [CFR_STAGES-1:0]                     peak,
-    input logic      [CFR_STAGES-1:0][CFR_GENERATORS-1:0] busy,
-    input logic      [CFR_STAGES-1:0][CFR_GENERATORS-1:0] start,
-    input logic      [CFR_STAGES-1:0]                     skipped,
-    input hdp_iq_t   [CFR_STAGES-1:0]                     line_in,
-    input hdp_iq_t   [CFR_STAGES-1:0]                     line_out
+    input logic                                                          clk,
+    input logic                                                          rst_n,
+    input hdp_side_t                                                     in_side,
+    input hdp_side_t                                                     out_side,
+    input logic      [          31:0]                                    skipped_count,
+    input logic      [CFR_STAGES-1:0]                                    peak,
+    input logic      [CFR_STAGES-1:0][CFR_GENERATORS-1:0]                busy,
+    input logic      [CFR_STAGES-1:0][CFR_GENERATORS-1:0]                start,
+    input logic      [CFR_STAGES-1:0]                                    skipped,
+    input hdp_iq_t   [CFR_STAGES-1:0]                                    line_in,
+    input hdp_iq_t   [CFR_STAGES-1:0]                                    line_out,
+    input logic      [CFR_STAGES-1:0]                                    pulse_write,
+    input logic      [ CFR_TAP_W-1:0]                                    pulse_tap,
+    input hdp_iq_t                                                       pulse_data,
+    input logic      [CFR_STAGES-1:0][CFR_GENERATORS-1:0][CFR_TAP_W-1:0] read_tap,
+    input hdp_iq_t   [CFR_STAGES-1:0][CFR_GENERATORS-1:0]                read_data
 );
 
   localparam int unsigned AGE_W = 8;
+  localparam int unsigned QUIET_W = 3;
+  localparam int unsigned QUIET_MIN = 3;  // cycles from a tap write until every read sees it
+  localparam int unsigned CENTRE = CFR_TAPS / 2;
+  localparam int unsigned FIRST_RAM_TAP = 3;
+  localparam hdp_iq_t UNIT = '{q: '0, i: SAMPLE_W'(1) << (SAMPLE_FRAC - 1)};
 
   logic [AGE_W-1:0] age;  // cycles since reset, saturating at LAT_CFR
   logic armed;  // a reset has been seen
   hdp_side_t expected[LAT_CFR];
   hdp_iq_t [CFR_STAGES-1:0] line_expected[LINE_DELAY];
+  hdp_iq_t taps[CFR_STAGES][CFR_TAPS];
+  logic [CFR_STAGES-1:0] identity;
+  logic [QUIET_W-1:0] quiet[CFR_STAGES];  // cycles since the last tap write, saturating
 
   // The checker is never synthesized, so it alone may start from an initial value.
   // Nothing before the first reset is checked.
@@ -48,6 +61,23 @@ module hdp_cfr_chk
     line_expected[0] <= line_in;
     for (int k = 1; k < LINE_DELAY; k++) begin
       line_expected[k] <= line_expected[k-1];
+    end
+  end
+
+  // PULSE SHADOW
+  always_ff @(posedge clk) begin
+    for (int s = 0; s < CFR_STAGES; s++) begin
+      if (pulse_write[s] && int'(pulse_tap) < CFR_TAPS) taps[s][pulse_tap] <= pulse_data;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int s = 0; s < CFR_STAGES; s++) begin
+      if (!rst_n) identity[s] <= 1'b1;
+      else if (pulse_write[s] && int'(pulse_tap) < CFR_TAPS) identity[s] <= 1'b0;
+      if (!rst_n) quiet[s] <= '1;
+      else if (pulse_write[s]) quiet[s] <= '0;
+      else if (quiet[s] != '1) quiet[s] <= quiet[s] + 1'b1;
     end
   end
 
@@ -94,9 +124,25 @@ module hdp_cfr_chk
     ) <= CFR_GENERATORS);
 
     for (genvar g = 0; g < CFR_GENERATORS; g++) begin : g_gen
+      logic tap_checked;
+      hdp_iq_t tap_expected;
+
       a_pulse_length :
       assert property (@(posedge clk) disable iff (!rst_n || !armed)
                        start[s][g] |=> busy[s][g] [* CFR_TAPS - 1] ##1 !busy[s][g]);
+
+      // The register files deliver each tap from a read up to three cycles old.
+      assign tap_checked = busy[s][g] && int'(quiet[s]) >= QUIET_MIN &&
+          int'(read_tap[s][g]) >= FIRST_RAM_TAP && int'(read_tap[s][g]) < CFR_TAPS;
+      always_comb begin
+        if (!identity[s]) tap_expected = taps[s][read_tap[s][g]];
+        else if (int'(read_tap[s][g]) == CENTRE) tap_expected = UNIT;
+        else tap_expected = '0;
+      end
+
+      a_tap_read :
+      assert property (@(posedge clk) disable iff (!rst_n || !armed)
+                       tap_checked |-> read_data[s][g] == tap_expected);
     end
   end
 
@@ -132,5 +178,10 @@ bind hdp_cfr hdp_cfr_chk #(
     .start        ({g_stage[1].u_stage.start, g_stage[0].u_stage.start}),
     .skipped      (skipped),
     .line_in      (line_in),
-    .line_out     (line_out)
+    .line_out     (line_out),
+    .pulse_write  ({g_stage[1].u_stage.pulse_write, g_stage[0].u_stage.pulse_write}),
+    .pulse_tap    (pulse_wr.tap),
+    .pulse_data   (pulse_wr.data),
+    .read_tap     ({g_stage[1].u_stage.read_tap, g_stage[0].u_stage.read_tap}),
+    .read_data    ({g_stage[1].u_stage.read_data, g_stage[0].u_stage.read_data})
 );
