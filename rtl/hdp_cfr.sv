@@ -14,7 +14,8 @@ module hdp_cfr
 );
 
   localparam int unsigned COUNT_W = 32;
-  localparam int unsigned LINE_DELAY = 35;  // excess tap to output sum of a stage
+  localparam int unsigned LINE_DELAY = 36;  // late tap to output sum of a stage
+  localparam int unsigned TERM_W = SAMPLE_W + 3;
 
   if (CHANNEL >= NUM_CHANNELS) begin : g_bad_channel
     $error("hdp_cfr: CHANNEL %0d out of range", CHANNEL);
@@ -26,6 +27,14 @@ module hdp_cfr
   logic [COUNT_W-1:0] skipped_count;
   hdp_iq_t [CFR_STAGES-1:0] line_in;
   hdp_iq_t [CFR_STAGES-1:0] line_out;
+  logic [CFR_STAGES-1:0][2*SAMPLE_W-1:0] power;
+  logic [CFR_STAGES-1:0][SAMPLE_W-2:0] threshold_r;
+  hdp_iq_t [CFR_STAGES-1:0] x_early;
+  hdp_iq_t [CFR_STAGES-1:0] x_late;
+  hdp_iq_t [CFR_STAGES-1:0] tap0;
+  hdp_iq_t [CFR_STAGES-1:0] excess;
+  logic signed [CFR_STAGES-1:0][TERM_W-1:0] tap0_term_i;
+  logic signed [CFR_STAGES-1:0][TERM_W-1:0] tap0_term_q;
   logic pulse_mine;
 
   assign stage_data[0] = in.data;
@@ -35,7 +44,8 @@ module hdp_cfr
   // STAGES
   for (genvar s = 0; s < CFR_STAGES; s++) begin : g_stage
     hdp_cfr_stage #(
-        .LINE_DELAY(LINE_DELAY)
+        .LINE_DELAY(LINE_DELAY),
+        .TERM_W    (TERM_W)
     ) u_stage (
         .clk        (clk),
         .rst_n      (rst_n),
@@ -48,11 +58,35 @@ module hdp_cfr
         .in_side    (stage_side[s]),
         .line_in    (line_in[s]),
         .line_out   (line_out[s]),
+        .power      (power[s]),
+        .threshold_r(threshold_r[s]),
+        .x_early    (x_early[s]),
+        .x_late     (x_late[s]),
+        .tap0       (tap0[s]),
+        .excess     (excess[s]),
+        .tap0_term_i(tap0_term_i[s]),
+        .tap0_term_q(tap0_term_q[s]),
         .out_data   (stage_data[s+1]),
         .out_side   (stage_side[s+1]),
         .skipped    (skipped[s])
     );
   end
+
+  // SHARED EXCESS
+  hdp_cfr_excess #(
+      .TERM_W(TERM_W)
+  ) u_excess (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .power      (power),
+      .threshold  (threshold_r),
+      .x_early    (x_early),
+      .x_late     (x_late),
+      .tap0       (tap0),
+      .excess     (excess),
+      .tap0_term_i(tap0_term_i),
+      .tap0_term_q(tap0_term_q)
+  );
 
   // SHARED DELAY LINE
   hdp_cfr_delay #(

@@ -16,6 +16,7 @@ module hdp_cfr_pulse_gen
     output logic        [CFR_TAP_W-1:0] read_tap,
     input  hdp_iq_t                     read_data,
     output logic                        busy,
+    output logic                        busy_next,    // busy in the next cycle
     output logic signed [   TERM_W-1:0] term_i,       // term for the output sum
     output logic signed [   TERM_W-1:0] term_q
 );
@@ -31,6 +32,7 @@ module hdp_cfr_pulse_gen
   logic signed [TERM_W-1:0] own_q;
 
   assign busy = count != '0;
+  assign busy_next = start || count > COUNT_W'(1);
 
   // CONTROL
   always_ff @(posedge clk) begin

@@ -2,64 +2,61 @@
 module hdp_cfr_stage
   import hdp_pkg::*;
 #(
-    parameter int unsigned LINE_DELAY = 35
+    parameter int unsigned LINE_DELAY = 36,
+    parameter int unsigned TERM_W = 19
 ) (
-    input  logic                      clk,
-    input  logic                      rst_n,
-    input  logic      [ SAMPLE_W-1:0] threshold,    // amplitude, 2^15 and above disables
-    input  logic      [CFR_WIN_W-1:0] window,
-    input  logic                      pulse_write,
-    input  logic      [CFR_TAP_W-1:0] pulse_tap,
-    input  hdp_iq_t                   pulse_data,
-    input  hdp_iq_t                   in_data,
-    input  hdp_side_t                 in_side,
-    output hdp_iq_t                   line_in,      // main path into the shared delay line
-    input  hdp_iq_t                   line_out,     // line_in of LINE_DELAY cycles before
-    output hdp_iq_t                   out_data,
-    output hdp_side_t                 out_side,
-    output logic                      skipped       // a peak found no free generator
+    input  logic                         clk,
+    input  logic                         rst_n,
+    input  logic        [  SAMPLE_W-1:0] threshold,    // amplitude, 2^15 and above disables
+    input  logic        [ CFR_WIN_W-1:0] window,
+    input  logic                         pulse_write,
+    input  logic        [ CFR_TAP_W-1:0] pulse_tap,
+    input  hdp_iq_t                      pulse_data,
+    input  hdp_iq_t                      in_data,
+    input  hdp_side_t                    in_side,
+    output hdp_iq_t                      line_in,      // main path into the shared delay line
+    input  hdp_iq_t                      line_out,     // line_in of LINE_DELAY cycles before
+    output logic        [2*SAMPLE_W-1:0] power,        // to the shared excess, cycle 2
+    output logic        [  SAMPLE_W-2:0] threshold_r,
+    output hdp_iq_t                      x_early,      // cycle 6
+    output hdp_iq_t                      x_late,       // cycle 7
+    output hdp_iq_t                      tap0,
+    input  hdp_iq_t                      excess,       // from the shared excess, cycle 9
+    input  logic signed [    TERM_W-1:0] tap0_term_i,  // cycle 11
+    input  logic signed [    TERM_W-1:0] tap0_term_q,
+    output hdp_iq_t                      out_data,
+    output hdp_side_t                    out_side,
+    output logic                         skipped       // a peak found no free generator
 );
 
   localparam int unsigned POWER_W = 2 * SAMPLE_W;
-  localparam int unsigned TERM_W = SAMPLE_W + 3;
   localparam int unsigned SUM_W = SAMPLE_W + 6;
-  localparam int unsigned EXCESS_AT = 7;  // cycle of the excess product
-  localparam int unsigned SUM_AT = LAT_CFR_STAGE - 2;
-  localparam int unsigned GAIN_FRAC = SAMPLE_FRAC;
-  localparam int unsigned EXCESS_W = 2 * SAMPLE_W + 1;
-  localparam logic signed [EXCESS_W-1:0] HALF = EXCESS_W'(1) <<< (GAIN_FRAC - 1);
+  localparam int unsigned LATE_AT = 7;  // last cycle of the main path kept in flops
+  localparam int unsigned SUM_AT = LAT_CFR_STAGE - 1;
   localparam logic signed [SUM_W-1:0] SAMPLE_MAX = SUM_W'((1 << (SAMPLE_W - 1)) - 1);
   localparam logic signed [SUM_W-1:0] SAMPLE_MIN = -SUM_W'(1 << (SAMPLE_W - 1));
 
   logic enable;
   logic [POWER_W-1:0] threshold_sq;
-  logic [SAMPLE_W-2:0] threshold_r;
   logic [CFR_WIN_W-1:0] window_r;
   hdp_iq_t clean;
-  hdp_iq_t x_line[1:EXCESS_AT];
+  hdp_iq_t x_line[1:LATE_AT];
   hdp_side_t side_line[1:LAT_CFR_STAGE];
-  logic [POWER_W-1:0] power;
-  logic peak;
-  logic [SAMPLE_W-1:0] gain;
-  hdp_iq_t excess[3];  // excess at cycles 8, 9 and 10
-  hdp_iq_t tap0;
+  logic peak;  // decision for the sample at cycle 10
+  logic peak_aligned;  // the same decision at cycle 11, when its excess terms are ready
+  hdp_iq_t excess_line[1:2];  // excess at cycles 10 and 11
   hdp_iq_t tap1;
   hdp_iq_t tap2;
-  logic signed [TERM_W-1:0] tap0_i;
-  logic signed [TERM_W-1:0] tap0_q;
-  logic signed [TERM_W-1:0] tap0_term_i;
-  logic signed [TERM_W-1:0] tap0_term_q;
   logic [CFR_GENERATORS-1:0] busy;
+  logic [CFR_GENERATORS-1:0] busy_next;
   logic [CFR_GENERATORS-1:0] start;
   logic [CFR_GENERATORS-1:0][CFR_TAP_W-1:0] read_tap;
   hdp_iq_t [CFR_GENERATORS-1:0] read_data;
   logic signed [TERM_W-1:0] term_i[CFR_GENERATORS];
   logic signed [TERM_W-1:0] term_q[CFR_GENERATORS];
-  logic signed [SUM_W-1:0] sum_i;
-  logic signed [SUM_W-1:0] sum_q;
 
-  if (LINE_DELAY != SUM_AT - EXCESS_AT) begin : g_line_check
-    $error("hdp_cfr_stage: LINE_DELAY must be %0d", SUM_AT - EXCESS_AT);
+  if (LINE_DELAY != SUM_AT - LATE_AT) begin : g_line_check
+    $error("hdp_cfr_stage: LINE_DELAY must be %0d", SUM_AT - LATE_AT);
   end
 
   // SETTINGS
@@ -87,12 +84,14 @@ module hdp_cfr_stage
 
   always_ff @(posedge clk) begin
     x_line[1] <= clean;
-    for (int k = 2; k <= EXCESS_AT; k++) begin
+    for (int k = 2; k <= LATE_AT; k++) begin
       x_line[k] <= x_line[k-1];
     end
   end
 
-  assign line_in = x_line[EXCESS_AT];
+  assign x_early = x_line[LATE_AT-1];
+  assign x_late  = x_line[LATE_AT];
+  assign line_in = x_line[LATE_AT];
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -107,7 +106,7 @@ module hdp_cfr_stage
     end
   end
 
-  // DETECTION AND EXCESS
+  // DETECTION
   hdp_cfr_peak u_peak (
       .clk         (clk),
       .rst_n       (rst_n),
@@ -120,22 +119,17 @@ module hdp_cfr_stage
       .peak        (peak)
   );
 
-  hdp_cfr_rsqrt u_rsqrt (
-      .clk      (clk),
-      .power    (power),
-      .threshold(threshold_r),
-      .gain     (gain)
-  );
+  // EXCESS
+  // The shared excess path answers one cycle later than a stage of its own would, so the
+  // decision and the excess wait one cycle here and the output sum takes one cycle less.
+  always_ff @(posedge clk) begin
+    if (!rst_n) peak_aligned <= 1'b0;
+    else peak_aligned <= peak;
+  end
 
   always_ff @(posedge clk) begin
-    excess[0].i <= SAMPLE_W'((EXCESS_W'(x_line[EXCESS_AT].i) * $signed(
-        {1'b0, gain}
-    ) + HALF) >>> GAIN_FRAC);
-    excess[0].q <= SAMPLE_W'((EXCESS_W'(x_line[EXCESS_AT].q) * $signed(
-        {1'b0, gain}
-    ) + HALF) >>> GAIN_FRAC);
-    excess[1] <= excess[0];
-    excess[2] <= excess[1];
+    excess_line[1] <= excess;
+    excess_line[2] <= excess_line[1];
   end
 
   // PULSE STORE
@@ -153,35 +147,21 @@ module hdp_cfr_stage
       .tap2      (tap2)
   );
 
-  // TAP 0 FOR EVERY SAMPLE
-  hdp_cfr_cmul #(
-      .TERM_W(TERM_W)
-  ) u_tap0 (
-      .clk   (clk),
-      .excess(excess[0]),
-      .tap   (tap0),
-      .term_i(tap0_i),
-      .term_q(tap0_q)
-  );
-
-  always_ff @(posedge clk) begin
-    tap0_term_i <= tap0_i;
-    tap0_term_q <= tap0_q;
-  end
-
   // ALLOCATION
   always_comb begin
     logic taken;
     taken = 1'b0;
     for (int g = 0; g < CFR_GENERATORS; g++) begin
-      start[g] = peak && !busy[g] && !taken;
+      start[g] = peak_aligned && !busy[g] && !taken;
       if (!busy[g]) taken = 1'b1;
     end
   end
 
+  // The skip is decided from the decision before its alignment and the generators one cycle
+  // ahead, which keeps the skipped count on the cycle that the unit note gives.
   always_ff @(posedge clk) begin
     if (!rst_n) skipped <= 1'b0;
-    else skipped <= peak && (&busy);
+    else skipped <= peak && (&busy_next);
   end
 
   // GENERATORS
@@ -192,8 +172,8 @@ module hdp_cfr_stage
         .clk        (clk),
         .rst_n      (rst_n),
         .start      (start[g]),
-        .excess     (excess[2]),
-        .next_excess(excess[1]),
+        .excess     (excess_line[2]),
+        .next_excess(excess_line[1]),
         .tap0_term_i(tap0_term_i),
         .tap0_term_q(tap0_term_q),
         .tap1       (tap1),
@@ -201,12 +181,19 @@ module hdp_cfr_stage
         .read_tap   (read_tap[g]),
         .read_data  (read_data[g]),
         .busy       (busy[g]),
+        .busy_next  (busy_next[g]),
         .term_i     (term_i[g]),
         .term_q     (term_q[g])
     );
   end
 
   // OUTPUT SUM AND SATURATION
+  function automatic logic signed [SAMPLE_W-1:0] saturate(input logic signed [SUM_W-1:0] value);
+    if (value > SAMPLE_MAX) return SAMPLE_W'(SAMPLE_MAX);
+    if (value < SAMPLE_MIN) return SAMPLE_W'(SAMPLE_MIN);
+    return value[SAMPLE_W-1:0];
+  endfunction
+
   always_ff @(posedge clk) begin
     logic signed [SUM_W-1:0] acc_i;
     logic signed [SUM_W-1:0] acc_q;
@@ -216,22 +203,11 @@ module hdp_cfr_stage
       acc_i = acc_i - SUM_W'(term_i[g]);
       acc_q = acc_q - SUM_W'(term_q[g]);
     end
-    sum_i <= acc_i;
-    sum_q <= acc_q;
-  end
-
-  function automatic logic signed [SAMPLE_W-1:0] saturate(input logic signed [SUM_W-1:0] value);
-    if (value > SAMPLE_MAX) return SAMPLE_W'(SAMPLE_MAX);
-    if (value < SAMPLE_MIN) return SAMPLE_W'(SAMPLE_MIN);
-    return value[SAMPLE_W-1:0];
-  endfunction
-
-  always_ff @(posedge clk) begin
     if (!rst_n) begin
       out_data <= '0;
     end else if (side_line[LAT_CFR_STAGE-1].valid) begin
-      out_data.i <= saturate(sum_i);
-      out_data.q <= saturate(sum_q);
+      out_data.i <= saturate(acc_i);
+      out_data.q <= saturate(acc_q);
     end else begin
       out_data <= '0;
     end

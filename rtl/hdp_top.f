@@ -47,10 +47,12 @@ rtl/hdp_align_search.sv
 rtl/hdp_align_peak.sv
 rtl/hdp_align_farrow.sv
 rtl/hdp_align_stream.sv
+rtl/hdp_cfr_normalize.sv
 rtl/hdp_cfr_rsqrt.sv
 rtl/hdp_cfr_cmul.sv
 rtl/hdp_cfr_pulse_store.sv
 rtl/hdp_cfr_pulse_gen.sv
+rtl/hdp_cfr_excess.sv
 rtl/hdp_cfr_stage.sv
 rtl/hdp_cfr_regfile.sv
 rtl/hdp_cfr_delay.sv

@@ -13,6 +13,7 @@ module hdp_cfr_chk
     input logic      [CFR_STAGES-1:0][CFR_GENERATORS-1:0]                busy,
     input logic      [CFR_STAGES-1:0][CFR_GENERATORS-1:0]                start,
     input logic      [CFR_STAGES-1:0]                                    skipped,
+    input logic      [CFR_STAGES-1:0]                                    request,
     input hdp_iq_t   [CFR_STAGES-1:0]                                    line_in,
     input hdp_iq_t   [CFR_STAGES-1:0]                                    line_out,
     input logic      [CFR_STAGES-1:0]                                    pulse_write,
@@ -94,6 +95,14 @@ module hdp_cfr_chk
   assert property (@(posedge clk) disable iff (!rst_n || !armed)
                    int'(age) >= LINE_DELAY |-> line_out == line_expected[LINE_DELAY-1]);
 
+  // SHARED EXCESS
+  // The slot schedule serves a request at most one cycle late only if no stage requests in two
+  // adjacent cycles.
+  for (genvar s = 0; s < CFR_STAGES; s++) begin : g_request
+    a_request_spacing :
+    assert property (@(posedge clk) disable iff (!rst_n || !armed) request[s] |=> !request[s]);
+  end
+
   // GENERATORS
   for (genvar s = 0; s < CFR_STAGES; s++) begin : g_stage
     a_start_onehot :
@@ -109,12 +118,10 @@ module hdp_cfr_chk
     assert property (@(posedge clk) disable iff (!rst_n || !armed) peak[s] && busy[s] != '1 |-> start[s] != '0);
 
     a_skip_when_full :
-    assert property (@(posedge clk) disable iff (!rst_n || !armed) peak[s] && busy[s] == '1 |=> skipped[s]);
+    assert property (@(posedge clk) disable iff (!rst_n || !armed) peak[s] && busy[s] == '1 |-> skipped[s]);
 
     a_skip_only_when_full :
-    assert property (@(posedge clk) disable iff (!rst_n || !armed) skipped[s] |-> $past(
-        peak[s] && busy[s] == '1
-    ));
+    assert property (@(posedge clk) disable iff (!rst_n || !armed) skipped[s] |-> peak[s] && busy[s] == '1);
 
     a_busy_count :
     assert property (@(posedge clk) disable iff (!rst_n || !armed) $countones(
@@ -173,10 +180,11 @@ bind hdp_cfr hdp_cfr_chk #(
     .in_side      (in.side),
     .out_side     (out.side),
     .skipped_count(skipped_count),
-    .peak         ({g_stage[1].u_stage.peak, g_stage[0].u_stage.peak}),
+    .peak         ({g_stage[1].u_stage.peak_aligned, g_stage[0].u_stage.peak_aligned}),
     .busy         ({g_stage[1].u_stage.busy, g_stage[0].u_stage.busy}),
     .start        ({g_stage[1].u_stage.start, g_stage[0].u_stage.start}),
     .skipped      (skipped),
+    .request      (u_excess.request),
     .line_in      (line_in),
     .line_out     (line_out),
     .pulse_write  ({g_stage[1].u_stage.pulse_write, g_stage[0].u_stage.pulse_write}),

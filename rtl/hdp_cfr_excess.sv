@@ -1,0 +1,196 @@
+// Excess of a possible peak for both stages of one CFR, on one reciprocal square root.
+module hdp_cfr_excess
+  import hdp_pkg::*;
+#(
+    parameter int unsigned TERM_W = 19
+) (
+    input  logic                                         clk,
+    input  logic                                         rst_n,
+    input  logic        [CFR_STAGES-1:0][2*SAMPLE_W-1:0] power,        // sample at cycle 2
+    input  logic        [CFR_STAGES-1:0][  SAMPLE_W-2:0] threshold,
+    input  hdp_iq_t     [CFR_STAGES-1:0]                 x_early,      // sample at cycle 6
+    input  hdp_iq_t     [CFR_STAGES-1:0]                 x_late,       // sample at cycle 7
+    input  hdp_iq_t     [CFR_STAGES-1:0]                 tap0,
+    output hdp_iq_t     [CFR_STAGES-1:0]                 excess,       // sample at cycle 9
+    output logic signed [CFR_STAGES-1:0][    TERM_W-1:0] tap0_term_i,  // sample at cycle 11
+    output logic signed [CFR_STAGES-1:0][    TERM_W-1:0] tap0_term_q
+);
+
+  localparam int unsigned GAIN_FRAC = SAMPLE_FRAC;
+  localparam int unsigned EXCESS_W = 2 * SAMPLE_W + 1;
+  localparam logic signed [EXCESS_W-1:0] HALF = EXCESS_W'(1) <<< (GAIN_FRAC - 1);
+  localparam int unsigned GAIN_AT = 4;  // cycles from the slot to the gain
+  localparam int unsigned EXCESS_AT = GAIN_AT + 1;
+  localparam int unsigned TERM_AT = EXCESS_AT + 2;
+  localparam int unsigned POWER_W = 2 * SAMPLE_W;
+  localparam int unsigned SHIFT_W = 4;
+  localparam int unsigned INDEX_W = 8;
+  localparam int unsigned MANT_W = 18;
+
+  typedef struct packed {
+    logic stage;
+    logic waited;  // served one cycle after its request
+  } slot_t;
+
+  logic [CFR_STAGES-1:0][SHIFT_W-1:0] fresh_shift;  // sample at cycle 2
+  logic [CFR_STAGES-1:0][INDEX_W-1:0] fresh_index;
+  logic [CFR_STAGES-1:0][MANT_W-1:0] fresh_mant;
+  logic [CFR_STAGES-1:0][SHIFT_W-1:0] held_shift;  // sample at cycle 3
+  logic [CFR_STAGES-1:0][INDEX_W-1:0] held_index;
+  logic [CFR_STAGES-1:0][MANT_W-1:0] held_mant;
+  logic [CFR_STAGES-1:0][POWER_W-1:0] power_1;  // p of the sample at cycle 3
+  logic [CFR_STAGES-1:0] rising;  // that p is above the one before
+  logic [CFR_STAGES-1:0] request;  // sample at cycle 3 may be a peak
+  logic owner;  // stage that owns the next slot
+  logic [SHIFT_W-1:0] slot_shift;
+  logic [INDEX_W-1:0] slot_index;
+  logic [MANT_W-1:0] slot_mant;
+  logic [SAMPLE_W-2:0] slot_threshold;
+  slot_t slot_line[0:TERM_AT];
+  logic [SAMPLE_W-1:0] gain;
+  hdp_iq_t x_r;
+  hdp_iq_t tap0_r;
+  hdp_iq_t excess_r;
+  logic signed [TERM_W-1:0] term_i;
+  logic signed [TERM_W-1:0] term_q;
+  logic signed [TERM_W-1:0] term_i_r;
+  logic signed [TERM_W-1:0] term_q_r;
+
+  if (CFR_STAGES != 2) begin : g_stage_check
+    $error("hdp_cfr_excess: slots are laid out for two stages");
+  end
+
+  // NORMALIZE AND REQUEST
+  // Only a sample above the one before and not below the one after can be a peak, whatever the
+  // window, so two requests of one stage are never in adjacent cycles.
+  for (genvar s = 0; s < CFR_STAGES; s++) begin : g_front
+    hdp_cfr_normalize u_normalize (
+        .power(power[s]),
+        .shift(fresh_shift[s]),
+        .index(fresh_index[s]),
+        .mant (fresh_mant[s])
+    );
+
+    always_ff @(posedge clk) begin
+      held_shift[s] <= fresh_shift[s];
+      held_index[s] <= fresh_index[s];
+      held_mant[s]  <= fresh_mant[s];
+    end
+
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        power_1[s] <= '0;
+        rising[s]  <= 1'b0;
+      end else begin
+        power_1[s] <= power[s];
+        rising[s]  <= power[s] > power_1[s];
+      end
+    end
+
+    assign request[s] = rising[s] && power_1[s] >= power[s];
+  end
+
+  // SLOTS
+  // The stages take the slots in turn. A request that misses its slot is served in the next
+  // one from the held values, and the sample after it needs no slot.
+  always_ff @(posedge clk) begin
+    if (!rst_n) owner <= 1'b0;
+    else owner <= !owner;
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) slot_line[0] <= '0;
+    else slot_line[0] <= '{stage: owner, waited: request[owner]};
+  end
+
+  always_ff @(posedge clk) begin
+    slot_threshold <= threshold[owner];
+    if (request[owner]) begin
+      slot_shift <= held_shift[owner];
+      slot_index <= held_index[owner];
+      slot_mant  <= held_mant[owner];
+    end else begin
+      slot_shift <= fresh_shift[owner];
+      slot_index <= fresh_index[owner];
+      slot_mant  <= fresh_mant[owner];
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int k = 1; k <= TERM_AT; k++) begin
+      if (!rst_n) slot_line[k] <= '0;
+      else slot_line[k] <= slot_line[k-1];
+    end
+  end
+
+  // GAIN
+  hdp_cfr_rsqrt u_rsqrt (
+      .clk      (clk),
+      .shift    (slot_shift),
+      .index    (slot_index),
+      .mant     (slot_mant),
+      .threshold(slot_threshold),
+      .gain     (gain)
+  );
+
+  // EXCESS
+  // The sample and the tap are picked a cycle ahead so that no select sits in front of a
+  // multiplier.
+  always_ff @(posedge clk) begin
+    x_r <= slot_line[GAIN_AT-1].waited ? x_late[slot_line[GAIN_AT-1].stage] :
+        x_early[slot_line[GAIN_AT-1].stage];
+    tap0_r <= tap0[slot_line[GAIN_AT].stage];
+  end
+
+  always_ff @(posedge clk) begin
+    excess_r.i <= SAMPLE_W'((EXCESS_W'(x_r.i) * $signed({1'b0, gain}) + HALF) >>> GAIN_FRAC);
+    excess_r.q <= SAMPLE_W'((EXCESS_W'(x_r.q) * $signed({1'b0, gain}) + HALF) >>> GAIN_FRAC);
+  end
+
+  // TAP 0 TERM
+  hdp_cfr_cmul #(
+      .TERM_W(TERM_W)
+  ) u_tap0 (
+      .clk   (clk),
+      .excess(excess_r),
+      .tap   (tap0_r),
+      .term_i(term_i),
+      .term_q(term_q)
+  );
+
+  always_ff @(posedge clk) begin
+    term_i_r <= term_i;
+    term_q_r <= term_q;
+  end
+
+  // ALIGNMENT
+  // A request served in its own cycle is held for one cycle, so that every stage sees its
+  // results at the same cycle of the sample whichever slot served it.
+  for (genvar s = 0; s < CFR_STAGES; s++) begin : g_stage
+    logic excess_mine;
+    logic excess_direct;
+    logic term_mine;
+    logic term_direct;
+    hdp_iq_t excess_hold;
+    logic signed [TERM_W-1:0] term_i_hold;
+    logic signed [TERM_W-1:0] term_q_hold;
+
+    assign excess_mine = slot_line[EXCESS_AT].stage == 1'(s);
+    assign excess_direct = excess_mine && slot_line[EXCESS_AT].waited;
+    assign term_mine = slot_line[TERM_AT].stage == 1'(s);
+    assign term_direct = term_mine && slot_line[TERM_AT].waited;
+
+    always_ff @(posedge clk) begin
+      if (excess_mine && !slot_line[EXCESS_AT].waited) excess_hold <= excess_r;
+      if (term_mine && !slot_line[TERM_AT].waited) begin
+        term_i_hold <= term_i_r;
+        term_q_hold <= term_q_r;
+      end
+    end
+
+    assign excess[s] = excess_direct ? excess_r : excess_hold;
+    assign tap0_term_i[s] = term_direct ? term_i_r : term_i_hold;
+    assign tap0_term_q[s] = term_direct ? term_q_r : term_q_hold;
+  end
+
+endmodule
