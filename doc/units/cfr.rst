@@ -209,7 +209,9 @@ Implementation
 --------------
 
 One stage is a fixed pipeline. The cycle numbers below count from the cycle in which
-the sample enters the stage.
+the sample enters the stage. The excess path of cycles 3 to 10 is shared by the two
+stages of the unit, as described below, and the table gives the cycles of a sample
+served in its own slot.
 
 .. list-table::
    :header-rows: 1
@@ -221,39 +223,156 @@ the sample enters the stage.
      - Gap cleaning, I^2 and Q^2
    * - 1
      - p, candidate test ``p > T*T``, comparison with the eight previous envelopes
-   * - 2 to 6
-     - Normalization, seed ROM and ``m * T``, the two Newton products, r, then g and K
+   * - 2
+     - Normalization, ``p(n) > p(n-1)``
+   * - 3
+     - Request test ``p(n) >= p(n+1)``, seed ROM and ``m * T`` in the slot
+   * - 4 to 6
+     - The two Newton products, r, then g and K
    * - 7
      - c
    * - 8 to 9
-     - Tap 0 product and its rounding, for every sample
+     - Tap 0 product and its rounding
    * - 9
      - Last window comparison (sample n+8 against n), peak decision
    * - 10
+     - Decision and tap 0 term held to line up with a sample served one slot late
+   * - 11
      - Allocation, tap 0 term into the generator, tap 1 product
-   * - 11 to 72
+   * - 12 to 73
      - Taps 1 to 62, one per cycle
-   * - 42 and 43
+   * - 43
      - Sum of x and the terms, saturation and gap zeroing into the output register
 
-Because the pulse must start 31 samples ahead of its peak, only 13 cycles remain from
-the arrival of a sample to its tap 0 term, and eight of them wait for the end of the
-window. The tap 0 product is therefore computed for every sample before the decision
-and used only when the sample turns out to be a peak. A free generator holds taps 1
-and 2 ready so that it can start its own products in the cycle of the decision. Each
-comparison of a new envelope with the eight before it serves both samples, as a strict
-test for the newer one and as the opposite test for the older one.
+Because the pulse must start 31 samples ahead of its peak, the tap 0 term of a peak
+must be in its generator 12 cycles after the peak enters, and eight of those cycles
+wait for the end of the window. The tap 0 product is therefore computed for every
+possible peak before the decision and used only when the sample turns out to be a
+peak. A free generator holds taps 1 and 2 ready so that it can start its own products
+in the cycle of the decision. Each comparison of a new envelope with the eight before
+it serves both samples, as a strict test for the newer one and as the opposite test
+for the older one.
 
 No select logic sits in front of a multiplier, because each multiply already fills most
 of a cycle at the slow corner. A gap clears the I^2 and Q^2 registers instead of
 zeroing the multiplier inputs. Each generator loads its multiplier operand one cycle
 ahead: the excess of the next sample while it is free, and the excess of its own peak
-while it is busy. In the one-channel layout of hdp_top at the slow corner, taken to
-global routing, the worst CFR path (a generator's tap product) has about 0.44 ns of
-slack.
+while it is busy.
 
-We keep the pulse store as flops (2,016 bits per stage) because every generator reads
-its own tap each cycle.
+Shared excess path
+~~~~~~~~~~~~~~~~~~
+
+The reciprocal square root, the excess product and the tap 0 product
+(``hdp_cfr_excess``) serve both stages. Only a sample with ``p(n) > p(n-1)`` and
+``p(n) >= p(n+1)`` can be a peak for any window, and such a sample is never followed by
+another one, so each stage raises a request at most every other cycle. The stages own
+alternate cycles (slots). A request made in the slot of the other stage is served in
+the next cycle from the normalized envelope that its stage holds, and the sample after
+it needs no slot. Every result of a request served in its own slot is held for one
+cycle, so the results reach the stage at the same cycle of the sample whichever slot
+served it. A sample that is not a request may get any value, which is never used.
+
+This costs one cycle, which the output takes back by forming the sum and the
+saturation in a single cycle (43). The peak decision is held one cycle to meet its
+tap 0 term, and the skipped flag is formed from the decision before that hold and from
+the generators' state of the next cycle, so the skipped count keeps its timing.
+
+Register files
+~~~~~~~~~~~~~~
+
+The pulse store and most of the delay matching sit in 64 x 64 register-file macros
+with one write port and one registered read port (``hdp_cfr_regfile``).
+
+Each stage keeps its taps in two macros, one for generators 0 and 1 and one for
+generators 2 and 3. A word holds taps 2w and 2w+1, so a generator needs one read every
+other cycle, and the two generators of a pair own the read port in alternate cycles.
+A generator keeps the word it read, and takes an even tap straight from the macro
+output when the word arrives in the cycle the tap is needed. Four generators thus get
+four taps per cycle from two read ports. A free generator reads the word of taps 4 and
+5 in each of its slots, so that it is ready for a start in either phase, and taps 0 to
+3 are also kept in flops because they are needed before the first read returns. A tap
+write goes to both macros of the stage, with the write mask selecting the half word,
+and reaches every generator at most three cycles later.
+
+The main path of both stages, from cycle 7 to the output sum, is a 36-sample circular
+buffer in one macro, whose 64-bit word holds a sample of each stage. The read address
+trails the write pointer by 35 because the read is registered. Cycles 1 to 7 and the
+sideband, which is reset, stay in flops.
+
+Area
+~~~~
+
+The figures below are cell areas of one unit (two stages) from a one-channel synthesis
+at the slow corner with the parts kept as modules (``make synth-units
+SYNTH_CHANNELS=1`` with the unit's modules added to ``SYNTH_UNITS``). A macro counts
+its own area, 229.3 um² for a 64 x 64 register file, without the 2 um halo that
+placement keeps around it (395.5 um² with the halo). The flop versions of the pulse
+store and of the delay line, and one excess path per stage, were measured the same way
+and are given for comparison.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 46 18 18 18
+
+   * - Part
+     - Flops, excess path per stage (um²)
+     - Now (um²)
+     - Macros now
+   * - Peak detection and window
+     - 408
+     - 409
+     - 0
+   * - Reciprocal square root (normalization, seed ROM, Newton step)
+     - 644
+     - 334
+     - 0
+   * - Tap 0 product
+     - 510
+     - 252
+     - 0
+   * - Excess product, slots and alignment
+     - in the last row
+     - 297
+     - 0
+   * - Pulse store
+     - 2,613
+     - 1,343
+     - 4
+   * - Eight generators
+     - 2,422
+     - 2,402
+     - 0
+   * - Delay matching (main path and sideband)
+     - 887
+     - 466
+     - 1
+   * - Allocation, output sum, settings, skipped count
+     - 540
+     - 266
+     - 0
+   * - Total
+     - 8,025
+     - 5,768
+     - 5
+
+With the halo the five macros take 1,978 um² instead of 1,147 um², so the unit
+occupies about 6,600 um² before routing.
+
+We also looked at sharing more widely and found little else to take:
+
+- Sharing the excess path across channels does not fit its rate. With a half-window
+  of 1 a stage can have a possible peak every other sample, so the eight stages of
+  four channels can ask for four results per cycle.
+- The generators must each form a term per cycle while busy, and the peak detector
+  compares every new envelope with the eight before it, so neither can be
+  time-shared.
+- One macro per generator instead of one per pair needs eight macros per unit
+  (1,835 um², 3,164 um² with the halo) against 2,613 um² for the flop stores, so it
+  gains nothing once the halo is counted.
+
+In the one-channel layout of hdp_top at the slow corner, taken to global routing before
+these changes, the worst CFR path (a generator's tap product) had about 0.44 ns of
+slack. The layout has not been run since.
 
 Verification
 ------------
@@ -263,6 +382,11 @@ note and compares every output sample, the sideband and the skipped count. It co
 isolated and clustered peaks (more than four within 63 samples), peaks at the window
 edges, equal neighbours, gaps, disabled stages, full-scale inputs, random traffic and
 reset in the middle of traffic.
+
+The bound checker compares the shared delay line with a shift register, and every tap
+that a busy generator reads with a shadow copy of the pulse from three cycles after
+the last write. It also checks that no stage requests the shared excess path in two
+adjacent cycles.
 
 The crest-factor test uses 16,384 samples of a multicarrier signal: 12 carriers of
 16-QAM, each at 1/72 of the sample rate with raised-cosine roll-off 0.1, spaced by
