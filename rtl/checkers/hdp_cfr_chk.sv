@@ -1,23 +1,42 @@
 // Assertions on the crest-factor reduction, bound into every hdp_cfr.
 module hdp_cfr_chk
   import hdp_pkg::*;
-(
-    input logic                                           clk,
-    input logic                                           rst_n,
-    input hdp_side_t                                      in_side,
-    input hdp_side_t                                      out_side,
-    input logic      [          31:0]                     skipped_count,
-    input logic      [CFR_STAGES-1:0]                     peak,
-    input logic      [CFR_STAGES-1:0][CFR_GENERATORS-1:0] busy,
-    input logic      [CFR_STAGES-1:0][CFR_GENERATORS-1:0] start,
-    input logic      [CFR_STAGES-1:0]                     skipped
+#(
+    parameter int unsigned LINE_DELAY = 35
+) (
+    input logic                                                          clk,
+    input logic                                                          rst_n,
+    input hdp_side_t                                                     in_side,
+    input hdp_side_t                                                     out_side,
+    input logic      [          31:0]                                    skipped_count,
+    input logic      [CFR_STAGES-1:0]                                    peak,
+    input logic      [CFR_STAGES-1:0][CFR_GENERATORS-1:0]                busy,
+    input logic      [CFR_STAGES-1:0][CFR_GENERATORS-1:0]                start,
+    input logic      [CFR_STAGES-1:0]                                    skipped,
+    input logic      [CFR_STAGES-1:0]                                    request,
+    input hdp_iq_t   [CFR_STAGES-1:0]                                    line_in,
+    input hdp_iq_t   [CFR_STAGES-1:0]                                    line_out,
+    input logic      [CFR_STAGES-1:0]                                    pulse_write,
+    input logic      [ CFR_TAP_W-1:0]                                    pulse_tap,
+    input hdp_iq_t                                                       pulse_data,
+    input logic      [CFR_STAGES-1:0][CFR_GENERATORS-1:0][CFR_TAP_W-1:0] read_tap,
+    input hdp_iq_t   [CFR_STAGES-1:0][CFR_GENERATORS-1:0]                read_data
 );
 
   localparam int unsigned AGE_W = 8;
+  localparam int unsigned QUIET_W = 3;
+  localparam int unsigned QUIET_MIN = 3;  // cycles from a tap write until every read sees it
+  localparam int unsigned CENTRE = CFR_TAPS / 2;
+  localparam int unsigned FIRST_RAM_TAP = 3;
+  localparam hdp_iq_t UNIT = '{q: '0, i: SAMPLE_W'(1) << (SAMPLE_FRAC - 1)};
 
   logic [AGE_W-1:0] age;  // cycles since reset, saturating at LAT_CFR
   logic armed;  // a reset has been seen
   hdp_side_t expected[LAT_CFR];
+  hdp_iq_t [CFR_STAGES-1:0] line_expected[LINE_DELAY];
+  hdp_iq_t taps[CFR_STAGES][CFR_TAPS];
+  logic [CFR_STAGES-1:0] identity;
+  logic [QUIET_W-1:0] quiet[CFR_STAGES];  // cycles since the last tap write, saturating
 
   // The checker is never synthesized, so it alone may start from an initial value.
   // Nothing before the first reset is checked.
@@ -39,6 +58,30 @@ module hdp_cfr_chk
     end
   end
 
+  always_ff @(posedge clk) begin
+    line_expected[0] <= line_in;
+    for (int k = 1; k < LINE_DELAY; k++) begin
+      line_expected[k] <= line_expected[k-1];
+    end
+  end
+
+  // PULSE SHADOW
+  always_ff @(posedge clk) begin
+    for (int s = 0; s < CFR_STAGES; s++) begin
+      if (pulse_write[s] && int'(pulse_tap) < CFR_TAPS) taps[s][pulse_tap] <= pulse_data;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int s = 0; s < CFR_STAGES; s++) begin
+      if (!rst_n) identity[s] <= 1'b1;
+      else if (pulse_write[s] && int'(pulse_tap) < CFR_TAPS) identity[s] <= 1'b0;
+      if (!rst_n) quiet[s] <= '1;
+      else if (pulse_write[s]) quiet[s] <= '0;
+      else if (quiet[s] != '1) quiet[s] <= quiet[s] + 1'b1;
+    end
+  end
+
   // LATENCY AND SIDEBAND
   a_side_delay :
   assert property (@(posedge clk) disable iff (!rst_n || !armed)
@@ -46,6 +89,19 @@ module hdp_cfr_chk
 
   a_side_after_reset :
   assert property (@(posedge clk) disable iff (!rst_n || !armed) int'(age) < LAT_CFR |-> out_side == '0);
+
+  // SHARED DELAY LINE
+  a_line_delay :
+  assert property (@(posedge clk) disable iff (!rst_n || !armed)
+                   int'(age) >= LINE_DELAY |-> line_out == line_expected[LINE_DELAY-1]);
+
+  // SHARED EXCESS
+  // The slot schedule serves a request at most one cycle late only if no stage requests in two
+  // adjacent cycles.
+  for (genvar s = 0; s < CFR_STAGES; s++) begin : g_request
+    a_request_spacing :
+    assert property (@(posedge clk) disable iff (!rst_n || !armed) request[s] |=> !request[s]);
+  end
 
   // GENERATORS
   for (genvar s = 0; s < CFR_STAGES; s++) begin : g_stage
@@ -62,12 +118,10 @@ module hdp_cfr_chk
     assert property (@(posedge clk) disable iff (!rst_n || !armed) peak[s] && busy[s] != '1 |-> start[s] != '0);
 
     a_skip_when_full :
-    assert property (@(posedge clk) disable iff (!rst_n || !armed) peak[s] && busy[s] == '1 |=> skipped[s]);
+    assert property (@(posedge clk) disable iff (!rst_n || !armed) peak[s] && busy[s] == '1 |-> skipped[s]);
 
     a_skip_only_when_full :
-    assert property (@(posedge clk) disable iff (!rst_n || !armed) skipped[s] |-> $past(
-        peak[s] && busy[s] == '1
-    ));
+    assert property (@(posedge clk) disable iff (!rst_n || !armed) skipped[s] |-> peak[s] && busy[s] == '1);
 
     a_busy_count :
     assert property (@(posedge clk) disable iff (!rst_n || !armed) $countones(
@@ -77,9 +131,25 @@ module hdp_cfr_chk
     ) <= CFR_GENERATORS);
 
     for (genvar g = 0; g < CFR_GENERATORS; g++) begin : g_gen
+      logic tap_checked;
+      hdp_iq_t tap_expected;
+
       a_pulse_length :
       assert property (@(posedge clk) disable iff (!rst_n || !armed)
                        start[s][g] |=> busy[s][g] [* CFR_TAPS - 1] ##1 !busy[s][g]);
+
+      // The register files deliver each tap from a read up to three cycles old.
+      assign tap_checked = busy[s][g] && int'(quiet[s]) >= QUIET_MIN &&
+          int'(read_tap[s][g]) >= FIRST_RAM_TAP && int'(read_tap[s][g]) < CFR_TAPS;
+      always_comb begin
+        if (!identity[s]) tap_expected = taps[s][read_tap[s][g]];
+        else if (int'(read_tap[s][g]) == CENTRE) tap_expected = UNIT;
+        else tap_expected = '0;
+      end
+
+      a_tap_read :
+      assert property (@(posedge clk) disable iff (!rst_n || !armed)
+                       tap_checked |-> read_data[s][g] == tap_expected);
     end
   end
 
@@ -102,14 +172,24 @@ module hdp_cfr_chk
 
 endmodule
 
-bind hdp_cfr hdp_cfr_chk u_cfr_chk (
+bind hdp_cfr hdp_cfr_chk #(
+    .LINE_DELAY(LINE_DELAY)
+) u_cfr_chk (
     .clk          (clk),
     .rst_n        (rst_n),
     .in_side      (in.side),
     .out_side     (out.side),
     .skipped_count(skipped_count),
-    .peak         ({g_stage[1].u_stage.peak, g_stage[0].u_stage.peak}),
+    .peak         ({g_stage[1].u_stage.peak_aligned, g_stage[0].u_stage.peak_aligned}),
     .busy         ({g_stage[1].u_stage.busy, g_stage[0].u_stage.busy}),
     .start        ({g_stage[1].u_stage.start, g_stage[0].u_stage.start}),
-    .skipped      (skipped)
+    .skipped      (skipped),
+    .request      (u_excess.request),
+    .line_in      (line_in),
+    .line_out     (line_out),
+    .pulse_write  ({g_stage[1].u_stage.pulse_write, g_stage[0].u_stage.pulse_write}),
+    .pulse_tap    (pulse_wr.tap),
+    .pulse_data   (pulse_wr.data),
+    .read_tap     ({g_stage[1].u_stage.read_tap, g_stage[0].u_stage.read_tap}),
+    .read_data    ({g_stage[1].u_stage.read_data, g_stage[0].u_stage.read_data})
 );
