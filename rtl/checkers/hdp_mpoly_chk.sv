@@ -106,17 +106,20 @@ module hdp_mpoly_chk
       (identity[1] || all_written[1]))
   else $error("polynomial bank left identity before every node was written");
 
-  logic past_bank_q;
-  logic past_in_use_q;  // identity flag of the bank read in the previous cycle
+  // The one-bank replica reads the bank it is loading, so only two banks keep the flag in use.
+  if (BANKS == 2) begin : g_flag_in_use
+    logic past_bank_q;
+    logic past_in_use_q;  // identity flag of the bank read in the previous cycle
 
-  always_ff @(posedge clk) begin
-    past_bank_q   <= read_bank;
-    past_in_use_q <= identity[read_bank];
+    always_ff @(posedge clk) begin
+      past_bank_q   <= read_bank;
+      past_in_use_q <= identity[read_bank];
+    end
+
+    identity_in_use_by_clear_only :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        !set_identity && !swap_tag |=> identity[past_bank_q] == past_in_use_q);
   end
-
-  identity_in_use_by_clear_only :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      !set_identity && !swap_tag |=> identity[past_bank_q] == past_in_use_q);
 
   // LATENCY AND SIDEBAND
   sideband_latency :
