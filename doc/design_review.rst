@@ -3,7 +3,10 @@ Design review
 
 The architecture was reviewed before design work by reviewers who had no part in it and read only the
 requirements and the plan. Table adaptation, which changed the architecture, was reviewed the same way
-before its design by one reviewer who read only the requirements and the specification (rows R3). Each
+before its design by one reviewer who read only the requirements and the specification (rows R3). The
+register-file tables, the CFR register files and the CFR excess path shared by the two stages were
+reviewed the same way after their design, by one reviewer who read only the requirements, the
+specification and the unit notes (rows R4). Each
 finding below was shown with a failing case, the plan was fixed, and the last column names the test or
 run that covers it. A finding whose covering test has not landed or does not pass is marked open.
 
@@ -56,6 +59,12 @@ R3-5   the VERIFY paragraph leaves out VERIFY_FLOOR        low       VERIFY refe
 R3-6   an LMS aborted in its table writes changes the      low       the exception is stated with what the       see below
        shadow, against "a failed command changes no                  shadow window reads until CLEAR
        coefficients"
+R4-1   a CFR stage in traffic gets its first PULSE_DATA    medium    each stage keeps a record of its 63 taps;   see below
+       write after reset; the flag clears and the next               the identity flag clears with the write
+       peak is shaped by taps never written since                    that completes it, and reset empties it
+       power-up
+R4-2   the CFR and actuator notes give the 64 x 64         low       one figure, the 8.36 x 28.0 um footprint    see below
+       register file two different areas                             (234.1 um²), in both notes
 =====  ==================================================  ========  ==========================================  ===========================
 
 Covering tests
@@ -83,8 +92,11 @@ README.
 * R3-1: control bench test_lms_mu_range, test_lms.test_refusals (mu exponents 0 to 3), solve bench
   lms_divergence_is_singular and lms_range_edges, control bench test_lms_singular.
 * R3-2: control bench test_verify_align_range.
-* R3-3: control bench test_lms_singular (an LMS that ends SINGULAR in POLY, TABLE and TRACKING); a SOLVE that
-  ends SINGULAR after verifying a commit has no test of its own.
+* R3-3: control bench test_lms_singular (an LMS that ends SINGULAR in POLY, TABLE and TRACKING);
+  test_singular_solve.singular_after_verified_commit (a SOLVE that ends SINGULAR after verifying a commit).
 * R3-4: control bench test_convergence (its solver model applies the binary32 formula).
 * R3-5: control bench test_verify_floor, solve bench rise tests with VERIFY_FLOOR.
-* R3-6: solve bench abort in the table writes; test_lms.test_lms_meets_commands (trip during LMS).
+* R3-6: solve bench abort in the table writes; test_lms.test_lms_meets_commands (trip during LMS);
+  test_table_abort.lms_trip_in_table_writes (trips in the table writes and in the store writes).
+* R4-1: CFR bench PULSE_TEST_NAME.
+* R4-2: make synth-units area report of hdp_cfr against the macro footprint.

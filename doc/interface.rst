@@ -209,8 +209,8 @@ shadow copy in the coefficient store.
   is partly written with its identity flag cleared.
 
 In both cases the shadow window reads the copy as it is, until CLEAR, which the channel in FAULT
-needs anyway. The nodes that an aborted job wrote stay recorded until reset or CLEAR, so the bank
-leaves identity once later writes have covered the rest.
+needs anyway. CLEAR also empties the record of written nodes, so no later job can complete a bank
+that an aborted job began.
 
 The shared engines (capture, alignment, solver) are granted round-robin among the channel slots that
 request them. Every command ends with exactly one completion record.
