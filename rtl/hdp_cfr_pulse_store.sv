@@ -1,4 +1,4 @@
-// Cancellation pulse taps of one CFR stage, read as a unit impulse until written.
+// Cancellation pulse taps of one CFR stage, read as a unit impulse until every tap is written.
 module hdp_cfr_pulse_store
   import hdp_pkg::*;
 (
@@ -23,9 +23,14 @@ module hdp_cfr_pulse_store
   localparam int unsigned ADDR_W = 6;
   localparam int unsigned WORD_W = 2 * TAP_BITS;  // taps 2w and 2w + 1
   localparam logic [ADDR_W-1:0] FIRST_WORD = ADDR_W'(2);  // taps 4 and 5
+  localparam int unsigned SETTLE = 3;  // cycles until a tap write reaches every generator
 
   hdp_iq_t fixed[FIXED_TAPS];
   logic identity;
+  logic [CFR_TAPS-1:0] written;  // taps written since reset
+  logic [CFR_TAPS-1:0] write_select;
+  logic complete;  // this write fills the record
+  logic [SETTLE-1:0] settling;
   logic write_ok;
   logic [ADDR_W-1:0] write_addr;
   logic [WORD_W-1:0] write_word;
@@ -52,9 +57,23 @@ module hdp_cfr_pulse_store
     if (write_ok && int'(write_tap) < FIXED_TAPS) fixed[write_tap[1:0]] <= write_data;
   end
 
+  // WRITTEN RECORD
+  // The flag clears SETTLE cycles after the write that completes the record, because until then
+  // a generator can still use the word it read before that write, and the old contents of the
+  // last tap were never written.
+  assign write_select = write_ok ? CFR_TAPS'(1) << write_tap : '0;
+  assign complete = identity && write_ok && &(written | write_select);
+
   always_ff @(posedge clk) begin
-    if (!rst_n) identity <= 1'b1;
-    else if (write_ok) identity <= 1'b0;
+    if (!rst_n) begin
+      written  <= '0;
+      settling <= '0;
+      identity <= 1'b1;
+    end else begin
+      written  <= written | write_select;
+      settling <= {settling[SETTLE-2:0], complete};
+      if (settling[SETTLE-1]) identity <= 1'b0;
+    end
   end
 
   // READ SLOTS

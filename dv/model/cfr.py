@@ -55,17 +55,39 @@ def excess_gain(p, threshold):
 
 @dataclass
 class CfrStageState:
-    """Pulse store with its identity flag; the detector and generators restart at every reset."""
+    """Pulse store with its record of written taps; the detector and generators restart at every reset.
+
+    The pulse reads as the unit impulse until every tap has been written since the last reset.
+    """
 
     taps: np.ndarray = field(default_factory=lambda: np.zeros((CFR_TAPS, 2), dtype=np.int64))
-    identity: bool = True
+    written: np.ndarray = field(default_factory=lambda: np.zeros(CFR_TAPS, dtype=bool))
+
+    @property
+    def identity(self):
+        return not self.written.all()
+
+    @identity.setter
+    def identity(self, value):
+        # Only a reset sets the flag, and it empties the record.
+        if not value:
+            raise ValueError("the pulse leaves identity only through tap writes")
+        self.reset()
+
+    def reset(self):
+        self.written[:] = False
+
+    def write_tap(self, tap, value):
+        if 0 <= tap < CFR_TAPS:
+            self.taps[tap] = value
+            self.written[tap] = True
 
     def write(self, taps):
-        self.taps = np.array(taps, dtype=np.int64).reshape(CFR_TAPS, 2)
-        self.identity = False
+        for tap, value in enumerate(np.array(taps, dtype=np.int64).reshape(CFR_TAPS, 2)):
+            self.write_tap(tap, value)
 
     def pulse(self):
-        return identity_pulse() if self.identity else self.taps
+        return identity_pulse() if self.identity else self.taps.copy()
 
 
 def cfr_stage(i, q, valid, threshold, window, pulse):

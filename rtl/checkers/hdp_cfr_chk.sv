@@ -20,7 +20,8 @@ module hdp_cfr_chk
     input logic      [ CFR_TAP_W-1:0]                                    pulse_tap,
     input hdp_iq_t                                                       pulse_data,
     input logic      [CFR_STAGES-1:0][CFR_GENERATORS-1:0][CFR_TAP_W-1:0] read_tap,
-    input hdp_iq_t   [CFR_STAGES-1:0][CFR_GENERATORS-1:0]                read_data
+    input hdp_iq_t   [CFR_STAGES-1:0][CFR_GENERATORS-1:0]                read_data,
+    input logic      [CFR_STAGES-1:0]                                    store_identity
 );
 
   localparam int unsigned AGE_W = 8;
@@ -35,6 +36,9 @@ module hdp_cfr_chk
   hdp_side_t expected[LAT_CFR];
   hdp_iq_t [CFR_STAGES-1:0] line_expected[LINE_DELAY];
   hdp_iq_t taps[CFR_STAGES][CFR_TAPS];
+  logic [CFR_TAPS-1:0] recorded[CFR_STAGES];  // taps written since reset
+  logic [CFR_TAPS-1:0] settled[CFR_STAGES][QUIET_MIN];  // the record of 1 to QUIET_MIN cycles ago
+  logic [CFR_STAGES-1:0] filled;  // a write to pulse_tap completes the record
   logic [CFR_STAGES-1:0] identity;
   logic [QUIET_W-1:0] quiet[CFR_STAGES];  // cycles since the last tap write, saturating
 
@@ -74,8 +78,27 @@ module hdp_cfr_chk
 
   always_ff @(posedge clk) begin
     for (int s = 0; s < CFR_STAGES; s++) begin
+      if (!rst_n) begin
+        recorded[s] <= '0;
+        for (int d = 0; d < QUIET_MIN; d++) settled[s][d] <= '0;
+      end else begin
+        if (pulse_write[s] && int'(pulse_tap) < CFR_TAPS) recorded[s][pulse_tap] <= 1'b1;
+        settled[s][0] <= recorded[s];
+        for (int d = 1; d < QUIET_MIN; d++) settled[s][d] <= settled[s][d-1];
+      end
+    end
+  end
+
+  always_comb begin
+    for (int s = 0; s < CFR_STAGES; s++) begin
+      filled[s] = (recorded[s] | (CFR_TAPS'(1) << pulse_tap)) == '1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int s = 0; s < CFR_STAGES; s++) begin
       if (!rst_n) identity[s] <= 1'b1;
-      else if (pulse_write[s] && int'(pulse_tap) < CFR_TAPS) identity[s] <= 1'b0;
+      else if (pulse_write[s] && int'(pulse_tap) < CFR_TAPS && filled[s]) identity[s] <= 1'b0;
       if (!rst_n) quiet[s] <= '1;
       else if (pulse_write[s]) quiet[s] <= '0;
       else if (quiet[s] != '1) quiet[s] <= quiet[s] + 1'b1;
@@ -132,6 +155,8 @@ module hdp_cfr_chk
 
     for (genvar g = 0; g < CFR_GENERATORS; g++) begin : g_gen
       logic tap_checked;
+      logic tap_live;  // read from the written pulse
+      logic tap_known;
       hdp_iq_t tap_expected;
 
       a_pulse_length :
@@ -150,7 +175,24 @@ module hdp_cfr_chk
       a_tap_read :
       assert property (@(posedge clk) disable iff (!rst_n || !armed)
                        tap_checked |-> read_data[s][g] == tap_expected);
+
+      // A tap whose only write is younger than the macro read path can still come out of the
+      // macro with the contents from before reset.
+      assign tap_live = busy[s][g] && !store_identity[s] && int'(read_tap[s][g]) < CFR_TAPS;
+
+      a_tap_written :
+      assert property (@(posedge clk) disable iff (!rst_n || !armed)
+                       tap_live |-> settled[s][QUIET_MIN-1][read_tap[s][g]]);
+
+      assign tap_known = !$isunknown(read_data[s][g]);
+
+      a_tap_known :
+      assert property (@(posedge clk) disable iff (!rst_n || !armed) tap_live |-> tap_known);
     end
+
+    a_identity_record :
+    assert property (@(posedge clk) disable iff (!rst_n || !armed)
+                     !store_identity[s] |-> recorded[s] == '1);
   end
 
   // SKIPPED COUNT
@@ -175,21 +217,22 @@ endmodule
 bind hdp_cfr hdp_cfr_chk #(
     .LINE_DELAY(LINE_DELAY)
 ) u_cfr_chk (
-    .clk          (clk),
-    .rst_n        (rst_n),
-    .in_side      (in.side),
-    .out_side     (out.side),
-    .skipped_count(skipped_count),
-    .peak         ({g_stage[1].u_stage.peak_aligned, g_stage[0].u_stage.peak_aligned}),
-    .busy         ({g_stage[1].u_stage.busy, g_stage[0].u_stage.busy}),
-    .start        ({g_stage[1].u_stage.start, g_stage[0].u_stage.start}),
-    .skipped      (skipped),
-    .request      (u_excess.request),
-    .line_in      (line_in),
-    .line_out     (line_out),
-    .pulse_write  ({g_stage[1].u_stage.pulse_write, g_stage[0].u_stage.pulse_write}),
-    .pulse_tap    (pulse_wr.tap),
-    .pulse_data   (pulse_wr.data),
-    .read_tap     ({g_stage[1].u_stage.read_tap, g_stage[0].u_stage.read_tap}),
-    .read_data    ({g_stage[1].u_stage.read_data, g_stage[0].u_stage.read_data})
+    .clk           (clk),
+    .rst_n         (rst_n),
+    .in_side       (in.side),
+    .out_side      (out.side),
+    .skipped_count (skipped_count),
+    .peak          ({g_stage[1].u_stage.peak_aligned, g_stage[0].u_stage.peak_aligned}),
+    .busy          ({g_stage[1].u_stage.busy, g_stage[0].u_stage.busy}),
+    .start         ({g_stage[1].u_stage.start, g_stage[0].u_stage.start}),
+    .skipped       (skipped),
+    .request       (u_excess.request),
+    .line_in       (line_in),
+    .line_out      (line_out),
+    .pulse_write   ({g_stage[1].u_stage.pulse_write, g_stage[0].u_stage.pulse_write}),
+    .pulse_tap     (pulse_wr.tap),
+    .pulse_data    (pulse_wr.data),
+    .read_tap      ({g_stage[1].u_stage.read_tap, g_stage[0].u_stage.read_tap}),
+    .read_data     ({g_stage[1].u_stage.read_data, g_stage[0].u_stage.read_data}),
+    .store_identity({g_stage[1].u_stage.u_store.identity, g_stage[0].u_stage.u_store.identity})
 );

@@ -1,5 +1,6 @@
-"""Unit tests of hdp_cfr against the bench model in cfr_model.py."""
+"""Unit tests of hdp_cfr against the bench model in cfr_model.py and the pulse store of model.cfr."""
 
+import itertools
 import math
 
 import cocotb
@@ -8,6 +9,7 @@ from cocotb.clock import Clock
 from cocotb.triggers import FallingEdge
 
 import cfr_model as model
+from model import cfr as spec
 
 LATENCY = 2 * model.STAGE_LATENCY
 CHANNEL = 1
@@ -102,8 +104,7 @@ class Schedule:
         The stretch is modelled piece by piece, split where the settings change or a
         pulse is written after traffic. Tests do either only after a full flush.
         """
-        pulses = [model.identity_pulse(), model.identity_pulse()]
-        written = [False, False]
+        stores = [spec.CfrStageState() for _ in range(2)]
         events = []
         piece = start
         while piece < end:
@@ -125,15 +126,12 @@ class Schedule:
                 channel, stage, tap, word = cycle.write
                 if channel != CHANNEL or tap >= model.TAPS:
                     continue
-                if not written[stage]:
-                    pulses[stage] = [(0, 0)] * model.TAPS
-                    written[stage] = True
-                pulses[stage][tap] = unpack_iq(word)
+                stores[stage].write_tap(tap, unpack_iq(word))
             xi = np.array([c.i for c in cycles], dtype=np.int64)
             xq = np.array([c.q for c in cycles], dtype=np.int64)
             valid = np.array([bool(c.side & 8) for c in cycles])
             threshold, window = settings
-            stages = [model.CfrStage(threshold[s], window[s], list(pulses[s])) for s in range(2)]
+            stages = [model.CfrStage(threshold[s], window[s], pulse_list(stores[s])) for s in range(2)]
             yi, yq, skipped = model.cfr(xi, xq, valid, stages)
             for n, cycle in enumerate(cycles):
                 at = piece + n + LATENCY
@@ -148,31 +146,24 @@ class Schedule:
             skip[at] = min(int(np.searchsorted(events, at, side="right")), model.SKIP_MAX)
 
 
-async def run(dut, schedule, check=True):
-    """Drive the schedule and compare every cycle; returns the captured output."""
+def pulse_list(store):
+    return [(int(h[0]), int(h[1])) for h in store.pulse()]
+
+
+async def drive(dut, schedule):
+    """Drive the schedule; returns what each falling edge saw, the data as None when unknown."""
     cocotb.start_soon(Clock(dut.clk, 10, unit="ns").start())
-    expected_word, expected_side, expected_skip = schedule.expected()
-    captured = []
-    errors = 0
+    seen = [None]
     last = None
-    for index, cycle in enumerate(schedule.cycles):
+    for index in range(len(schedule.cycles) + 1):
         await FallingEdge(dut.clk)
-        if index > 0 and check:
-            previous = schedule.cycles[index - 1]
-            word = int(dut.out_data.value)
-            side = int(dut.out_side.value)
-            skip = int(dut.skipped.value)
-            captured.append(word)
-            if previous.rst == 1:
-                want = (expected_word[index], expected_side[index], int(expected_skip[index]))
-                if (word, side, skip) != want and errors < 10:
-                    dut._log.error(
-                        "cycle %d: got data %s side %x skipped %d, expected data %s side %x skipped %d",
-                        index, unpack_iq(word), side, skip, unpack_iq(want[0]), want[1], want[2])
-                if (word, side, skip) != want:
-                    errors += 1
-        elif index > 0:
-            captured.append(int(dut.out_data.value))
+        if index > 0:
+            data = dut.out_data.value
+            word = int(data) if data.is_resolvable else None
+            seen.append((word, int(dut.out_side.value), int(dut.skipped.value)))
+        if index == len(schedule.cycles):
+            break
+        cycle = schedule.cycles[index]
         settings = (cycle.rst, cycle.threshold, cycle.window)
         if settings != last:
             dut.rst_n.value = cycle.rst
@@ -190,9 +181,28 @@ async def run(dut, schedule, check=True):
             dut.pulse_stage.value = stage
             dut.pulse_tap.value = tap
             dut.pulse_data.value = word
-    await FallingEdge(dut.clk)
+    return seen
+
+
+async def run(dut, schedule, check=True):
+    """Drive the schedule and compare every cycle; returns the captured output."""
+    expected_word, expected_side, expected_skip = schedule.expected()
+    seen = await drive(dut, schedule)
+    errors = 0
+    for index in range(1, len(schedule.cycles)):
+        word, side, skip = seen[index]
+        if not check or schedule.cycles[index - 1].rst == 0:
+            continue
+        want = (expected_word[index], expected_side[index], int(expected_skip[index]))
+        if (word, side, skip) != want:
+            if errors < 10:
+                shown = "unknown" if word is None else unpack_iq(word)
+                dut._log.error(
+                    "cycle %d: got data %s side %x skipped %d, expected data %s side %x skipped %d",
+                    index, shown, side, skip, unpack_iq(want[0]), want[1], want[2])
+            errors += 1
     assert errors == 0, f"{errors} mismatching cycles"
-    return captured
+    return [entry[0] for entry in seen[1:len(schedule.cycles)]]
 
 
 def begin(threshold=(DISABLED, DISABLED), window=(1, 1)):
@@ -441,3 +451,143 @@ async def test_crest_factor(dut):
                   threshold, papr_in, papr_out, 100 * evm, int(dut.skipped.value))
     assert papr_out <= 8.0
     assert evm <= 0.025
+
+
+# A pulse takes its taps from the store between the cycle its peak enters the stage and the cycle
+# of its last tap, so a write in that span may or may not be seen by it.
+EMIT_LAST = 11 + model.TAPS - 1
+TONE_THRESHOLD = 14000
+TONE_WINDOW = 4
+
+
+def pulse_history(schedule, start, end, stage):
+    """Cycles of the tap writes to one stage in a segment, each with the pulse after it."""
+    store = spec.CfrStageState()
+    history = [(-1, pulse_list(store))]
+    for index in range(start, end):
+        write = schedule.cycles[index].write
+        if write is None or write[0] != CHANNEL or write[1] != stage:
+            continue
+        store.write_tap(write[2], unpack_iq(write[3]))
+        history.append((index - start, pulse_list(store)))
+    return history
+
+
+def tap_choices(history, peak):
+    """Pulses that the pulse of this peak may take each of its taps from."""
+    first = max(n for n, (at, _) in enumerate(history) if at < peak)
+    return [pulse for at, pulse in history[first:] if at <= peak + EMIT_LAST]
+
+
+def tone_segment(schedule, rng, offset):
+    """One run from reset: a tone above the stage 1 threshold, taps 0 to 62 written one APB write
+    at a time under it, tap 62 landing offset cycles after a peak, then single-tap rewrites."""
+    schedule.reset(3)
+    start = len(schedule.cycles)
+    schedule.idle(8)
+    length = 1000
+    n = np.arange(length)
+    phase = float(rng.uniform(0, 2 * np.pi))
+    xi = quantize(21000 * np.cos(2 * np.pi * 0.0237 * n + phase))
+    xq = quantize(6000 * np.sin(2 * np.pi * 0.0237 * n + phase))
+    schedule.samples(xi, xq)
+    schedule.idle(FLUSH)
+    end = len(schedule.cycles)
+
+    # Peaks of the tone, known from the input alone
+    cycles = schedule.cycles[start:end]
+    si = np.array([c.i for c in cycles], dtype=np.int64)
+    sq = np.array([c.q for c in cycles], dtype=np.int64)
+    valid = np.array([bool(c.side & 8) for c in cycles])
+    peaks = model.CfrStage(TONE_THRESHOLD, TONE_WINDOW).run(si, sq, valid)[2]
+
+    # An APB write takes two to four cycles
+    pulse = random_pulse(rng)
+    at = start + 250
+    for tap, (hi, hq) in enumerate(pulse[:-1]):
+        schedule.cycles[at].write = (CHANNEL, 0, tap, pack_iq(hi, hq))
+        at += int(rng.integers(2, 5))
+    at = start + min(q for q in peaks if start + q + offset >= at) + offset
+    schedule.cycles[at].write = (CHANNEL, 0, model.TAPS - 1, pack_iq(*pulse[-1]))
+    for tap in rng.choice(model.TAPS, 4, replace=False):
+        at += int(rng.integers(25, 60))
+        value = (int(rng.integers(-12000, 12001)), int(rng.integers(-3000, 3001)))
+        schedule.cycles[at].write = (CHANNEL, 0, int(tap), pack_iq(*value))
+    assert at < start + length - 250
+    return start, end
+
+
+def check_tone_segment(dut, schedule, seen, start, end):
+    """Compare one segment with the old-or-new choices; returns the errors and ambiguous samples."""
+    cycles = schedule.cycles[start:end]
+    si = np.array([c.i for c in cycles], dtype=np.int64)
+    sq = np.array([c.q for c in cycles], dtype=np.int64)
+    valid = np.array([bool(c.side & 8) for c in cycles])
+    _, _, accepted, skipped = model.CfrStage(TONE_THRESHOLD, TONE_WINDOW).run(si, sq, valid)
+    assert len(accepted) > 20 and not skipped
+    history = pulse_history(schedule, start, end, 0)
+    assert len(history) > model.TAPS
+
+    # Stage 2 is disabled and passes the samples through
+    terms = {}
+    for peak in accepted:
+        c = model.excess(int(si[peak]), int(sq[peak]), TONE_THRESHOLD)
+        choices = tap_choices(history, peak)
+        for k in range(model.TAPS):
+            options = {model.pulse_term(c, p[k]) for p in choices}
+            terms.setdefault(peak - model.CENTRE + k, []).append(sorted(options))
+
+    errors = 0
+    ambiguous = 0
+    for m in range(end - start - LATENCY):
+        word, side, skip = seen[start + m + LATENCY]
+        allowed = {pack_iq(0, 0)}
+        if valid[m]:
+            allowed = set()
+            for pick in itertools.product(*terms.get(m, [])):
+                acc_i = int(si[m]) - sum(t[0] for t in pick)
+                acc_q = int(sq[m]) - sum(t[1] for t in pick)
+                allowed.add(pack_iq(model.saturate(acc_i), model.saturate(acc_q)))
+        ambiguous += len(allowed) > 1
+        if word not in allowed or side != cycles[m].side or skip != 0:
+            if errors < 10:
+                shown = "unknown" if word is None else unpack_iq(word)
+                dut._log.error("cycle %d: got %s side %x skipped %d, expected one of %s side %x",
+                               start + m + LATENCY, shown, side, skip,
+                               sorted(unpack_iq(a) for a in allowed)[:4], cycles[m].side)
+            errors += 1
+
+    # Before the first write and after the last one the pulse is fixed, and the output there
+    # equals the specification model run with that pulse.
+    fixed = ((spec.identity_pulse(), 0, history[1][0] - EMIT_LAST - model.CENTRE),
+             (np.array(history[-1][1]), history[-1][0] + model.TAPS, end - start - LATENCY))
+    for pulse, lo, hi in fixed:
+        y_i, y_q, _ = spec.cfr_stage(si, sq, valid, np.full(len(si), TONE_THRESHOLD),
+                                     np.full(len(si), TONE_WINDOW), pulse)
+        got = [seen[start + m + LATENCY][0] for m in range(lo, hi)]
+        assert hi - lo > 100 and got == [pack_iq(y_i[m], y_q[m]) for m in range(lo, hi)]
+    return errors, ambiguous
+
+
+@cocotb.test()
+async def test_pulse_written_under_traffic(dut):
+    """Taps written one at a time while stage 1 cancels peaks: every tap of every pulse is the
+    impulse or a written value, and no output bit is unknown."""
+    rng = np.random.default_rng(63)
+    schedule = begin(threshold=(TONE_THRESHOLD, DISABLED), window=(TONE_WINDOW, 1))
+    segments = [tone_segment(schedule, rng, offset) for offset in range(60, 82)]
+    schedule.reset(3)
+    seen = await drive(dut, schedule)
+
+    unknown = [index for index in range(5, len(seen)) if seen[index][0] is None]
+    assert not unknown, f"unknown output bits in {len(unknown)} cycles, the first at cycle {unknown[0]}"
+
+    errors = 0
+    ambiguous = 0
+    for start, end in segments:
+        found, choices = check_tone_segment(dut, schedule, seen, start, end)
+        errors += found
+        ambiguous += choices
+    dut._log.info("%d segments, %d samples with old or new taps", len(segments), ambiguous)
+    assert errors == 0, f"{errors} samples outside the old-or-new choices"
+    assert ambiguous > 0
