@@ -142,6 +142,7 @@ were running or queued.
 * Both banks of both stages carry the identity flag and bank select 0, and the solver's float copies
   read as identity. Table contents are data and are not reset.
 * CFR is disabled (thresholds at full scale), the power limit is disabled and the output gain is one.
+  Both CFR stages of every channel read their pulse as the unit impulse, and their taps are not reset.
 * The command queue and the completion FIFO are empty, the capture buffer holds no valid capture and
   no lease is held.
 * The sample index of every channel is zero. Samples that were in flight leave as invalid zero samples,
@@ -517,6 +518,11 @@ Offset   Name               Access  Reset       Description
 
 The formats of the meters, the power limit and the counters are given in ``units/actuator.rst``, and
 the pulse format in ``units/cfr.rst``.
+
+A CFR stage keeps the unit impulse as its pulse until all 63 of its taps have been written through
+PULSE_DATA since reset, in any order, so a partly written pulse is never applied. CLEAR does not change
+the pulses. Once a stage has left the impulse, a tap written while the stage emits a pulse takes effect
+for that pulse with either its old or its new value.
 
 Memory windows
 ~~~~~~~~~~~~~~

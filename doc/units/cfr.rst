@@ -173,11 +173,17 @@ Pulse store
 -----------
 
 Each stage has its own 63 taps, written through ``pulse_wr`` (``stage``, ``tap`` and
-``data`` with data ``{q, i}``). Writes to tap 63 are ignored. The store is not reset.
-Instead each stage keeps an identity flag, which reset sets and the first write to
-that stage clears. While the flag is set, the pulse reads as the unit impulse, h[31]
-equal to one and every other tap zero. Firmware must write all 63 taps of a stage once
-it writes one of them.
+``data`` with data ``{q, i}``). Writes to tap 63 are ignored. The taps are not reset.
+Instead each stage keeps a record of the taps written since reset, which reset empties.
+While any tap is missing from the record, the pulse reads as the unit impulse, h[31]
+equal to one and every other tap zero. The write that completes the record takes the
+stage off the impulse, and from then on the stage uses its written taps. Taps can be
+written in any order and more than once, and a partly written pulse is never applied,
+so a stage can be programmed while it is cancelling peaks.
+
+The stage keeps the impulse for three cycles after the completing write. In those
+cycles a generator can still hold a word that it read before the write, and the old
+contents of the last tap are not a written value.
 
 Skipped-peak count
 ------------------
@@ -197,13 +203,16 @@ unchanged with the same delay.
 Reset clears the sideband pipeline, the detector and the generators. For the first 44
 cycles after reset a stage outputs zero samples with valid low, and the samples that
 entered before reset are lost. Samples that enter after reset see a history of zero
-gaps. Reset does not change the pulse store, only its identity flag.
+gaps. Reset does not change the taps, but it empties the record of written taps, so
+each stage reads the impulse again until all 63 of its taps have been written.
 
 The threshold and window are sampled every cycle. A sample decided while they change
 can see either the old or the new value, and the same holds for a pulse tap written
-while a pulse is being emitted. Settings are exact for every sample when they are
-changed while the stage has had no sample above the lower of the two thresholds in the
-last 88 cycles, for example during silence or with the stage disabled.
+while a pulse is being emitted. A pulse emitted while the stage leaves the impulse
+takes each tap either from the impulse or from the written taps. Settings are exact
+for every sample when they are changed while the stage has had no sample above the
+lower of the two thresholds in the last 88 cycles, for example during silence or with
+the stage disabled.
 
 Implementation
 --------------
@@ -383,10 +392,19 @@ isolated and clustered peaks (more than four within 63 samples), peaks at the wi
 edges, equal neighbours, gaps, disabled stages, full-scale inputs, random traffic and
 reset in the middle of traffic.
 
+A second test writes the 63 taps of stage 1 one at a time, two to four cycles apart as
+over APB, while a tone above the threshold gives a peak about every 21 samples. It
+repeats this from reset with the completing write placed 60 to 81 cycles after a peak,
+so that it falls on the last taps of a pulse, and then rewrites single taps. Every
+output sample must equal the model with each tap of each pulse taking its old or new
+value, and no output bit may be unknown.
+
 The bound checker compares the shared delay line with a shift register, and every tap
 that a busy generator reads with a shadow copy of the pulse from three cycles after
-the last write. It also checks that no stage requests the shared excess path in two
-adjacent cycles.
+the last write. It checks that a stage is off the impulse only with a full record, and
+that a busy generator of such a stage never reads a tap in the three cycles after its
+first write since reset. It also checks that no stage requests the shared excess path
+in two adjacent cycles.
 
 The crest-factor test uses 16,384 samples of a multicarrier signal: 12 carriers of
 16-QAM, each at 1/72 of the sample rate with raised-cosine roll-off 0.1, spaced by
