@@ -345,7 +345,7 @@ and are given for comparison.
      - 0
    * - Pulse store
      - 2,613
-     - 1,343
+     - 1,410
      - 4
    * - Eight generators
      - 2,422
@@ -361,11 +361,14 @@ and are given for comparison.
      - 0
    * - Total
      - 8,025
-     - 5,768
+     - 5,835
      - 5
 
+The record of written taps was added later. Against the same synthesis without it, it
+costs 34 um² per stage, which the pulse store row and the total include.
+
 With the halo the five macros take 1,978 um² instead of 1,147 um², so the unit
-occupies about 6,600 um² before routing.
+occupies about 6,700 um² before routing.
 
 We also looked at sharing more widely and found little else to take:
 
