@@ -60,11 +60,11 @@ R3-6   an LMS aborted in its table writes changes the      low       the excepti
        shadow, against "a failed command changes no                  shadow window reads until CLEAR
        coefficients"
 R4-1   a CFR stage in traffic gets its first PULSE_DATA    medium    each stage keeps a record of its 63 taps;   see below
-       write after reset; the flag clears and the next               the identity flag clears with the write
-       peak is shaped by taps never written since                    that completes it, and reset empties it
-       power-up
-R4-2   the CFR and actuator notes give the 64 x 64         low       one figure, the 8.36 x 28.0 um footprint    see below
-       register file two different areas                             (234.1 um²), in both notes
+       write after reset; the flag clears and the next               the identity flag clears three cycles
+       peak is shaped by taps never written since                    after the write that completes it, and
+       power-up                                                      reset empties it
+R4-2   the CFR and actuator notes give the 64 x 64         low       the CFR note names both figures: library    see below
+       register file two different areas                             area 229.3 um², footprint 234.1 um²
 =====  ==================================================  ========  ==========================================  ===========================
 
 Covering tests
@@ -98,5 +98,5 @@ README.
 * R3-5: control bench test_verify_floor, solve bench rise tests with VERIFY_FLOOR.
 * R3-6: solve bench abort in the table writes; test_lms.test_lms_meets_commands (trip during LMS);
   test_table_abort.lms_trip_in_table_writes (trips in the table writes and in the store writes).
-* R4-1: CFR bench PULSE_TEST_NAME.
+* R4-1: CFR bench test_pulse_written_under_traffic, with the checker assertions on the written-tap record.
 * R4-2: make synth-units area report of hdp_cfr against the macro footprint.

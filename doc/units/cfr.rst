@@ -314,8 +314,9 @@ Area
 The figures below are cell areas of one unit (two stages) from a one-channel synthesis
 at the slow corner with the parts kept as modules (``make synth-units
 SYNTH_CHANNELS=1`` with the unit's modules added to ``SYNTH_UNITS``). A macro counts
-its own area, 229.3 um² for a 64 x 64 register file, without the 2 um halo that
-placement keeps around it (395.5 um² with the halo). The flop versions of the pulse
+its area as the synthesis library gives it, 229.3 um² for a 64 x 64 register file. Its
+footprint is 8.36 x 28.0 um (234.1 um²), and 395.5 um² with the 2 um halo that placement
+keeps around it, which are the figures of the actuator note. The flop versions of the pulse
 store and of the delay line, and one excess path per stage, were measured the same way
 and are given for comparison.
 
