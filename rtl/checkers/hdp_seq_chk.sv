@@ -30,6 +30,13 @@ module hdp_seq_chk
     input logic                          compl_pushed,
 
     input logic [NUM_CHANNELS-1:0] lease_held,
+    input logic [NUM_CHANNELS-1:0] capture_valid,
+    input logic [NUM_CHANNELS-1:0] lease_request,
+    input logic [NUM_CHANNELS-1:0] lease_capture,
+    input logic [NUM_CHANNELS-1:0] lease_release,
+    input logic [NUM_CHANNELS-1:0] fault,
+    input logic [NUM_CHANNELS-1:0] buffer_active,
+    input logic [            31:0] lease_timeout,
     input logic [NUM_CHANNELS-1:0] commit_armed,
     input logic [ENGINES-1:0][NUM_CHANNELS-1:0] engine_owned,
     input logic [NUM_CHANNELS-1:0] arm,
@@ -127,6 +134,61 @@ module hdp_seq_chk
   // LEASE
   a_one_lease_owner :
   assert property ($onehot0(lease_held));
+  a_capture_of_holder :
+  assert property (lease_held != '0 |-> (capture_valid & ~lease_held) == '0);
+
+  // quiet counts the cycles the holder has kept the lease with no buffer command queued or running,
+  // up to the cycle before. A LEASE_TIMEOUT written during such a run leaves the count unchecked
+  // until the run ends, because the lease counts from the value it loaded.
+  logic [NUM_CHANNELS-1:0] owned_any;
+  logic [NUM_CHANNELS-1:0] held_prev_q;
+  logic [31:0] run_q;
+  logic [31:0] quiet;
+  logic [31:0] lease_timeout_q;
+  logic timeout_moved_q;
+  logic timeout_steady;
+  logic owner_quiet;
+  logic others_waiting;
+  logic timeout_due;
+  logic [NUM_CHANNELS-1:0] end_event;
+
+  for (genvar c = 0; c < NUM_CHANNELS; c++) begin : g_owned
+    assign owned_any[c] = engine_owned[0][c] || engine_owned[1][c] || engine_owned[2][c];
+  end
+
+  assign quiet = (lease_held == held_prev_q) ? run_q : '0;
+  assign owner_quiet = (lease_held != '0) && ((lease_held & buffer_active) == '0);
+  assign others_waiting = |(lease_request & ~lease_held);
+  assign timeout_steady = !timeout_moved_q && (lease_timeout == lease_timeout_q);
+  assign timeout_due = owner_quiet && others_waiting && timeout_steady && (quiet >= lease_timeout);
+  assign end_event = lease_release | (lease_request & lease_capture) | clear | (fault & ~owned_any) |
+      {NUM_CHANNELS{owner_quiet && others_waiting && (quiet >= lease_timeout || !timeout_steady)}};
+
+  always_ff @(posedge clk) begin
+    held_prev_q <= lease_held;
+    lease_timeout_q <= lease_timeout;
+    if (!rst_n || !owner_quiet) begin
+      run_q <= '0;
+      timeout_moved_q <= 1'b0;
+    end else begin
+      if (lease_held != held_prev_q) run_q <= 32'd1;
+      else if (run_q != '1) run_q <= run_q + 1'b1;
+      if (lease_held != held_prev_q) timeout_moved_q <= (lease_timeout != lease_timeout_q);
+      else if (lease_timeout != lease_timeout_q) timeout_moved_q <= 1'b1;
+    end
+  end
+
+  // A lease ends only on the events the specification lists, and a channel in FAULT keeps it while
+  // an engine still holds its job.
+  for (genvar c = 0; c < NUM_CHANNELS; c++) begin : g_lease_end
+    a_lease_end_event :
+    assert property (lease_held[c] && !end_event[c] |=> lease_held[c]);
+    a_fault_keeps_lease :
+    assert property (lease_held[c] && fault[c] && owned_any[c] |=> lease_held[c]);
+  end
+
+  a_lease_timeout :
+  assert property (timeout_due |=> (lease_held & $past(lease_held)) == '0);
 
   for (genvar e = 0; e < ENGINES; e++) begin : g_engine
     a_job_by_owner :
@@ -147,6 +209,84 @@ module hdp_seq_chk
     // a CLEAR never releases a trip that rises in its own cycle
     a_no_clear_on_trip :
     assert property (clear[c] |-> !(plim_trip[c] && !$past(plim_trip[c])));
+  end
+
+  // COMMIT AND ROLLBACK STATE
+  // Shadow state of each stage: 0 empty, 1 staged, 2 previous. A commit is pending from its last
+  // flip until the first EP measured on it, its rollback or CLEAR.
+  for (genvar c = 0; c < NUM_CHANNELS; c++) begin : g_bank
+    logic [1:0] shadow_poly;
+    logic [1:0] shadow_lut;
+    logic [1:0] unverified_shadow;
+    logic unverified;
+    hdp_stage_e unverified_stage;
+    logic rollback;
+    logic swap_lut;
+    logic swap_poly;
+    hdp_versions_t versions;
+    logic commit_applied;
+    logic rollback_applied;
+    logic start_rollback;
+    logic verified;
+    logic clearing;
+    logic arming;
+    logic pending_q;
+    hdp_versions_t replaced_q;
+
+    assign shadow_poly = hdp_seq.g_slot[c].u_slot.shadow_poly_q;
+    assign shadow_lut = hdp_seq.g_slot[c].u_slot.shadow_lut_q;
+    assign unverified = hdp_seq.g_slot[c].u_slot.unverified_q;
+    assign unverified_stage = hdp_seq.g_slot[c].u_slot.unverified_stage_q;
+    assign rollback = hdp_seq.g_slot[c].u_slot.rollback_q;
+    assign swap_lut = hdp_seq.g_slot[c].u_slot.swap_lut_q;
+    assign swap_poly = hdp_seq.g_slot[c].u_slot.swap_poly_q;
+    assign versions = hdp_seq.g_slot[c].u_slot.versions_q;
+    assign commit_applied = hdp_seq.g_slot[c].u_slot.commit_applied;
+    assign rollback_applied = hdp_seq.g_slot[c].u_slot.rollback_applied;
+    assign start_rollback = hdp_seq.g_slot[c].u_slot.start_rollback;
+    assign verified = hdp_seq.g_slot[c].u_slot.verified;
+    assign clearing = hdp_seq.g_slot[c].u_slot.clearing;
+    assign arming = commit_armed[c];
+    assign unverified_shadow = (unverified_stage == STAGE_LUT) ? shadow_lut : shadow_poly;
+
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        pending_q <= 1'b0;
+      end else begin
+        if (commit_applied) begin
+          pending_q  <= 1'b1;
+          replaced_q <= versions;
+        end
+        if (verified || rollback_applied || clearing) pending_q <= 1'b0;
+      end
+    end
+
+    a_shadow_legal :
+    assert property (shadow_poly != 2'd3 && shadow_lut != 2'd3);
+    a_pending_unverified :
+    assert property (pending_q == unverified);
+    a_unverified_previous :
+    assert property (unverified |-> unverified_shadow == 2'd2 && shadow_poly != 2'd1 &&
+                     shadow_lut != 2'd1);
+    a_commit_swaps_staged :
+    assert property (arming && !rollback |-> swap_lut != swap_poly &&
+                     (!swap_lut || shadow_lut == 2'd1) && (!swap_poly || shadow_poly == 2'd1));
+    a_commit_result :
+    assert property (commit_applied |=> unverified &&
+                     (!$past(swap_poly) || shadow_poly == 2'd2) &&
+                     (!$past(swap_lut) || shadow_lut == 2'd2) &&
+                     versions.poly == $past(versions.poly) + 8'($past(swap_poly)) &&
+                     versions.lut == $past(versions.lut) + 8'($past(swap_lut)));
+    a_rollback_after_commit :
+    assert property (start_rollback |-> pending_q);
+    a_rollback_swaps_unverified :
+    assert property (arming && rollback |-> pending_q &&
+                     swap_lut == (unverified_stage == STAGE_LUT) &&
+                     swap_poly == (unverified_stage == STAGE_POLY));
+    a_rollback_result :
+    assert property (rollback_applied |=> !unverified &&
+                     (!$past(swap_poly) || shadow_poly == 2'd0) &&
+                     (!$past(swap_lut) || shadow_lut == 2'd0) && versions == $past(replaced_q));
   end
 
   // CANDIDATES AND SOLVER JOBS
@@ -199,6 +339,13 @@ bind hdp_seq hdp_seq_chk #(
     .compl_count(cmd.compl_count),
     .compl_pushed(cmd.compl_pushed),
     .lease_held(lease_held),
+    .capture_valid(capture_valid),
+    .lease_request(lease_request),
+    .lease_capture(lease_capture),
+    .lease_release(lease_release),
+    .fault(fault),
+    .buffer_active(buffer_queued | buffer_running),
+    .lease_timeout(cfg.glob.lease_timeout),
     .commit_armed(cmd.commit_armed),
     .engine_owned(engine_owned),
     .arm(bank.arm),
