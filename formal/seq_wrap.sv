@@ -1,15 +1,16 @@
-// Two-channel sequencer with free engines and sample path, for the model checker.
+// Sequencer with free engines and sample path, for the model checker.
 module seq_wrap
   import hdp_pkg::*;
 #(
-    localparam int unsigned CHANNELS = 2,
+    parameter  int unsigned CHANNELS = 2,
     localparam int unsigned ENGINES  = 3
 ) (
     input logic clk,
     input logic rst_n,
 
-    // commands, tagged here with their slot and push number
+    // commands, whose tags are constrained by the properties
     input logic                            push,
+    input logic        [        TAG_W-1:0] push_tag,
     input hdp_opcode_e                     push_opcode,
     input logic        [CMD_CHANNEL_W-1:0] push_channel,
     input logic        [    CMD_ARG_W-1:0] push_arg,
@@ -57,41 +58,28 @@ module seq_wrap
   );
 
   // ENVIRONMENT
-  // The registers push only into a queue with room and pop only a valid record. Everything else
-  // the engines and the sample path send is left free.
+  // Pushes to a full queue and pops of an empty FIFO are left free, because both are ignored.
+  // The timeouts are registers that firmware sets before it pushes commands, so they are taken
+  // in reset and held.
   logic in_reset = 1'b1;
+  logic [31:0] wait_timeout_q;
+  logic [31:0] lease_timeout_q;
 
-  always_ff @(posedge clk) in_reset <= 1'b0;
+  always_ff @(posedge clk) begin
+    in_reset <= 1'b0;
+    if (!rst_n) begin
+      wait_timeout_q  <= wait_timeout;
+      lease_timeout_q <= lease_timeout;
+    end
+  end
 
   always_comb begin
     if (in_reset) assume (!rst_n);
-    if (push) assume (!cmd.full);
-    if (compl_pop) assume (cmd.compl_valid);
-  end
-
-  // Counts, sample indices and EP values only steer single commands, so they are kept small.
-  always_comb begin
-    assume (wait_timeout < 32'd4);
-    assume (lease_timeout < 32'd4);
-    assume (push_param[31:8] == '0);
-    assume (sample_index == '0);
-    assume (solve_ep == '0);
-  end
-
-  // The tag carries the slot in its top two bits and the slot's push number below them.
-  logic [CHANNELS:0][5:0] push_number_q;
-  logic [1:0] push_slot;
-
-  assign push_slot = (push_channel < CMD_CHANNEL_W'(CHANNELS)) ? 2'(push_channel) : 2'(CHANNELS);
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) push_number_q <= '0;
-    else if (push) push_number_q[push_slot] <= push_number_q[push_slot] + 1'b1;
   end
 
   assign cmd.push = push;
   assign cmd.cmd = '{
-          tag: {push_slot, push_number_q[push_slot]},
+          tag: push_tag,
           opcode: push_opcode,
           channel: push_channel,
           arg: push_arg,
@@ -106,8 +94,8 @@ module seq_wrap
           verify_floor: '0,
           ep_peak: '0,
           align_min_peak: '0,
-          wait_timeout: wait_timeout,
-          lease_timeout: lease_timeout,
+          wait_timeout: wait_timeout_q,
+          lease_timeout: lease_timeout_q,
           align_corr_len: '0
       };
   assign cfg.chan = '0;
@@ -148,47 +136,102 @@ module seq_props
   import hdp_pkg::*;
 #(
     parameter int unsigned NUM_CHANNELS = 2,
-    localparam int unsigned SLOTS = NUM_CHANNELS + 1
+    localparam int unsigned SLOTS = NUM_CHANNELS + 1,
+    localparam int unsigned DEPTH = CMD_QUEUE_DEPTH,
+    localparam int unsigned ENGINES = 3,
+    localparam int unsigned INDEX_W = NUM_CHANNELS > 1 ? $clog2(NUM_CHANNELS) : 1,
+    localparam int unsigned SLOT_W = $clog2(SLOTS),
+    localparam int unsigned NUMBER_W = TAG_W - SLOT_W
 ) (
     input logic clk,
     input logic rst_n,
 
-    input logic                          dispatch,
-    input hdp_cmd_t                      dispatch_cmd,
-    input logic       [             4:0] queue_count,
-    input logic       [       SLOTS-1:0] slot_busy,
-    input logic       [       SLOTS-1:0] record_taken,
-    input hdp_compl_t [       SLOTS-1:0] record,
-    input logic                          compl_pushed,
-    input logic                          compl_pop,
-    input logic                          compl_valid,
-    input hdp_compl_t                    compl_head,
-    input logic       [             4:0] compl_count,
-    input logic       [NUM_CHANNELS-1:0] lease_held
+    // queue
+    input logic               push,
+    input hdp_cmd_t           push_cmd,
+    input logic               full,
+    input logic               dispatch,
+    input hdp_cmd_t           dispatch_cmd,
+    input logic     [    4:0] queue_count,
+    input hdp_cmd_t           entry       [DEPTH],
+
+    // slots and completions
+    input logic       [SLOTS-1:0] slot_busy,
+    input logic       [SLOTS-1:0] record_valid,
+    input logic       [SLOTS-1:0] record_taken,
+    input hdp_compl_t [SLOTS-1:0] record,
+    input logic                   compl_pushed,
+    input logic                   compl_pop,
+    input logic                   compl_valid,
+    input logic       [      4:0] compl_count,
+    input logic       [      3:0] fifo_wr_ptr,
+    input logic       [      3:0] fifo_rd_ptr,
+    input logic       [      4:0] fifo_stored,
+    input logic                   fifo_head_valid,
+
+    // lease
+    input logic [NUM_CHANNELS-1:0] lease_held,
+    input logic [NUM_CHANNELS-1:0] capture_valid,
+    input logic [NUM_CHANNELS-1:0] lease_request,
+    input logic [NUM_CHANNELS-1:0] lease_capture,
+    input logic [NUM_CHANNELS-1:0] lease_release,
+    input logic [NUM_CHANNELS-1:0] clear,
+    input logic [NUM_CHANNELS-1:0] fault,
+    input logic [NUM_CHANNELS-1:0] owned_any,
+    input logic [NUM_CHANNELS-1:0] buffer_active,
+    input logic                    lease_valid,
+    input logic [     INDEX_W-1:0] lease_owner,
+    input logic [            31:0] lease_idle,
+    input logic [            31:0] lease_timeout,
+    input logic                    tag_valid,
+    input logic [     INDEX_W-1:0] tag_channel,
+
+    // engines
+    input logic     [     ENGINES-1:0][           1:0] engine_state,
+    input logic     [     ENGINES-1:0][     INDEX_W-1:0] engine_owner,
+    input logic     [     ENGINES-1:0][NUM_CHANNELS-1:0] engine_owned,
+    input hdp_job_t [NUM_CHANNELS-1:0]                 job,
+    input logic     [     ENGINES-1:0]                 job_req,
+    input logic     [     ENGINES-1:0]                 job_ready,
+    input hdp_job_t [     ENGINES-1:0]                 engine_job
 );
 
-  logic reset_seen_q = 1'b0;  // the prover starts from any state, so checks wait for a reset
+  logic past_valid_q;
+  logic checks_on;
+
+  assign checks_on = rst_n;
+
+  function automatic logic [SLOT_W-1:0] slot_of(input logic [CMD_CHANNEL_W-1:0] channel);
+    return (channel < CMD_CHANNEL_W'(NUM_CHANNELS)) ? SLOT_W'(channel) : SLOT_W'(NUM_CHANNELS);
+  endfunction
+
+  // COMMAND NUMBERS
+  // A command's tag holds its slot in the top bits and the slot's push number below them.
+  logic [SLOTS-1:0][NUMBER_W-1:0] push_number_q;
+  logic [SLOTS-1:0][NUMBER_W-1:0] dispatch_number_q;
+  logic [SLOTS-1:0][NUMBER_W-1:0] written_number_q;
   logic [SLOTS-1:0] outstanding_q;  // dispatched and not yet written into the FIFO
   logic [SLOTS-1:0][TAG_W-1:0] dispatched_tag_q;
-  logic [SLOTS-1:0][5:0] written_number_q;
-  logic [SLOTS-1:0][5:0] popped_number_q;
-  logic [1:0] dispatch_slot;
-  logic [1:0] head_slot;
+  logic accepted;
+  logic [SLOT_W-1:0] push_slot;
+  logic [SLOT_W-1:0] dispatch_slot;
 
-  assign dispatch_slot = (dispatch_cmd.channel < 4'(NUM_CHANNELS)) ?
-      2'(dispatch_cmd.channel) : 2'(NUM_CHANNELS);
-  assign head_slot = compl_head.tag[7:6];
+  assign accepted = push && !full;
+  assign push_slot = slot_of(push_cmd.channel);
+  assign dispatch_slot = slot_of(dispatch_cmd.channel);
 
-  // BOOKKEEPING
   always_ff @(posedge clk) begin
+    past_valid_q <= checks_on;
     if (!rst_n) begin
-      reset_seen_q <= 1'b1;
-      outstanding_q <= '0;
+      push_number_q <= '0;
+      dispatch_number_q <= '0;
       written_number_q <= '0;
-      popped_number_q <= '0;
+      outstanding_q <= '0;
     end else begin
+      if (accepted) push_number_q[push_slot] <= push_number_q[push_slot] + 1'b1;
+      if (dispatch) dispatch_number_q[dispatch_slot] <= dispatch_number_q[dispatch_slot] + 1'b1;
       for (int s = 0; s < SLOTS; s++) begin
-        if (dispatch && dispatch_slot == 2'(s)) begin
+        if (dispatch && dispatch_slot == SLOT_W'(s)) begin
           outstanding_q[s] <= 1'b1;
           dispatched_tag_q[s] <= dispatch_cmd.tag;
         end
@@ -197,35 +240,173 @@ module seq_props
           written_number_q[s] <= written_number_q[s] + 1'b1;
         end
       end
-      if (compl_pop) popped_number_q[head_slot] <= popped_number_q[head_slot] + 1'b1;
     end
   end
 
-  // PROPERTIES
   always_comb begin
-    if (reset_seen_q && rst_n) begin
-      // at most one lease owner
-      assert ((lease_held & (lease_held - 1'b1)) == '0);
+    if (accepted) assume (push_cmd.tag == {push_slot, push_number_q[push_slot]});
+  end
 
-      // queue and completion FIFO stay within their depth
-      assert (queue_count <= 5'(CMD_QUEUE_DEPTH));
-      if (dispatch) assert (queue_count != '0);
+  // QUEUE CONTENTS
+  // Entry k of slot s carries the slot's dispatch number plus the count of older entries of s.
+  logic [DEPTH:0][SLOTS-1:0][NUMBER_W-1:0] older;
+
+  always_comb begin
+    older[0] = '0;
+    for (int k = 0; k < DEPTH; k++) begin
+      older[k+1] = older[k];
+      if (5'(k) < queue_count)
+        older[k+1][slot_of(entry[k].channel)] = older[k][slot_of(entry[k].channel)] + 1'b1;
+    end
+  end
+
+  always_comb begin
+    if (checks_on) begin
+      for (int k = 0; k < DEPTH; k++) begin
+        if (5'(k) < queue_count) begin
+          assert (entry[k].tag[TAG_W-1:NUMBER_W] == slot_of(entry[k].channel));
+          assert (entry[k].tag[NUMBER_W-1:0] == dispatch_number_q[slot_of(
+              entry[k].channel
+          )] + older[k][slot_of(
+              entry[k].channel
+          )]);
+        end
+      end
+      for (int s = 0; s < SLOTS; s++) begin
+        assert (push_number_q[s] == dispatch_number_q[s] + older[DEPTH][s]);
+        assert (dispatch_number_q[s] == written_number_q[s] + NUMBER_W'(outstanding_q[s]));
+        if (outstanding_q[s]) begin
+          assert (dispatched_tag_q[s] == {SLOT_W'(s), written_number_q[s]});
+          assert (record[s].tag == dispatched_tag_q[s]);
+        end
+      end
+    end
+  end
+
+  // QUEUE ORDER
+  always_comb begin
+    if (checks_on) begin
+      assert (queue_count <= 5'(DEPTH));
+      if (dispatch) begin
+        assert (queue_count != '0);
+        assert (!slot_busy[dispatch_slot]);
+        // commands of a slot leave in push order, with no gap and no repeat
+        assert (dispatch_cmd.tag[NUMBER_W-1:0] == dispatch_number_q[dispatch_slot]);
+      end
+    end
+  end
+
+  // COMPLETION RECORDS
+  always_comb begin
+    if (checks_on) begin
       assert (compl_count <= 5'(COMPL_FIFO_DEPTH));
       if (compl_pushed) assert (compl_count < 5'(COMPL_FIFO_DEPTH));
-      if (compl_pop) assert (compl_valid);
+      assert (compl_valid == (compl_count != '0));
+      assert ((record_taken & ~record_valid) == '0);
+      assert ((record_taken & (record_taken - 1'b1)) == '0);
+      assert (compl_pushed == (record_taken != '0));
+
+      // pointers of the FIFO behind the head register
+      assert (fifo_stored + 5'(fifo_head_valid) <= 5'(COMPL_FIFO_DEPTH));
+      assert (4'(fifo_stored) == 4'(fifo_wr_ptr - fifo_rd_ptr));
+      if (!fifo_head_valid) assert (fifo_stored == '0);
 
       for (int s = 0; s < SLOTS; s++) begin
-        // a slot holds exactly the one command dispatched to it until its record is written
+        // a slot is busy exactly while its command has no record, so there is one record per
+        // command, and the record is that command's
         assert (slot_busy[s] == outstanding_q[s]);
-        if (dispatch && dispatch_slot == 2'(s)) assert (!outstanding_q[s]);
         if (record_taken[s]) begin
           assert (outstanding_q[s]);
           assert (record[s].tag == dispatched_tag_q[s]);
-          // records of a slot are written in push order, with no gap and no repeat
-          assert (record[s].tag[5:0] == written_number_q[s]);
+          assert (record[s].tag[NUMBER_W-1:0] == written_number_q[s]);
+        end
+      end
+    end
+  end
+
+  // LEASE TIMING
+  // quiet is the number of cycles the present owner has held the lease with no buffer command
+  // queued or running, up to the cycle before this one.
+  logic [NUM_CHANNELS-1:0] held_prev_q;
+  logic [31:0] run_q;
+  logic [31:0] quiet;
+  logic owner_quiet;
+  logic others_waiting;
+  logic timeout_due;
+  logic [NUM_CHANNELS-1:0] end_event;
+  logic [NUM_CHANNELS-1:0] end_event_q;
+  logic timeout_due_q;
+  logic [NUM_CHANNELS-1:0] fault_busy_q;
+
+  assign quiet = (lease_held == held_prev_q) ? run_q : '0;
+  assign owner_quiet = (lease_held != '0) && ((lease_held & buffer_active) == '0);
+  assign others_waiting = |(lease_request & ~lease_held);
+  assign timeout_due = owner_quiet && others_waiting && (quiet >= lease_timeout);
+
+  // the events after which the specification ends a lease
+  assign end_event = lease_release | (lease_request & lease_capture) | clear | (fault & ~owned_any) |
+      {NUM_CHANNELS{timeout_due}};
+
+  always_ff @(posedge clk) begin
+    held_prev_q <= lease_held;
+    end_event_q <= end_event;
+    timeout_due_q <= timeout_due;
+    fault_busy_q <= fault & owned_any;
+    if (!rst_n || !owner_quiet) run_q <= '0;
+    else if (lease_held != held_prev_q) run_q <= 32'd1;
+    else if (run_q != '1) run_q <= run_q + 1'b1;
+  end
+
+  // LEASE
+  always_comb begin
+    if (checks_on) begin
+      assert ((lease_held & (lease_held - 1'b1)) == '0);
+
+      // no channel but the holder has a valid capture
+      if (lease_held != '0) assert ((capture_valid & ~lease_held) == '0);
+
+      // buffer jobs start only for the holder
+      for (int e = 0; e < ENGINES; e++) begin
+        if (job_req[e] && job_ready[e]) begin
+          assert (engine_job[e].channel < CHANNEL_W'(NUM_CHANNELS));
+          assert ((lease_held & (NUM_CHANNELS'(1) << engine_job[e].channel)) != '0);
         end
       end
 
+      if (past_valid_q) begin
+        for (int c = 0; c < NUM_CHANNELS; c++) begin
+          // a lease ends only on the events the specification lists
+          if (held_prev_q[c] && !lease_held[c]) assert (end_event_q[c]);
+          // a channel in FAULT keeps the lease while an engine still holds its job
+          if (held_prev_q[c] && fault_busy_q[c]) assert (lease_held[c]);
+        end
+        // with another channel waiting the lease ends after LEASE_TIMEOUT quiet cycles
+        if (timeout_due_q) assert ((lease_held & held_prev_q) == '0);
+      end
+
+      // induction invariants
+      if (lease_valid) begin
+        assert (32'(lease_owner) < NUM_CHANNELS);
+        assert (lease_idle == ((quiet >= lease_timeout) ? '0 : lease_timeout - quiet));
+        if (tag_valid) assert (tag_channel == lease_owner);
+      end
+      assert (32'(tag_channel) < NUM_CHANNELS);
+    end
+  end
+
+  // ENGINE GRANTS
+  always_comb begin
+    if (checks_on) begin
+      for (int e = 0; e < ENGINES; e++) begin
+        assert (engine_state[e] != 2'd3);
+        if (engine_state[e] != 2'd0) assert (32'(engine_owner[e]) < NUM_CHANNELS);
+      end
+      for (int c = 0; c < NUM_CHANNELS; c++) begin
+        assert (2'(engine_owned[0][c]) + 2'(engine_owned[1][c]) + 2'(engine_owned[2][c]) <= 2'd1);
+        if (engine_owned[0][c]) assert (job[c].kind == JOB_CAPTURE);
+        if (engine_owned[1][c]) assert (job[c].kind == JOB_ALIGN);
+        if (engine_owned[2][c]) assert (job[c].kind inside {JOB_SOLVE, JOB_LMS, JOB_EP});
+      end
     end
   end
 
@@ -236,17 +417,45 @@ bind hdp_seq seq_props #(
 ) u_props (
     .clk(clk),
     .rst_n(rst_n),
+    .push(cmd.push),
+    .push_cmd(cmd.cmd),
+    .full(cmd.full),
     .dispatch(dispatch),
     .dispatch_cmd(dispatch_cmd),
     .queue_count(cmd.queue_count),
+    .entry(u_queue.entry_q),
     .slot_busy({reject_busy_q, ~slot_free}),
+    .record_valid(record_valid),
     .record_taken(record_taken),
     .record(record),
     .compl_pushed(cmd.compl_pushed),
     .compl_pop(cmd.compl_pop),
     .compl_valid(cmd.compl_valid),
-    .compl_head(cmd.compl),
     .compl_count(cmd.compl_count),
-    .lease_held(lease_held)
+    .fifo_wr_ptr(u_compl.u_fifo.wr_ptr_q),
+    .fifo_rd_ptr(u_compl.u_fifo.rd_ptr_q),
+    .fifo_stored(u_compl.u_fifo.stored_q),
+    .fifo_head_valid(u_compl.u_fifo.head_valid_q),
+    .lease_held(lease_held),
+    .capture_valid(capture_valid),
+    .lease_request(lease_request),
+    .lease_capture(lease_capture),
+    .lease_release(lease_release),
+    .clear(clear),
+    .fault(fault),
+    .owned_any(owned_any),
+    .buffer_active(buffer_queued | buffer_running),
+    .lease_valid(u_lease.lease_valid_q),
+    .lease_owner(u_lease.owner_q),
+    .lease_idle(u_lease.idle_count_q),
+    .lease_timeout(cfg.glob.lease_timeout),
+    .tag_valid(u_lease.tag_valid_q),
+    .tag_channel(u_lease.tag_channel_q),
+    .engine_state({u_solve_grant.state_q, u_align_grant.state_q, u_cap_grant.state_q}),
+    .engine_owner({u_solve_grant.owner_q, u_align_grant.owner_q, u_cap_grant.owner_q}),
+    .engine_owned(engine_owned),
+    .job(job),
+    .job_req({solve_job.req, align_job.req, cap_job.req}),
+    .job_ready({solve_job.ready, align_job.ready, cap_job.ready}),
+    .engine_job({solve_job.job, align_job.job, cap_job.job})
 );
-
