@@ -677,3 +677,25 @@ conversion and of the envelope, far below the hundreds of LSB that a wrong bank 
 The run of the first round after a CLEAR or a reset is compared with the first round after reset,
 because both start from identity on the same PA. A replica that kept the converged polynomial fits
 the wrong target, and on this PA the floating-point model then gives an EP near 6e-3 instead of 9e-6.
+
+Formal proofs
+-------------
+
+``make formal`` runs every job in ``formal/`` and passes only when each task ends with PASS. The
+sequencer job is described with its properties and invariants in the control unit note (Proofs).
+Its tasks are these.
+
+======================  ======================================  ===========================================
+Task                    Method and size                         Shows
+======================  ======================================  ===========================================
+``seq_system1`` to      k-induction (depth 1), one to four      queue order, one record per command in push
+``seq_system4``         channels, 16-entry queue and FIFO, any  order, FIFO bounds, lease exclusivity and
+                        timeout                                 ending, commit and rollback bank state
+``seq_cover``           BMC, 28 cycles, two channels            queue full, FIFO full with a slot waiting,
+                                                                lease timeout and hand-over, lease kept in
+                                                                FAULT, BAD_CHANNEL record, commits
+``seq_cover_verify``    BMC, 40 cycles, channel 0, no trip      VERIFY that keeps and VERIFY that rolls
+                                                                back a commit
+``seq_queue``           k-induction (depth 1)                   queue order with free slot availability
+``seq_compl``           k-induction (depth 1)                   FIFO bounds with slots that hold records
+======================  ======================================  ===========================================

@@ -214,7 +214,14 @@ The bound checkers ``hdp_seq_chk`` and ``hdp_regs_chk`` run in every simulation.
 * a slot is loaded only when free, stays busy until its record is written, and that record carries
   the tag, opcode and channel of the command it was loaded with (one record per dispatched command),
 * no younger queue entry of a channel is dispatched before an older one,
-* at most one channel holds the lease and only the owner starts buffer jobs,
+* at most one channel holds the lease, no other channel has a valid capture while it is held, and
+  only the owner starts buffer jobs,
+* a lease ends only on one of the events of the specification, is kept in FAULT while an engine still
+  holds the channel's job, and ends after LEASE_TIMEOUT quiet cycles when another channel waits,
+* the shadow state of each stage is empty, staged or previous, an unverified commit has the bank it
+  replaced as its previous shadow, a commit swaps exactly the staged stage, and a rollback needs a
+  commit since the last measurement, swaps back exactly that commit's stage and leaves the shadow
+  empty with the versions from before the commit,
 * an engine request holds its fields until accepted, and no solver job of a channel runs while its
   commit is armed,
 * an LMS job carries a mu exponent inside its field range,
@@ -287,30 +294,87 @@ and test_verify_align_range read them from the slot by hierarchical reference.
 Proofs
 ~~~~~~
 
-``formal/seq.sby`` holds three tasks at two channels. The properties are immediate assertions in
-``formal/seq_wrap.sv`` and ``formal/seq_parts.sv``, and the same rules are concurrent assertions in
-``hdp_seq_chk``. In every task a command's tag holds its slot (two bits) and the slot's push number.
+``formal/seq.sby`` proves the whole sequencer without a depth bound, at one, two, three and four
+channels. The engines, the sample path and the solver's flags are free inputs, so every order and
+timing of ``ready``, ``done``, status, ``tag_issued`` and the swaps is included, also those the real
+units never produce. The queue and the completion FIFO keep their 16 entries, because both depths are
+package constants. Argument B, the sample indices, the EP and both timeouts take any 32-bit value.
+WAIT_TIMEOUT and LEASE_TIMEOUT are taken in reset and then held, as firmware sets them before it
+pushes commands. Every command's tag holds its slot in the top bits and the slot's push number below
+them, so a lost, repeated or reordered command shows in the tags. At four channels the number has
+five bits, which is enough for the 17 commands a slot can have in flight.
 
-===========  ==========================  ====================================================================
-Task         Method                      Properties
-===========  ==========================  ====================================================================
-``system``   bounded, 12 cycles from     whole sequencer with free engines and sample path: one lease owner,
-             reset                       queue and FIFO bounds, a slot is busy exactly while its command has
-                                         no record (one record per dispatched command), the record is the
-                                         dispatched command's, and each slot's records are written in push
-                                         order with no gap and no repeat
-``queue``    induction, depth 1          queue alone with free slot availability: each slot's commands are
-                                         dispatched in push order with no gap and no repeat, only to a free
-                                         slot, and the count stays within 16
-``compl``    induction, depth 1          completion path alone: the FIFO never overflows, its count and head
-                                         agree with its pointers, and at most one held record is taken a cycle
-===========  ==========================  ====================================================================
+The properties are immediate assertions in ``formal/seq_wrap.sv`` (bound into ``hdp_seq``) and
+``formal/seq_slot_props.sv`` (bound into each slot). The same rules are concurrent assertions in
+``hdp_seq_chk``, where the lease timeout is left unchecked for a run of quiet cycles in which
+LEASE_TIMEOUT was written.
 
-The ``queue`` proof states the whole queue content (each entry's number is its slot's dispatch number
-plus the count of older entries of that slot), which makes it 1-inductive. The ``system`` environment
-keeps WAIT_TIMEOUT and LEASE_TIMEOUT below 4, the sample index and the EP at zero and argument B below
-256, because these only steer single commands. Its thresholds, VERIFY_MARGIN and VERIFY_FLOOR are zero
-and the solver's flags are free. Twelve cycles cannot reach a converged channel, so LMS jobs and the
-table states are covered by the checker and the unit bench only. The bounded depth is set by the
-solver time, which roughly triples with every further cycle. That the FIFO hands records out in the
-order they were written is checked by the unit bench and not by a proof.
+============  ============================================================================================
+Group         Properties
+============  ============================================================================================
+Queue order   each slot's commands are dispatched in push order with no gap and no repeat, only to a free
+              slot, and the queue holds at most 16
+Records       a slot is busy exactly while its command has no record, so every dispatched command gets one
+              record; the record carries that command's tag; each slot's records are written in push
+              order; at most one record is taken a cycle and none into a full FIFO; the FIFO holds at
+              most 16 and its count, head and pointers agree
+Lease         at most one holder; no other channel has a valid capture while a lease is held; capture,
+              alignment and solver jobs start only for the holder; a lease ends only after a SOLVE or LMS
+              that ends it, a failed capture, a VERIFY that rolls back, CLEAR, a new CAPTURE or VERIFY of
+              the holder, FAULT with no engine holding the channel's job, or the timeout; in FAULT the
+              lease is kept while an engine holds the job; with another channel waiting it ends after
+              exactly LEASE_TIMEOUT quiet cycles
+Banks         per channel and stage the shadow is empty, staged or previous, with at most one stage
+              staged; an unverified commit has the replaced bank as previous shadow and nothing staged; a
+              commit swaps exactly the staged stage, after which the shadow is previous and the version
+              one higher; a rollback (VERIFY, SOLVE or LMS) starts only with a commit since the last
+              measurement, swaps back exactly that commit's stage, and leaves the shadow empty, no commit
+              unverified and the versions as before the commit
+============  ============================================================================================
+
+The proof is 1-inductive once these invariants are added (all asserted, none assumed):
+
+* the queue contents are described completely: each entry's number is its slot's dispatch number
+  plus the count of older entries of that slot, and the push number of a slot is its dispatch number
+  plus its queued entries,
+* a slot's dispatch number is its written number plus one while its command is outstanding, and an
+  outstanding slot's record already carries the dispatched tag,
+* while a lease is held the buffer tag, if valid, names the holder, and the idle count equals
+  LEASE_TIMEOUT less the quiet cycles,
+* an engine in use holds exactly one slot, whose job kind is routed to it, and that slot is in its JOB
+  phase, which holds the lease,
+* a slot waiting for the lease without a capture does not hold it, and a waiting slot's job kind
+  matches its opcode (a SOLVE never with a table candidate staged, an LMS never with a polynomial one),
+* an armed commit comes from COMMIT and an armed rollback from VERIFY, SOLVE or LMS, each stage waits
+  for a flip only when it swaps, and the commit timer never exceeds WAIT_TIMEOUT.
+
+Two cover tasks at two channels show that the states the properties are about are reached under the
+same environment. ``cover_verify`` adds two assumptions (commands for channel 0 only, no trip) so
+that the solver gets to the 38 cycles a VERIFY after a commit needs. A state reached under these
+assumptions is reached without them as well.
+
+================  ================  =============  =============================================================
+Task              Method            Engine         Result
+================  ================  =============  =============================================================
+``system1`` to    k-induction,      smtbmc         every property above proved, at one, two, three and four
+``system4``       depth 1           bitwuzla       channels
+``cover``         BMC, 28 cycles    smtbmc yices   reached: BAD_CHANNEL record (cycle 3), lease handed over and
+                                                   lease kept in FAULT while an engine runs (7), lease timeout
+                                                   (10), queue full (18), FIFO full with a finished slot
+                                                   waiting (20), a commit on each channel (25)
+``cover_verify``  BMC, 40 cycles    smtbmc yices   reached: VERIFY that keeps a commit and VERIFY that rolls it
+                                                   back (38)
+``queue``         k-induction,      smtbmc         queue alone with free slot availability, as in the system
+                  depth 1           bitwuzla       tasks
+``compl``         k-induction,      smtbmc         completion path alone with slots that hold their records
+                  depth 1           bitwuzla
+================  ================  =============  =============================================================
+
+What is not proved:
+
+* Eight channels. The tag has room for a slot field of four bits and a push number of four bits, and
+  16 numbers cannot tell apart the 17 commands a slot can have in flight.
+* Progress. Every property is a safety property, so a command that never completes (an engine that
+  never returns ``done``) is allowed. The timeouts are proved only as upper limits of a wait.
+* The order in which the FIFO hands records out, the converged flag, the channel states and the EP
+  tests. The unit bench checks these.
