@@ -312,24 +312,24 @@ LEASE_TIMEOUT was written.
 ============  ============================================================================================
 Group         Properties
 ============  ============================================================================================
-Queue order   each slot's commands are dispatched in push order with no gap and no repeat, only to a free
-              slot, and the queue holds at most 16
-Records       a slot is busy exactly while its command has no record, so every dispatched command gets one
-              record; the record carries that command's tag; each slot's records are written in push
-              order; at most one record is taken a cycle and none into a full FIFO; the FIFO holds at
-              most 16 and its count, head and pointers agree
-Lease         at most one holder; no other channel has a valid capture while a lease is held; capture,
-              alignment and solver jobs start only for the holder; a lease ends only after a SOLVE or LMS
+Queue order   Each slot's commands are dispatched in push order with no gap and no repeat, only to a free
+              slot, and the queue holds at most 16.
+Records       A slot is busy exactly while its command has no record, so every dispatched command gets one
+              record. The record carries that command's tag. Each slot's records are written in push
+              order. At most one record is taken a cycle and none into a full FIFO. The FIFO holds at
+              most 16 and its count, head and pointers agree.
+Lease         There is at most one holder. No other channel has a valid capture while a lease is held. Capture,
+              alignment and solver jobs start only for the holder. A lease ends only after a SOLVE or LMS
               that ends it, a failed capture, a VERIFY that rolls back, CLEAR, a new CAPTURE or VERIFY of
-              the holder, FAULT with no engine holding the channel's job, or the timeout; in FAULT the
-              lease is kept while an engine holds the job; with another channel waiting it ends after
-              exactly LEASE_TIMEOUT quiet cycles
-Banks         per channel and stage the shadow is empty, staged or previous, with at most one stage
-              staged; an unverified commit has the replaced bank as previous shadow and nothing staged; a
+              the holder, FAULT with no engine holding the channel's job, or the timeout. In FAULT the
+              lease is kept while an engine holds the job. With another channel waiting it ends after
+              exactly LEASE_TIMEOUT quiet cycles.
+Banks         Per channel and stage the shadow is empty, staged or previous, with at most one stage
+              staged. An unverified commit has the replaced bank as previous shadow and nothing staged. A
               commit swaps exactly the staged stage, after which the shadow is previous and the version
-              one higher; a rollback (VERIFY, SOLVE or LMS) starts only with a commit since the last
+              one higher. A rollback (VERIFY, SOLVE or LMS) starts only with a commit since the last
               measurement, swaps back exactly that commit's stage, and leaves the shadow empty, no commit
-              unverified and the versions as before the commit
+              unverified and the versions as before the commit.
 ============  ============================================================================================
 
 The proof is 1-inductive once these invariants are added (all asserted, none assumed):
