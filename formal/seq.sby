@@ -1,8 +1,8 @@
 [tasks]
 system1
 system2
-system3
 system4
+system8
 cover
 cover_verify
 queue
@@ -13,10 +13,10 @@ system1: mode prove
 system1: depth 1
 system2: mode prove
 system2: depth 1
-system3: mode prove
-system3: depth 1
 system4: mode prove
 system4: depth 1
+system8: mode prove
+system8: depth 1
 cover: mode cover
 cover: depth 28
 cover_verify: mode cover
@@ -29,8 +29,8 @@ compl: depth 1
 [engines]
 system1: smtbmc bitwuzla
 system2: smtbmc bitwuzla
-system3: smtbmc bitwuzla
 system4: smtbmc bitwuzla
+system8: smtbmc bitwuzla
 cover: smtbmc yices
 cover_verify: smtbmc yices
 queue: smtbmc bitwuzla
@@ -39,14 +39,14 @@ compl: smtbmc bitwuzla
 [script]
 system1: read_slang -G CHANNELS=1 --top seq_wrap hdp_pkg.sv hdp_cfg_if.sv hdp_cmd_if.sv hdp_bank_if.sv hdp_job_if.sv hdp_ram_1r1w.sv hdp_fifo.sv hdp_seq_rr.sv hdp_seq_queue.sv hdp_seq_engine.sv hdp_seq_lease.sv hdp_seq_compl.sv hdp_seq_check.sv hdp_seq_slot.sv hdp_seq.sv seq_wrap.sv seq_slot_props.sv
 system2: read_slang --top seq_wrap hdp_pkg.sv hdp_cfg_if.sv hdp_cmd_if.sv hdp_bank_if.sv hdp_job_if.sv hdp_ram_1r1w.sv hdp_fifo.sv hdp_seq_rr.sv hdp_seq_queue.sv hdp_seq_engine.sv hdp_seq_lease.sv hdp_seq_compl.sv hdp_seq_check.sv hdp_seq_slot.sv hdp_seq.sv seq_wrap.sv seq_slot_props.sv
-system3: read_slang -G CHANNELS=3 --top seq_wrap hdp_pkg.sv hdp_cfg_if.sv hdp_cmd_if.sv hdp_bank_if.sv hdp_job_if.sv hdp_ram_1r1w.sv hdp_fifo.sv hdp_seq_rr.sv hdp_seq_queue.sv hdp_seq_engine.sv hdp_seq_lease.sv hdp_seq_compl.sv hdp_seq_check.sv hdp_seq_slot.sv hdp_seq.sv seq_wrap.sv seq_slot_props.sv
 system4: read_slang -G CHANNELS=4 --top seq_wrap hdp_pkg.sv hdp_cfg_if.sv hdp_cmd_if.sv hdp_bank_if.sv hdp_job_if.sv hdp_ram_1r1w.sv hdp_fifo.sv hdp_seq_rr.sv hdp_seq_queue.sv hdp_seq_engine.sv hdp_seq_lease.sv hdp_seq_compl.sv hdp_seq_check.sv hdp_seq_slot.sv hdp_seq.sv seq_wrap.sv seq_slot_props.sv
+system8: read_slang -G CHANNELS=8 --top seq_wrap hdp_pkg.sv hdp_cfg_if.sv hdp_cmd_if.sv hdp_bank_if.sv hdp_job_if.sv hdp_ram_1r1w.sv hdp_fifo.sv hdp_seq_rr.sv hdp_seq_queue.sv hdp_seq_engine.sv hdp_seq_lease.sv hdp_seq_compl.sv hdp_seq_check.sv hdp_seq_slot.sv hdp_seq.sv seq_wrap.sv seq_slot_props.sv
 cover: read_slang --top seq_wrap hdp_pkg.sv hdp_cfg_if.sv hdp_cmd_if.sv hdp_bank_if.sv hdp_job_if.sv hdp_ram_1r1w.sv hdp_fifo.sv hdp_seq_rr.sv hdp_seq_queue.sv hdp_seq_engine.sv hdp_seq_lease.sv hdp_seq_compl.sv hdp_seq_check.sv hdp_seq_slot.sv hdp_seq.sv seq_wrap.sv seq_slot_props.sv seq_cover.sv
 cover_verify: read_slang --top seq_wrap hdp_pkg.sv hdp_cfg_if.sv hdp_cmd_if.sv hdp_bank_if.sv hdp_job_if.sv hdp_ram_1r1w.sv hdp_fifo.sv hdp_seq_rr.sv hdp_seq_queue.sv hdp_seq_engine.sv hdp_seq_lease.sv hdp_seq_compl.sv hdp_seq_check.sv hdp_seq_slot.sv hdp_seq.sv seq_wrap.sv seq_slot_props.sv seq_cover_bank.sv
 system1: prep -top seq_wrap
 system2: prep -top seq_wrap
-system3: prep -top seq_wrap
 system4: prep -top seq_wrap
+system8: prep -top seq_wrap
 cover: prep -top seq_wrap
 cover_verify: prep -top seq_wrap
 queue: read_slang --top seq_queue_wrap hdp_pkg.sv hdp_ram_1r1w.sv hdp_fifo.sv hdp_seq_queue.sv seq_parts.sv

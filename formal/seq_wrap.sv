@@ -140,8 +140,7 @@ module seq_props
     localparam int unsigned DEPTH = CMD_QUEUE_DEPTH,
     localparam int unsigned ENGINES = 3,
     localparam int unsigned INDEX_W = NUM_CHANNELS > 1 ? $clog2(NUM_CHANNELS) : 1,
-    localparam int unsigned SLOT_W = $clog2(SLOTS),
-    localparam int unsigned NUMBER_W = TAG_W - SLOT_W
+    localparam int unsigned SLOT_W = $clog2(SLOTS)
 ) (
     input logic clk,
     input logic rst_n,
@@ -206,10 +205,10 @@ module seq_props
   endfunction
 
   // COMMAND NUMBERS
-  // A command's tag holds its slot in the top bits and the slot's push number below them.
-  logic [SLOTS-1:0][NUMBER_W-1:0] push_number_q;
-  logic [SLOTS-1:0][NUMBER_W-1:0] dispatch_number_q;
-  logic [SLOTS-1:0][NUMBER_W-1:0] written_number_q;
+  // A command's tag is its push number among the commands of its slot.
+  logic [SLOTS-1:0][TAG_W-1:0] push_number_q;
+  logic [SLOTS-1:0][TAG_W-1:0] dispatch_number_q;
+  logic [SLOTS-1:0][TAG_W-1:0] written_number_q;
   logic [SLOTS-1:0] outstanding_q;  // dispatched and not yet written into the FIFO
   logic [SLOTS-1:0][TAG_W-1:0] dispatched_tag_q;
   logic accepted;
@@ -244,12 +243,12 @@ module seq_props
   end
 
   always_comb begin
-    if (accepted) assume (push_cmd.tag == {push_slot, push_number_q[push_slot]});
+    if (accepted) assume (push_cmd.tag == push_number_q[push_slot]);
   end
 
   // QUEUE CONTENTS
   // Entry k of slot s carries the slot's dispatch number plus the count of older entries of s.
-  logic [DEPTH:0][SLOTS-1:0][NUMBER_W-1:0] older;
+  logic [DEPTH:0][SLOTS-1:0][TAG_W-1:0] older;
 
   always_comb begin
     older[0] = '0;
@@ -264,8 +263,7 @@ module seq_props
     if (checks_on) begin
       for (int k = 0; k < DEPTH; k++) begin
         if (5'(k) < queue_count) begin
-          assert (entry[k].tag[TAG_W-1:NUMBER_W] == slot_of(entry[k].channel));
-          assert (entry[k].tag[NUMBER_W-1:0] == dispatch_number_q[slot_of(
+          assert (entry[k].tag == dispatch_number_q[slot_of(
               entry[k].channel
           )] + older[k][slot_of(
               entry[k].channel
@@ -274,9 +272,9 @@ module seq_props
       end
       for (int s = 0; s < SLOTS; s++) begin
         assert (push_number_q[s] == dispatch_number_q[s] + older[DEPTH][s]);
-        assert (dispatch_number_q[s] == written_number_q[s] + NUMBER_W'(outstanding_q[s]));
+        assert (dispatch_number_q[s] == written_number_q[s] + TAG_W'(outstanding_q[s]));
         if (outstanding_q[s]) begin
-          assert (dispatched_tag_q[s] == {SLOT_W'(s), written_number_q[s]});
+          assert (dispatched_tag_q[s] == written_number_q[s]);
           assert (record[s].tag == dispatched_tag_q[s]);
         end
       end
@@ -291,7 +289,7 @@ module seq_props
         assert (queue_count != '0);
         assert (!slot_busy[dispatch_slot]);
         // commands of a slot leave in push order, with no gap and no repeat
-        assert (dispatch_cmd.tag[NUMBER_W-1:0] == dispatch_number_q[dispatch_slot]);
+        assert (dispatch_cmd.tag == dispatch_number_q[dispatch_slot]);
       end
     end
   end
@@ -318,7 +316,7 @@ module seq_props
         if (record_taken[s]) begin
           assert (outstanding_q[s]);
           assert (record[s].tag == dispatched_tag_q[s]);
-          assert (record[s].tag[NUMBER_W-1:0] == written_number_q[s]);
+          assert (record[s].tag == written_number_q[s]);
         end
       end
     end
@@ -368,7 +366,7 @@ module seq_props
       // buffer jobs start only for the holder
       for (int e = 0; e < ENGINES; e++) begin
         if (job_req[e] && job_ready[e]) begin
-          assert (engine_job[e].channel < CHANNEL_W'(NUM_CHANNELS));
+          assert (32'(engine_job[e].channel) < NUM_CHANNELS);
           assert ((lease_held & (NUM_CHANNELS'(1) << engine_job[e].channel)) != '0);
         end
       end
