@@ -688,8 +688,8 @@ Its tasks are these.
 ======================  ======================================  ===========================================
 Task                    Method and size                         Shows
 ======================  ======================================  ===========================================
-``seq_system1`` to      k-induction (depth 1), one to four      queue order, one record per command in push
-``seq_system4``         channels, 16-entry queue and FIFO, any  order, FIFO bounds, lease exclusivity and
+``seq_system1`` to      k-induction (depth 1), 1, 2, 4 and 8    queue order, one record per command in push
+``seq_system8``         channels, 16-entry queue and FIFO, any  order, FIFO bounds, lease exclusivity and
                         timeout                                 ending, commit and rollback bank state
 ``seq_cover``           BMC, 28 cycles, two channels            queue full, FIFO full with a slot waiting,
                                                                 lease timeout and hand-over, lease kept in

@@ -294,15 +294,15 @@ and test_verify_align_range read them from the slot by hierarchical reference.
 Proofs
 ~~~~~~
 
-``formal/seq.sby`` proves the whole sequencer without a depth bound, at one, two, three and four
-channels. The engines, the sample path and the solver's flags are free inputs, so every order and
+``formal/seq.sby`` proves the whole sequencer without a depth bound, at one, two, four and eight
+channels, the values of ``NUM_CHANNELS``. The engines, the sample path and the solver's flags are free inputs, so every order and
 timing of ``ready``, ``done``, status, ``tag_issued`` and the swaps is included, also those the real
 units never produce. The queue and the completion FIFO keep their 16 entries, because both depths are
 package constants. Argument B, the sample indices, the EP and both timeouts take any 32-bit value.
 WAIT_TIMEOUT and LEASE_TIMEOUT are taken in reset and then held, as firmware sets them before it
-pushes commands. Every command's tag holds its slot in the top bits and the slot's push number below
-them, so a lost, repeated or reordered command shows in the tags. At four channels the number has
-five bits, which is enough for the 17 commands a slot can have in flight.
+pushes commands. Every command's tag is its push number among the commands of its slot (the slot
+follows from the channel field), so a lost, repeated or reordered command shows in the tags. Eight
+bits are enough for the 17 commands a slot can have in flight.
 
 The properties are immediate assertions in ``formal/seq_wrap.sv`` (bound into ``hdp_seq``) and
 ``formal/seq_slot_props.sv`` (bound into each slot). The same rules are concurrent assertions in
@@ -356,8 +356,8 @@ assumptions is reached without them as well.
 ================  ================  =============  =============================================================
 Task              Method            Engine         Result
 ================  ================  =============  =============================================================
-``system1`` to    k-induction,      smtbmc         every property above proved, at one, two, three and four
-``system4``       depth 1           bitwuzla       channels
+``system1`` to    k-induction,      smtbmc         every property above proved, at one, two, four and eight
+``system8``       depth 1           bitwuzla       channels
 ``cover``         BMC, 28 cycles    smtbmc yices   reached: BAD_CHANNEL record (cycle 3), lease handed over and
                                                    lease kept in FAULT while an engine runs (7), lease timeout
                                                    (10), queue full (18), FIFO full with a finished slot
@@ -372,9 +372,8 @@ Task              Method            Engine         Result
 
 What is not proved:
 
-* Eight channels. The tag has room for a slot field of four bits and a push number of four bits, and
-  16 numbers cannot tell apart the 17 commands a slot can have in flight.
 * Progress. Every property is a safety property, so a command that never completes (an engine that
-  never returns ``done``) is allowed. The timeouts are proved only as upper limits of a wait.
+  never returns ``done``) is allowed. The TIMEOUT of a trigger or a commit tag is not a property.
+* Covers at other sizes than two channels.
 * The order in which the FIFO hands records out, the converged flag, the channel states and the EP
   tests. The unit bench checks these.
