@@ -374,6 +374,6 @@ What is not proved:
 
 * Progress. Every property is a safety property, so a command that never completes (an engine that
   never returns ``done``) is allowed. The TIMEOUT of a trigger or a commit tag is not a property.
-* Covers at other sizes than two channels.
+* Covers at sizes other than two channels.
 * The order in which the FIFO hands records out, the converged flag, the channel states and the EP
   tests. The unit bench checks these.
