@@ -98,8 +98,11 @@ pnr: flow-check lists
 # FOUR-CHANNEL PLACEMENT
 # The full-size netlist goes through the stock flow's floorplan and placement, whose repair step
 # buffers the high-fanout nets that the timing report of make synth leaves bare. The timing of
-# 3_4 (repair) and 3_5 (detailed placement) is printed from the flow's own reports.
+# 3_4 (repair) and 3_5 (detailed placement) is printed from the flow's own reports, and with
+# PLACE_STAGE=cts that of the clock tree and its timing repair as well.
 PLACE_CHANNELS ?= $(SYNTH_CHANNELS)
+PLACE_STAGE ?= place
+PLACE_TIMING = 3_resizer 3_detailed_place $(if $(filter cts,$(PLACE_STAGE)),4_cts_final)
 PLACE_OUT = $(abspath $(BUILD))/place
 PLACE_FLOW = $(ORFS) NUM_CHANNELS=$(PLACE_CHANNELS) WORK_HOME=$(PLACE_OUT)/flow \
   OPENROAD_EXE=$$(command -v $(LAYPNR)) SYNTH_NETLIST_FILES=$(PLACE_OUT)/synth/$(TOP).v \
@@ -109,9 +112,9 @@ PLACE_REPORTS = $(PLACE_OUT)/flow/reports/asap7/$(TOP)_$(PLACE_CHANNELS)ch/base
 
 pnr-place: flow-check lists
 	@$(call run_synthesis,$(PLACE_CHANNELS),$(PLACE_OUT)/synth)
-	$(PLACE_FLOW) place 2>&1 | tee $(PLACE_OUT)/flow.log | grep -E '^(Elapsed|\[ERROR|Error)' || true
+	$(PLACE_FLOW) $(PLACE_STAGE) 2>&1 | tee $(PLACE_OUT)/flow.log | grep -E '^(Elapsed|\[ERROR|Error)' || true
 	status=0
-	for report in 3_resizer 3_detailed_place; do
+	for report in $(PLACE_TIMING); do
 	  test -f $(PLACE_REPORTS)/$$report.rpt || { echo "pnr-place: no $$report.rpt, see $(PLACE_OUT)/flow.log"; status=1; continue; }
 	  echo "$$report:"
 	  grep -E '^(tns|wns|worst slack)' $(PLACE_REPORTS)/$$report.rpt || { echo "pnr-place: no slack in $$report.rpt"; status=1; }
