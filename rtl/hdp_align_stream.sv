@@ -65,6 +65,13 @@ module hdp_align_stream
   logic sum_first_q;
   logic sum_last_q;
   logic sum_open_q;
+  logic signed [45:0] pair_c_re_q;
+  logic signed [45:0] pair_c_im_q;
+  logic [39:0] pair_e_q;
+  logic [47:0] pair_s_q;
+  logic pair_step_q;
+  logic pair_first_q;
+  logic pair_last_q;
   /* verilator lint_off UNUSEDSIGNAL */  // validity travels with the read flags
   logic replica_valid;
   /* verilator lint_on UNUSEDSIGNAL */
@@ -161,33 +168,48 @@ module hdp_align_stream
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      sum_step_q  <= 1'b0;
-      sum_first_q <= 1'b0;
-      sum_last_q  <= 1'b0;
-      sum_open_q  <= 1'b0;
-      sums_valid  <= 1'b0;
+      sum_step_q   <= 1'b0;
+      sum_first_q  <= 1'b0;
+      sum_last_q   <= 1'b0;
+      sum_open_q   <= 1'b0;
+      pair_step_q  <= 1'b0;
+      pair_first_q <= 1'b0;
+      pair_last_q  <= 1'b0;
+      sums_valid   <= 1'b0;
     end else begin
       sum_step_q  <= output_q[LAT_FILTER-1] && gain_q[LAT_FILTER-1];
       sum_first_q <= output_q[LAT_FILTER-1] && gain_q[LAT_FILTER-1] && !sum_open_q;
       sum_last_q  <= last_q[LAT_FILTER-1] && gain_q[LAT_FILTER-1];
       if (output_q[LAT_FILTER-1] && gain_q[LAT_FILTER-1]) sum_open_q <= 1'b1;
       if (sum_last_q || sums_clear) sum_open_q <= 1'b0;
-      sums_valid <= sum_last_q;
+      pair_step_q  <= sum_step_q;
+      pair_first_q <= sum_first_q;
+      pair_last_q  <= sum_last_q;
+      sums_valid   <= pair_last_q;
     end
   end
 
+  // The two products of each sum are added a cycle ahead of the accumulator, because the
+  // three-operand add left the four-channel build too little slack.
   always_ff @(posedge clk) begin
-    if (sum_step_q) begin
-      if (sum_first_q) begin
-        sum_c_re <= 46'(cross_q[0]) + 46'(cross_q[1]);
-        sum_c_im <= 46'(cross_q[2]) - 46'(cross_q[3]);
-        sum_e <= 40'(energy_q[0]) + 40'(energy_q[1]);
-        sum_s <= 48'(square_q[0]) + 48'(square_q[1]);
+    pair_c_re_q <= 46'(cross_q[0]) + 46'(cross_q[1]);
+    pair_c_im_q <= 46'(cross_q[2]) - 46'(cross_q[3]);
+    pair_e_q    <= 40'(energy_q[0]) + 40'(energy_q[1]);
+    pair_s_q    <= 48'(square_q[0]) + 48'(square_q[1]);
+  end
+
+  always_ff @(posedge clk) begin
+    if (pair_step_q) begin
+      if (pair_first_q) begin
+        sum_c_re <= pair_c_re_q;
+        sum_c_im <= pair_c_im_q;
+        sum_e <= pair_e_q;
+        sum_s <= pair_s_q;
       end else begin
-        sum_c_re <= sum_c_re + 46'(cross_q[0]) + 46'(cross_q[1]);
-        sum_c_im <= sum_c_im + 46'(cross_q[2]) - 46'(cross_q[3]);
-        sum_e <= sum_e + 40'(energy_q[0]) + 40'(energy_q[1]);
-        sum_s <= sum_s + 48'(square_q[0]) + 48'(square_q[1]);
+        sum_c_re <= sum_c_re + pair_c_re_q;
+        sum_c_im <= sum_c_im + pair_c_im_q;
+        sum_e <= sum_e + pair_e_q;
+        sum_s <= sum_s + pair_s_q;
       end
     end
   end

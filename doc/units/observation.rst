@@ -324,7 +324,9 @@ the peak logic has taken the previous sums, so that no sums are overwritten for 
 
 After the search, ALIGN makes three probe passes of Nc + 25 reads, each followed by about 40 cycles of
 residual products, and one gain pass of L + 25 reads. Each pass starts five cycles after its weights
-are loaded.
+are loaded. The two products of each sum are added in a register stage ahead of the accumulators,
+because a three-operand add into the 48-bit sums was the latest path of the four-channel build. That
+stage costs one cycle per pass.
 
 After an abort, ALIGN is not ready again until the reads of the aborted job have left the pipeline
 (eight cycles).
@@ -337,16 +339,17 @@ The unit bench measures these figures, from acceptance to ``done``, at the defau
 ==========================================================  ==============  ==========
 Job                                                         Measured        Budget
 ==========================================================  ==============  ==========
-ALIGN, win 64 (131 lags), Nc 256, L 1024                    6,644           7,000
+ALIGN, win 64 (131 lags), Nc 256, L 1024                    6,648           7,000
 34 passes of count 1024, back to back                       36,001          37,000
 One pass of count 1024 (mean over the 34)                   1,059           about 1,050
 ==========================================================  ==============  ==========
 
 The ALIGN figure varies by a few cycles with the data, because the search multiplier skips zero
 16-bit chunks of its operands. The probes and the gain pass over the whole capture added 1,729 cycles
-to the 4,915 of the envelope fraction alone. One polynomial round of 1,024 samples took 56,216 cycles
-from CAPTURE to commit-ready in ``test_adapt.test_three_rounds``, within the 60,000 of the
-adaptation-time target.
+to the 4,915 of the envelope fraction alone, and the stage ahead of the gain sums four more. One
+polynomial round of 1,024 samples took 56,216 cycles from CAPTURE to commit-ready in
+``test_adapt.test_three_rounds``, within the 60,000 of the adaptation-time target. That test polls the
+completion FIFO every 32 cycles, so it did not resolve the four cycles of the sum stage.
 
 Error power accuracy
 --------------------
