@@ -22,6 +22,9 @@ MUTANT_UNITS ?=
 # Units whose own tests pass; CI runs their share of the mutants
 CI_MUTANT_UNITS := align cap cfr corr ingress mag prot regs seq solve
 COVERAGE_MIN ?= 90
+# The instrumented build counts lines and branches of rtl/ only
+COVERAGE_CONFIG := lint/coverage.vlt
+COVERAGE_WAIVERS := dv/coverage/waivers.txt
 MUTANT_TIMEOUT ?= 900
 
 # NUM_CHANNELS,POLY_ORDER,MEMORY_DEPTH,LUT_NODES of every build that lint reads
@@ -116,7 +119,8 @@ BENCH_OUT ?= $(BUILD)/sim/$(SIM)$(if $(LINE_COVERAGE),-coverage)/$(BENCH_NAME)
 RUN_OUT ?= $(BENCH_OUT)/$(MODULE)
 BENCH_RTL := $(call list_files,$(SOURCES))
 CHECKER_FILES := $(wildcard $(patsubst rtl/%.sv,rtl/checkers/%_chk.sv,$(filter rtl/%.sv,$(BENCH_RTL))))
-BENCH_DEPS := $(SOURCES) $(BENCH_RTL) $(CHECKER_FILES) $(BENCH_SOURCES) $(MACRO_FILES) $(BENCH)/bench.mk
+BENCH_DEPS := $(SOURCES) $(BENCH_RTL) $(CHECKER_FILES) $(BENCH_SOURCES) $(MACRO_FILES) $(BENCH)/bench.mk \
+  $(if $(LINE_COVERAGE),$(COVERAGE_CONFIG))
 
 COCOTB_ENV = COCOTB_TEST_MODULES=$(MODULE) COCOTB_TOPLEVEL=$(TOPLEVEL) \
   COCOTB_RESULTS_FILE=$(abspath $(RUN_OUT))/results.xml COCOTB_RANDOM_SEED=$(SEED) \
@@ -132,7 +136,7 @@ bench-run: bench-run-$(SIM)
 # Verilator builds every bench too, for line and branch coverage and as a second simulator.
 VERILATOR_BENCH_FLAGS = --vpi --public-flat-rw --prefix Vtop -o Vtop --timescale 1ns/1ps --assert \
   --x-assign unique --x-initial unique -Wno-fatal -Wno-lint -Wno-style -O2 \
-  $(if $(LINE_COVERAGE),--coverage-line --coverage-user)
+  $(if $(LINE_COVERAGE),--coverage-line --coverage-user $(COVERAGE_CONFIG))
 
 .PHONY: bench-build-verilator bench-run-verilator
 bench-build-verilator: $(BENCH_OUT)/obj/Vtop
