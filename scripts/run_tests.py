@@ -4,11 +4,13 @@
 import argparse
 import concurrent.futures
 import fnmatch
+import heapq
 import json
 import os
 import re
 import subprocess
 import sys
+import threading
 import time
 import xml.etree.ElementTree as ElementTree
 from pathlib import Path
@@ -62,8 +64,8 @@ def make(target, bench, sim, coverage, extra=()):
     return subprocess.run(command, capture_output=True, text=True)
 
 
-def build(bench, sim, coverage):
-    result = make("bench-build", bench, sim, coverage)
+def build(bench, sim, coverage, extra=()):
+    result = make("bench-build", bench, sim, coverage, extra)
     return bench, result.returncode, result.stdout + result.stderr
 
 
@@ -138,6 +140,66 @@ def run(bench, module, sim, coverage, out, test_filter, part=""):
     }
 
 
+def pipelined(used, tests, history, args):
+    """Builds and tests on one pool of single-core workers, each test queued as soon as its bench is built.
+
+    The instrumented builds take minutes each, so building every bench before the first test would
+    leave most cores idle. Builds go first, the bench with the most test time (or the most tests)
+    ahead of the others, then the longest tests."""
+    def test_time(bench):
+        return sum(history.get(f"{module}.{name}", 0.0) for b, module, name in tests if b == bench)
+
+    def test_count(bench):
+        return sum(1 for b, _, _ in tests if b == bench)
+
+    order = sorted(used, key=lambda bench: (-test_time(bench), -test_count(bench), str(bench)))
+    queue = [(0, index, ("build", bench)) for index, bench in enumerate(order)]
+    heapq.heapify(queue)
+    waiting = len(order)
+    broken = {}
+    runs = []
+    ready = threading.Condition()
+
+    def worker():
+        nonlocal waiting
+        while True:
+            with ready:
+                while not queue and waiting:
+                    ready.wait()
+                if not queue:
+                    return
+                _, _, (kind, item) = heapq.heappop(queue)
+            if kind == "build":
+                try:
+                    bench, code, output = build(item, args.sim, args.coverage, ["JOBS=1"])
+                except OSError as error:
+                    bench, code, output = item, 1, str(error)
+                with ready:
+                    if code != 0:
+                        broken[bench] = output.strip()[-3000:]
+                        print(f"BUILD FAILED {bench}\n{broken[bench]}", flush=True)
+                    else:
+                        for b, module, name in tests:
+                            if b == bench:
+                                seconds = history.get(f"{module}.{name}", 0.0)
+                                rank = (-seconds, str(b).startswith("dv/unit"), len(queue) + len(runs))
+                                heapq.heappush(queue, (1, rank, ("run", (b, module, name))))
+                    waiting -= 1
+                    ready.notify_all()
+            else:
+                bench, module, name = item
+                entry = run(bench, module, args.sim, args.coverage, args.out, test_regex(name) if name else "", name)
+                with ready:
+                    runs.append(entry)
+
+    threads = [threading.Thread(target=worker) for _ in range(args.jobs)]
+    for thread in threads:
+        thread.start()
+    for thread in threads:
+        thread.join()
+    return runs, broken
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--sim", required=True)
@@ -187,27 +249,30 @@ def main():
 
     args.out.mkdir(parents=True, exist_ok=True)
     used = sorted({bench for bench, _ in modules})
-    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        built = list(pool.map(lambda bench: build(bench, args.sim, args.coverage), used))
-    broken = {}
-    for bench, code, output in built:
-        if code != 0:
-            broken[bench] = output.strip()[-3000:]
-            print(f"BUILD FAILED {bench}\n{broken[bench]}")
-
-    # The longest tests of the last run start first. Without one, the benches of the whole block do.
     history = previous_times(args.out / "summary.json")
-    runnable = [(bench, module, test_regex(name) if name else "", name)
-                for bench, module, name in tests if bench not in broken]
-    runnable.sort(key=lambda item: (-history.get(f"{item[1]}.{item[3]}", 0.0),
-                                    str(item[0]).startswith("dv/unit")))
-    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        runs = list(
-            pool.map(
-                lambda item: run(item[0], item[1], args.sim, args.coverage, args.out, item[2], item[3]),
-                runnable,
+    if args.coverage:
+        runs, broken = pipelined(used, tests, history, args)
+    else:
+        with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
+            built = list(pool.map(lambda bench: build(bench, args.sim, args.coverage), used))
+        broken = {}
+        for bench, code, output in built:
+            if code != 0:
+                broken[bench] = output.strip()[-3000:]
+                print(f"BUILD FAILED {bench}\n{broken[bench]}")
+
+        # The longest tests of the last run start first. Without one, the benches of the whole block do.
+        runnable = [(bench, module, test_regex(name) if name else "", name)
+                    for bench, module, name in tests if bench not in broken]
+        runnable.sort(key=lambda item: (-history.get(f"{item[1]}.{item[3]}", 0.0),
+                                        str(item[0]).startswith("dv/unit")))
+        with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
+            runs = list(
+                pool.map(
+                    lambda item: run(item[0], item[1], args.sim, args.coverage, args.out, item[2], item[3]),
+                    runnable,
+                )
             )
-        )
     for bench, module in modules:
         if bench in broken:
             runs.append(
