@@ -155,23 +155,40 @@ bench-run-verilator:
 	@rm -rf $(RUN_OUT) && mkdir -p $(RUN_OUT)
 	status=0
 	$(COCOTB_ENV) timeout $(TIMEOUT) $(BENCH_OUT)/obj/Vtop +verilator+rand+reset+2 +verilator+seed+$(SEED) \
-	  $(if $(LINE_COVERAGE),+verilator+coverage+file+$(abspath $(RUN_OUT))/coverage.dat) \
+	  $(if $(LINE_COVERAGE),+verilator+coverage+file+$(abspath $(RUN_OUT))/coverage.dat +hdp_functional_coverage) \
 	  > $(RUN_OUT)/sim.log 2>&1 || status=$$?
 	echo $$status > $(RUN_OUT)/exit_code
 	exit $$status
 
 # COVERAGE
-# Test failures are the business of make test; this target judges only the coverage they reach.
+# The same tests as make test, under Verilator with rtl/ instrumented. Test failures are the business
+# of make test; this target judges the coverage they reach, and fails on a run that left no data.
+# The summary of the last run is kept so that the longest tests start first.
+COVERAGE_OUT = $(BUILD)/test/verilator-coverage
+
 coverage: venv-check
-	@rm -rf $(BUILD)/test/verilator-coverage $(BUILD)/coverage && mkdir -p $(BUILD)/coverage
-	$(PYTHON) scripts/run_tests.py --sim verilator --coverage --jobs $(JOBS) \
-	  --out $(BUILD)/test/verilator-coverage --known $(KNOWN_FAILURES) || true
-	data=$$(find $(BUILD)/test/verilator-coverage -name coverage.dat)
+	@start=$$SECONDS
+	history=$$(mktemp)
+	cp $(COVERAGE_OUT)/summary.json $$history 2> /dev/null || true
+	rm -rf $(COVERAGE_OUT) $(BUILD)/coverage && mkdir -p $(COVERAGE_OUT) $(BUILD)/coverage
+	if [ -s $$history ]; then cp $$history $(COVERAGE_OUT)/summary.json; fi
+	rm -f $$history
+	$(PYTHON) scripts/run_tests.py --sim verilator --coverage --jobs $(JOBS) --out $(COVERAGE_OUT) \
+	  --known $(KNOWN_FAILURES) --skip '$(subst $(space),$(comma),$(strip $(LONG_TESTS)))' \
+	  > $(BUILD)/coverage/tests.log 2>&1 || true
+	tail -1 $(BUILD)/coverage/tests.log
+	echo "coverage: builds and tests took $$(( (SECONDS - start) / 60 )) min $$(( (SECONDS - start) % 60 )) s with $(JOBS) jobs"
+	data=$$(find $(COVERAGE_OUT) -name coverage.dat | sort)
 	test -n "$$data" || { echo "coverage: no coverage data was written"; exit 1; }
 	verilator_coverage --write $(BUILD)/coverage/merged.dat $$data
 	verilator_coverage --write-info $(BUILD)/coverage/merged.info $(BUILD)/coverage/merged.dat
-	verilator_coverage --annotate $(BUILD)/coverage/annotated $(BUILD)/coverage/merged.dat > /dev/null
-	$(PYTHON) scripts/coverage_report.py --min $(COVERAGE_MIN) $(BUILD)/coverage/merged.info
+	verilator_coverage --annotate $(BUILD)/coverage/annotated --annotate-all $(BUILD)/coverage/merged.dat > /dev/null
+	status=0
+	$(PYTHON) scripts/coverage_report.py --min $(COVERAGE_MIN) --waivers $(COVERAGE_WAIVERS) \
+	  --runs $(COVERAGE_OUT)/summary.json --out $(BUILD)/coverage/report.txt $(BUILD)/coverage/merged.dat || status=1
+	PYTHONPATH=dv/top:dv:dv/model $(VENV_PYTHON) dv/top/coverage_model.py --report $(BUILD)/coverage/functional.txt \
+	  --runs $(COVERAGE_OUT)/summary.json $(COVERAGE_OUT) || status=1
+	exit $$status
 
 # FORMAL
 # Paths in the [files] section of a job are taken from the repository root. Every task of every job
