@@ -5,6 +5,8 @@ from cocotb.clock import Clock
 from cocotb.triggers import FallingEdge, RisingEdge, Timer
 from cocotbext.apb import ApbBus, ApbMaster
 
+import coverage_model
+
 from model import control
 from model.control import GLOBAL, Record, chan_addr
 
@@ -51,6 +53,7 @@ class Bench:
         await Timer(CLOCK_PERIOD_PS // 2, "ps")
         cocotb.start_soon(Clock(dut.clk, CLOCK_PERIOD_PS, unit="ps").start(start_high=False))
         cocotb.start_soon(self._count())
+        coverage_model.attach(dut)
         await self.reset(reset_cycles)
 
     async def _count(self):

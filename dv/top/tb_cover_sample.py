@@ -2,6 +2,8 @@ import os
 
 from cocotb_coverage.coverage import CoverPoint, coverage_db
 
+import coverage_model
+
 from model.ingress import AT_NEXT_TDD, AT_NOW, AT_SAMPLE
 
 GAP_PATTERNS = ["none", "random", "bursts", "alternate", "sparse"]
@@ -88,6 +90,7 @@ def sample_run(models, stim):
             if modes:
                 cover_swap_mode(MODES[modes[-1]])
             cover_swap_on_gap(not bool(stim.valid[cycle, channel]))
+        coverage_model.sample_swaps(result.swaps, stim.valid[:, channel])
         cover_saturated(result.saturated)
         cover_skipped(result.skipped)
         if result.lut_last_node:

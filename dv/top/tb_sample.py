@@ -9,6 +9,8 @@ from model.build import STAGE_LUT, STAGE_POLY, Build, LAT_TOTAL
 from model.fixed import pack_iq, unpack_iq
 from model.ingress import Arm
 
+import coverage_model
+
 CLOCK_PERIOD_PS = 2713
 CLOCK_HIGH_PS = 1357
 
@@ -179,6 +181,7 @@ class SampleBench:
         dut.tb_pulse_tap.value = 0
         dut.tb_pulse_data.value = 0
         Clock(dut.clk, CLOCK_PERIOD_PS, unit="ps", period_high=CLOCK_HIGH_PS).start(start_high=False)
+        coverage_model.attach(dut)
         for _ in range(seed_cycles):
             await RisingEdge(dut.clk)
 
