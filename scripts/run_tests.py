@@ -144,8 +144,8 @@ def pipelined(used, tests, history, args):
     """Builds and tests on one pool of single-core workers, each test queued as soon as its bench is built.
 
     The instrumented builds take minutes each, so building every bench before the first test would
-    leave most cores idle. Builds go first, the bench with the most test time (or the most tests)
-    ahead of the others, then the longest tests."""
+    leave most cores idle. The bench with the most test time (or the most tests) builds first, and
+    while others are still to build, one worker builds and the rest run the longest tests ready."""
     def test_time(bench):
         return sum(history.get(f"{module}.{name}", 0.0) for b, module, name in tests if b == bench)
 
@@ -153,22 +153,28 @@ def pipelined(used, tests, history, args):
         return sum(1 for b, _, _ in tests if b == bench)
 
     order = sorted(used, key=lambda bench: (-test_time(bench), -test_count(bench), str(bench)))
-    queue = [(0, index, ("build", bench)) for index, bench in enumerate(order)]
-    heapq.heapify(queue)
+    builds = list(order)
+    queue = []
     waiting = len(order)
+    building = 0
     broken = {}
     runs = []
     ready = threading.Condition()
 
     def worker():
-        nonlocal waiting
+        nonlocal waiting, building
         while True:
             with ready:
-                while not queue and waiting:
+                while not queue and not builds and waiting:
                     ready.wait()
-                if not queue:
+                # One worker builds while the others run the tests of the benches already built.
+                if builds and (not queue or not building):
+                    kind, item = "build", builds.pop(0)
+                    building += 1
+                elif queue:
+                    _, _, (kind, item) = heapq.heappop(queue)
+                else:
                     return
-                _, _, (kind, item) = heapq.heappop(queue)
             if kind == "build":
                 try:
                     bench, code, output = build(item, args.sim, args.coverage, ["JOBS=1"])
@@ -182,9 +188,10 @@ def pipelined(used, tests, history, args):
                         for b, module, name in tests:
                             if b == bench:
                                 seconds = history.get(f"{module}.{name}", 0.0)
-                                rank = (-seconds, str(b).startswith("dv/unit"), len(queue) + len(runs))
-                                heapq.heappush(queue, (1, rank, ("run", (b, module, name))))
+                                rank = (-seconds, str(b).startswith("dv/unit"))
+                                heapq.heappush(queue, (rank, len(runs) + len(queue), ("run", (b, module, name))))
                     waiting -= 1
+                    building -= 1
                     ready.notify_all()
             else:
                 bench, module, name = item
