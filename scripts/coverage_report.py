@@ -31,6 +31,7 @@ WAIVER_KINDS = {
     "build": "unreachable in the builds that are simulated",
     "unreachable": "unreachable by construction of the surrounding logic",
     "reset": "reset or power-up branch that the bench cannot reach",
+    "elaboration": "constant function, evaluated only while the design elaborates",
 }
 
 
