@@ -185,11 +185,15 @@ def pipelined(used, tests, history, args):
                         broken[bench] = output.strip()[-3000:]
                         print(f"BUILD FAILED {bench}\n{broken[bench]}", flush=True)
                     else:
+                        # Without a history the benches take turns, so that a run cut short still
+                        # has data from every bench.
+                        turn = 0
                         for b, module, name in tests:
                             if b == bench:
                                 seconds = history.get(f"{module}.{name}", 0.0)
-                                rank = (-seconds, str(b).startswith("dv/unit"))
+                                rank = (-seconds, turn, order.index(bench))
                                 heapq.heappush(queue, (rank, len(runs) + len(queue), ("run", (b, module, name))))
+                                turn += 1
                     waiting -= 1
                     building -= 1
                     ready.notify_all()
