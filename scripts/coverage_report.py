@@ -32,6 +32,7 @@ WAIVER_KINDS = {
     "unreachable": "unreachable by construction of the surrounding logic",
     "reset": "reset or power-up branch that the bench cannot reach",
     "elaboration": "constant function, evaluated only while the design elaborates",
+    "limit": "counter limit that takes more events than any simulation gives",
 }
 
 
