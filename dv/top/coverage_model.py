@@ -335,16 +335,12 @@ _monitor = None
 
 
 def attach(dut):
-    """Starts the monitor once per test when the coverage run asks for it; the results are written at the end."""
+    """Starts the monitor once per test when the coverage run asks for it."""
     global _monitor
     import cocotb
 
     if PLUSARG not in cocotb.plusargs:
         return
-    if _monitor is None:
-        import cocotb._shutdown
-
-        cocotb._shutdown.register(save)
     if _monitor is None or not _monitor.running():
         _monitor = Monitor(dut)
         _monitor.start()
@@ -356,6 +352,20 @@ def save():
     results = os.environ.get("COCOTB_RESULTS_FILE")
     folder = os.path.dirname(results) if results else "."
     coverage_db.export_to_xml(filename=os.path.join(folder, RESULT_FILE))
+
+
+def _register():
+    """Every test of a coverage run writes its results, also one that starts no bench."""
+    try:
+        import cocotb
+        import cocotb._shutdown
+    except ImportError:
+        return
+    if PLUSARG in (getattr(cocotb, "plusargs", None) or {}):
+        cocotb._shutdown.register(save)
+
+
+_register()
 
 
 # REPORT
