@@ -677,3 +677,198 @@ conversion and of the envelope, far below the hundreds of LSB that a wrong bank 
 The run of the first round after a CLEAR or a reset is compared with the first round after reset,
 because both start from identity on the same PA. A replica that kept the converged polynomial fits
 the wrong target, and on this PA the floating-point model then gives an EP near 6e-3 instead of 9e-6.
+
+Coverage
+--------
+
+``make coverage`` runs the selection of ``make test`` under Verilator with the design instrumented for
+line and branch coverage, merges the data of every run with ``verilator_coverage`` and judges each unit
+on its own. The statistical runs of ``make test-long`` are left out. ``lint/coverage.vlt`` leaves the
+bound checkers, the macro models and the bench harnesses uninstrumented, as well as the two generated
+constant tables (``hdp_cfr_rsqrt_rom`` and ``hdp_solve_rom``). Their entries are data, and
+instrumenting the CFR seed ROM stops Verilator from building it as a table, which made the compile of
+the top-level bench take more than half an hour.
+
+Builds and tests share one pool of ``JOBS`` single-core workers. The benches build first, largest
+first, and each test starts as soon as its bench is built.
+
+Line and branch coverage
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+A line is a source line inside a statement block that Verilator counts. A branch is one arm of an
+``if``, of a ``?:`` or one ``case`` item. A point counts as covered when any instance of its module
+reached it in any run. Units are named by file (``hdp_<unit>_*.sv``). The FMA files count with the
+solver, and the RAM wrappers and the FIFO count as ``common``. Every unit must reach 90 % of its lines
+and 90 % of its branches after waivers.
+
+``dv/coverage/waivers.txt`` lists the points that no test can reach, one entry per line: the file and
+line or line range, the points it takes (``all``, ``line`` or one branch kind), the kind of waiver
+and the reason. The kinds are:
+
+* ``defensive``, a default that no legal state reaches,
+* ``build``, unreachable at the parameters of every simulated build,
+* ``unreachable``, excluded by the logic around it,
+* ``reset``, a reset branch that no bench can reach,
+* ``elaboration``, a constant function, which only runs while the design elaborates,
+* ``limit``, the limit of a counter that takes more events than any simulation gives.
+
+A waived point is left out of both counts and is never counted as covered. The report fails when a
+waiver meets a covered point or no point at all, when a run of the test summary left no data file,
+and when a unit is below the minimum. It is written to ``build/coverage/report.txt`` with every
+uncovered point that is not waived, and ``build/coverage/annotated/`` holds the annotated sources.
+
+Functional coverage
+~~~~~~~~~~~~~~~~~~~
+
+The coverage run adds the plusarg ``+hdp_functional_coverage``. Both benches of ``dv/top`` then start
+the monitor of ``dv/top/coverage_model.py``, which samples cocotb-coverage points from inside
+``hdp_top`` without driving anything. Each run writes them to ``coverage_control.xml``. The report
+sums the hits of every bin over the runs, together with the sample-path points above, and lists every
+bin that no run reached as a hole in ``build/coverage/functional.txt``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 42 30
+
+   * - Cover point
+     - Bins
+     - Sampled
+   * - ``control.command``
+     - every command by the channel state at dispatch by its completion status, for the statuses that
+       the dispatch checks and the engines can give in that state (154 bins)
+     - state of the channel slot at dispatch, status as the record enters the completion FIFO
+   * - ``control.bad_channel``
+     - every command with a channel that is not built
+     - record of the refusing slot
+   * - ``control.lms_refusal``
+     - BAD_COMMAND, NOT_CONVERGED in IDLE and in POLY, STATE, NO_CAPTURE, NOT_ALIGNED,
+       STALE_CAPTURE, FAULT
+     - LMS records
+   * - ``corner.tdd_off_mid_capture``
+     - TDD off inside the capture window, a wrong tag, a gap
+     - rising window fault of the capture control
+   * - ``corner.delay_at_window_edge``
+     - lag at −win and at +win aligned, beyond either edge with ALIGN_RANGE
+     - done of the alignment job, with its lag and window
+   * - ``corner.singular``
+     - SOLVE and LMS ending SINGULAR, a COMMIT after a SINGULAR refused with NOTHING_STAGED
+     - records
+   * - ``corner.reset_during_swap``
+     - reset with a commit armed, reset within 125 cycles of a tag
+     - falling ``rst_n``
+   * - ``cfr.generators``
+     - all four generators busy and a skipped peak, in each stage
+     - busy flags and skip pulse of every CFR stage
+   * - ``sample.swap.gap_pattern``
+     - a swap under each gap pattern (none, random, bursts, alternate, sparse)
+     - sample-path runs, the pattern told from the channel's valid flags
+
+An envelope at full scale on the last node is the point ``sample.last_node`` of the sample-path tests.
+
+Tests written for coverage are named ``test_cover_*``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 35 65
+
+   * - Test
+     - What it checks
+   * - ``test_cover_commands.bad_channel_every_command``
+     - Every opcode, NOP included, with valid fields and every channel field from NUM_CHANNELS to 15
+       completes with the model's status (BAD_CHANNEL), one record each in order, and the built
+       channels still answer STATUS afterwards.
+
+Results
+~~~~~~~
+
+The last ``make coverage`` ran all 203 tests of the selection with 3 jobs on an 8-core machine that
+other jobs kept at a load of 25 to 29. Builds and tests took 71 minutes. Nine of the 16 benches had
+been built by an earlier, interrupted run, among them the top-level bench, whose instrumented build
+took 13.5 minutes on one core under that load. Every unit reaches 90 % of its lines and branches after
+waivers, and the design as a whole 98.3 % of its lines and 97.5 % of its branches (97.3 % and 96.4 %
+before waivers). The waiver file holds 15 entries for 23 lines and 17 branches: 10 state machine
+defaults, 3 constant functions, 1 counter limit and 1 job kind that no slot issues.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Lines
+     - Branches
+     - Lines, raw
+     - Branches, raw
+   * - align
+     - 340 of 358 (95.0 %)
+     - 286 of 296 (96.6 %)
+     - 94.4 %
+     - 96.0 %
+   * - cap
+     - 48 of 52 (92.3 %)
+     - 52 of 56 (92.9 %)
+     - 88.9 %
+     - 89.7 %
+   * - cfr
+     - 147 of 147 (100.0 %)
+     - 36 of 40 (90.0 %)
+     - 99.3 %
+     - 90.0 %
+   * - common
+     - 5 of 5 (100.0 %)
+     - 20 of 20 (100.0 %)
+     - 100.0 %
+     - 100.0 %
+   * - corr
+     - 144 of 144 (100.0 %)
+     - 82 of 91 (90.1 %)
+     - 100.0 %
+     - 90.1 %
+   * - ingress
+     - 24 of 24 (100.0 %)
+     - 16 of 16 (100.0 %)
+     - 100.0 %
+     - 100.0 %
+   * - lut
+     - 58 of 58 (100.0 %)
+     - 10 of 10 (100.0 %)
+     - 100.0 %
+     - 100.0 %
+   * - mag
+     - 41 of 42 (97.6 %)
+     - 14 of 15 (93.3 %)
+     - 80.4 %
+     - 66.7 %
+   * - mpoly
+     - 29 of 29 (100.0 %)
+     - 12 of 12 (100.0 %)
+     - 100.0 %
+     - 100.0 %
+   * - prot
+     - 60 of 60 (100.0 %)
+     - 38 of 38 (100.0 %)
+     - 100.0 %
+     - 100.0 %
+   * - regs
+     - 123 of 123 (100.0 %)
+     - 116 of 121 (95.9 %)
+     - 100.0 %
+     - 95.9 %
+   * - seq
+     - 191 of 198 (96.5 %)
+     - 212 of 213 (99.5 %)
+     - 95.5 %
+     - 98.6 %
+   * - solve
+     - 863 of 868 (99.4 %)
+     - 533 of 536 (99.4 %)
+     - 98.6 %
+     - 98.5 %
+
+The points left uncovered are mostly saturation branches of the datapath (CFR stage, correlator basis,
+alignment stream and Farrow filter, register field clamps) and a few refusals of the alignment and
+capture engines in orders that no test produces.
+
+The functional report hit 133 of 225 bins. The holes are SOLVE and LMS ending SINGULAR at the top
+level, with the COMMIT that must then find nothing staged, the sparse gap pattern of
+``sample.gap_pattern``, which the four channels of the default build never get (a swap under it is
+reached on the eight-channel build), and 88 bins of ``control.command``. Most of those are trips,
+refusals and aborts of channels in POLY, TABLE and TRACKING, and nearly every command in TRACKING.
