@@ -782,7 +782,7 @@ Results
 ~~~~~~~
 
 The last ``make coverage`` ran all 203 tests of the selection with 3 jobs on an 8-core machine that
-other jobs kept at a load of 25 to 29. Builds and tests took 71 minutes. Nine of the 16 benches had
+other jobs kept at a load of 25 to 29. Builds and tests took 71 minutes. Eight of the 16 benches had
 been built by an earlier, interrupted run, among them the top-level bench, whose instrumented build
 took 13.5 minutes on one core under that load. Every unit reaches 90 % of its lines and branches after
 waivers, and the design as a whole 98.3 % of its lines and 97.5 % of its branches (97.3 % and 96.4 %
