@@ -1,9 +1,9 @@
 import cocotb
 import numpy as np
-from scipy.optimize import minimize_scalar
 
-from model import control, lsq, pa
+from model import control, pa, verify_stats
 from model.control import ControlModel, Op, Outcome, Status
+from model.verify_stats import Decision
 from tb_control import Bench
 from tb_loop import configure_channels, qam_loop
 
@@ -17,7 +17,6 @@ WORSE_EP_RATIO = 3.0
 CONVERGE_ROUNDS = 6
 SETTLE_CYCLES = 9000
 SHORT_TRIALS = 3
-DELAY_SEARCH = 2.0  # samples
 
 
 class VerifyTrials:
@@ -45,19 +44,19 @@ class VerifyTrials:
                                            f"model {Status(expected).name}")
         return record.status, ep
 
-    async def fit(self, lambda_exp=GOOD_LAMBDA):
-        await self.step(control.capture(self.ch, CAPTURE_LEN, trig_tdd=True))
+    async def fit(self, lambda_exp=GOOD_LAMBDA, length=CAPTURE_LEN):
+        await self.step(control.capture(self.ch, length, trig_tdd=True))
         await self.step(control.align(self.ch, ALIGN_WINDOW))
         return await self.step(control.solve(self.ch, lambda_exp))
 
     async def round(self, lambda_exp=GOOD_LAMBDA):
         """CAPTURE, ALIGN, SOLVE, COMMIT and VERIFY; returns the VERIFY status, baseline and EP."""
-        status, baseline, ep, _ = await self.measured_round(lambda_exp, measure=False)
+        status, baseline, ep, _ = await self.measured_round(lambda_exp, CAPTURE_LEN, measure=False)
         return status, baseline, ep
 
-    async def measured_round(self, lambda_exp=GOOD_LAMBDA, measure=True):
+    async def measured_round(self, lambda_exp=GOOD_LAMBDA, length=CAPTURE_LEN, measure=True):
         """As round, with the model's long-run EP of the committed bank when measure is set."""
-        status, baseline = await self.fit(lambda_exp)
+        status, baseline = await self.fit(lambda_exp, length)
         assert status == Status.OK, f"SOLVE lambda 2^-{lambda_exp}: {Status(status).name}"
         await self.step(control.commit(self.ch))
         model_ep = self.long_run_ep(await self.active_coefs()) if measure else None
@@ -85,24 +84,10 @@ class VerifyTrials:
         return np.array(values[0::2]) + 1j * np.array(values[1::2])
 
     def long_run_ep(self, coefs):
-        """EP of a bank over the whole periodic source in the floating-point loop model.
+        return verify_stats.long_run_ep(self.source, self.amplifier, coefs, self.bench.order, self.bench.depth)
 
-        The reference is aligned by the best fractional delay, as ALIGN does, because a bank fitted
-        in the loop carries whatever fraction of a sample its alignment left. The samples near the
-        peaks above the reset EP_PEAK are left out, as the block leaves them out of its EP.
-        """
-        n = len(self.source)
-        twice = np.tile(self.source, 2)
-        u = lsq.actuator(twice, coefs, self.bench.order, self.bench.depth)
-        y = self.amplifier.block(u)[n:]
-        spectrum = np.fft.fft(self.source)
-        ramp = -2j * np.pi * np.fft.fftfreq(n)
-
-        def error(delay):
-            reference = np.fft.ifft(spectrum * np.exp(ramp * delay))
-            return lsq.error_power(reference, y * lsq.normalise(reference, y), lsq.EP_PEAK)
-
-        return minimize_scalar(error, bounds=(-DELAY_SEARCH, DELAY_SEARCH), method="bounded").fun
+    def threshold(self, reference_ep):
+        return verify_stats.threshold_ratio(reference_ep, self.model.verify_margin, self.model.verify_floor)
 
 
 async def start(dut):
@@ -124,29 +109,48 @@ def summary(name, results):
                     f"median {np.median(ratios):.2f} max {ratios.max():.2f} ({listed})")
 
 
-async def good_bank_trials(dut, trials):
-    """Refits of a converged channel on an unchanged PA, each committed and verified."""
+async def refit_trials(dut, trials, lambda_exp=GOOD_LAMBDA, length=CAPTURE_LEN):
+    """Refits of a channel converged on 1,024-sample rounds, on an unchanged PA, each committed and verified.
+
+    Every decision carries the model's long-run EP of the refit over the bank it replaced, which is the
+    last kept bank."""
     bench, loop = await start(dut)
     chan = VerifyTrials(bench, loop, 1 % bench.channels)
     await chan.converge()
     kept_ep = chan.long_run_ep(await chan.active_coefs())
-    results = []
-    model_ratios = []
-    for _ in range(trials):
-        status, baseline, ep, model_ep = await chan.measured_round()
-        results.append((status, baseline, ep))
-        model_ratios.append(model_ep / kept_ep)
-        bench.log.info(f"model long-run EP of the refit over the bank it replaced {model_ratios[-1]:.2f}")
-        if status != Status.ROLLED_BACK:
+    decisions = []
+    for number in range(trials):
+        status, baseline, ep, model_ep = await chan.measured_round(lambda_exp, length)
+        decision = Decision(status == Status.ROLLED_BACK, baseline, ep, model_ep / kept_ep, chan.threshold(kept_ep))
+        bench.log.info(f"refit {number + 1}: {decision.text()}")
+        decisions.append(decision)
+        if not decision.rolled_back:
             kept_ep = model_ep
-    rolled, text = summary("unchanged bank", results)
+    loop.stop()
+    return decisions
+
+
+async def good_bank_trials(dut, trials):
+    decisions = await refit_trials(dut, trials)
+    results = [(Status.ROLLED_BACK if d.rolled_back else Status.OK, d.baseline, d.ep) for d in decisions]
+    rolled, text = summary("refits on an unchanged PA", results)
 
     # Model view of every refit
     text += ("; model long-run EP of each refit over the bank it replaced: "
-             + ", ".join(f"{r:.2f}" for r in model_ratios))
-    bench.log.info(text)
-    loop.stop()
+             + ", ".join(f"{d.model_ratio:.2f}" for d in decisions))
+    dut._log.info(text)
     return rolled, text
+
+
+def accuracy_summary(name, decisions):
+    """Agreements with the long run, and the line that reports them."""
+    agreed = sum(d.agrees for d in decisions)
+    rolled = sum(d.rolled_back for d in decisions)
+    borderline = sum(d.borderline for d in decisions)
+    ratios = ", ".join(f"{d.model_ratio:.2f}{'R' if d.rolled_back else ''}" for d in decisions)
+    return agreed, (f"{name}: {rolled} of {len(decisions)} rolled back, {agreed} agree with the long run "
+                    f"({borderline} borderline), threshold {decisions[0].threshold:.3f}, long-run ratios "
+                    f"({ratios}, R rolled back)")
 
 
 async def worse_bank_trials(dut, trials):
