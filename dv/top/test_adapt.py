@@ -1,7 +1,7 @@
 import cocotb
 import numpy as np
 
-from model import align, control, lsq, pa, signals
+from model import align, control, lsq, pa, signals, verify_stats
 from model.control import At, ControlModel, Outcome, Status
 from tb_control import Bench
 from tb_loop import LAT_PORT, LAT_TAP, LOOP_DELAY, configure_channels, qam_loop, read_capture
@@ -286,12 +286,37 @@ async def test_rollback_rules(dut):
     assert await chan.poly_active() == kept, "active polynomial after the SOLVE rollback is not the kept one"
     loop.set_pa(ch, taps=good_taps)
 
-    # The same gate keeps a commit that did not raise EP
+    # The same gate on a refit, decided by the refit's long-run EP against the kept bank. A refit from
+    # one capture is at times about three times worse than the bank it replaces, so a keep cannot be
+    # assumed.
+    amplifier = pa.PowerAmplifier(loop.paths[ch].pa.drive, good_taps)
+    source = loop.source.x[:, ch]
+
+    def long_run_ep(words):
+        values = [control.bits_f32(w) for w in words]
+        coefs = np.array(values[0::2]) + 1j * np.array(values[1::2])
+        return verify_stats.long_run_ep(source, amplifier, coefs, bench.order, bench.depth)
+
+    kept_ep = long_run_ep(kept)
     await chan.fit()
     await chan.step(control.commit(ch))
-    await chan.fit()
+    refit_ep = long_run_ep(await chan.poly_active())
+    ratio = refit_ep / kept_ep
+    threshold = verify_stats.threshold_ratio(kept_ep, model.verify_margin, model.verify_floor)
+    expected = verify_stats.expected_outcome(ratio, threshold)
+    record = await chan.fit()
+    rolled = record.status == Status.ROLLED_BACK
+    bench.log.info(f"refit long-run EP {ratio:.2f} times the kept bank, threshold {threshold:.2f}, "
+                   f"SOLVE {Status(record.status).name}")
+    assert expected is None or rolled == expected, (
+        f"SOLVE {Status(record.status).name} on a refit whose long-run EP is {ratio:.2f} times the kept bank, "
+        f"threshold {threshold:.2f}")
     status = await chan.check_status()
-    assert status["round"] == 2 and status["poly_staged"] == 1, status
+    if rolled:
+        assert status["round"] == 1 and status["poly_staged"] == 0, status
+        assert await chan.poly_active() == kept, "active polynomial after the SOLVE rollback is not the kept one"
+    else:
+        assert status["round"] == 2 and status["poly_staged"] == 1, status
     loop.stop()
 
 
