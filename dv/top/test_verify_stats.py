@@ -68,9 +68,9 @@ class VerifyTrials:
         self.bench.log.info(f"VERIFY {Status(status).name}, baseline {baseline:.3e}, EP {ep:.3e}, "
                             f"ratio {ep / baseline:.2f}")
 
-    async def converge(self):
+    async def converge(self, lambda_exp=GOOD_LAMBDA):
         for number in range(CONVERGE_ROUNDS):
-            await self.round()
+            await self.round(lambda_exp)
             live = await self.bench.channel_status(self.ch)
             if live["converged"]:
                 self.bench.log.info(f"converged after {number + 1} rounds, EP {await self.bench.ep(self.ch):.3e}")
@@ -109,14 +109,14 @@ def summary(name, results):
                     f"median {np.median(ratios):.2f} max {ratios.max():.2f} ({listed})")
 
 
-async def refit_trials(dut, trials, lambda_exp=GOOD_LAMBDA, length=CAPTURE_LEN):
+async def refit_trials(dut, trials, lambda_exp=GOOD_LAMBDA, length=CAPTURE_LEN, converge_lambda=GOOD_LAMBDA):
     """Refits of a channel converged on 1,024-sample rounds, on an unchanged PA, each committed and verified.
 
     Every decision carries the model's long-run EP of the refit over the bank it replaced, which is the
     last kept bank."""
     bench, loop = await start(dut)
     chan = VerifyTrials(bench, loop, 1 % bench.channels)
-    await chan.converge()
+    await chan.converge(converge_lambda)
     kept_ep = chan.long_run_ep(await chan.active_coefs())
     decisions = []
     for number in range(trials):
