@@ -387,12 +387,20 @@ test_adapt: longest_capture               3960 with the delay at +64 and -64 ali
                                           BAD_COMMAND
 test_adapt: rollback_rules                VERIFY rolls back on a worse PA, SOLVE then gives STALE_CAPTURE,
                                           two later VERIFYs leave the active bank alone, no convergence from a
-                                          rolled-back round, SOLVE after COMMIT rolls back or keeps the commit
+                                          rolled-back round, SOLVE after COMMIT rolls back a commit on a worse
+                                          PA and decides a refit as its long-run EP says (see below)
 test_adapt: commit_tag_in_flight...       a tag that enters before WAIT_TIMEOUT completes OK after it, a later
                                           one times out
 test_adapt: fault_during_solve            a trip ends the SOLVE with FAULT and the waiting CAPTURE of another
                                           channel then runs
 ========================================  ======================================================================
+
+The last step of ``rollback_rules`` commits a refit of the kept bank on the good PA and lets the next
+SOLVE measure it. A refit from one 1,024-sample capture at lambda 2^-20 is at times about three times
+worse than the bank it replaces by the long-run EP, and the rule then rolls it back as it should, so the
+step cannot assume a keep. The test takes the long-run EP of the refit and of the kept bank from the
+loop model, expects a rollback when their ratio is above 1.25 times the threshold of the rule and a keep
+when it is below 0.75 times, and accepts either outcome in between (see VERIFY statistics).
 
 The alignment tests run a nearly linear loop (drive 0.05, memory filter 1, 0, 0), on which an aligned
 capture gives an EP below 1e-3 after SOLVE (the model gives about 1e-6), while an error of one sample
@@ -487,27 +495,134 @@ VERIFY statistics
 
 These tests run the closed loop on channel 1 with default registers. Rounds of CAPTURE (1,024 samples,
 tdd_on), ALIGN (window 64), SOLVE (ila, lambda 2^-20), COMMIT (now) and VERIFY first bring the channel
-to convergence. A trial is then one more round of one of two kinds. For an unchanged bank the PA stays
-as it is and the refit must be kept. For a worse bank the SOLVE uses lambda 2^-8, which shrinks the
-equilibrated fit, the floating-point loop model must give the committed bank a long-run EP (with the
-peaks left out, as the block's EP) at least three times that of the converged bank, and VERIFY must
-roll it back. Every status is checked against the control model, and the log gives the baseline,
-the VERIFY EP and the model's long-run EP of every refit.
+to convergence. Every status is checked against the control model, and the log gives the baseline and
+the VERIFY EP of every trial. The modules named ``_long`` run in ``make test-long`` and the short ones
+in ``make test``.
 
-=================================================  ======  ===================  ===========================
-Test                                               Trials  Rollbacks required   Last run
-=================================================  ======  ===================  ===========================
-test_verify_stats.verify_keeps_good_bank           3       none                 2 of 3, listed as failing
-test_verify_stats.verify_rolls_back_worse_bank     3       all three            3 of 3
-test_verify_stats_long.verify_keeps_good_bank_20   20      at most one          7 of 20
-test_verify_stats_long.verify_rolls_back_worse_    20      at least 19          20 of 20
-bank_20
-=================================================  ======  ===================  ===========================
+Unchanged bank
+^^^^^^^^^^^^^^
 
-The twenty-trial module runs in ``make test-long`` (about 40 minutes a test). The refits that were
-rolled back in the unchanged-bank trials are about three times worse than the bank they replaced by the
-model's long-run EP, so the rule is right to roll them back. The floating-point model with the same
+Firmware can stage a candidate equal to the active bank only through the gain table. A SOLVE result
+is a new fit, the coefficient window is read-only and CLEAR returns the channel to IDLE, where VERIFY
+is refused. An LMS with mu 2^-31 and one sweep of 1,024 samples moves a node by at most 1,024 · 2^-31
+times the largest product of the reference and error magnitudes. With both below 2 in full-scale units
+this is under 2e-6, well inside half a step of the 18-bit table (2^-16), so the staged table converts
+to exactly the active one. A trial is CAPTURE, ALIGN, that LMS, COMMIT and VERIFY on the converged
+polynomial:
+
+* both table copies are read through the coefficient window, and the staged copy must convert to the
+  active one node for node, so that the candidate is the active bank,
+* the staged table must equal the model's LMS bit for bit, and every EP the model's within 1e-5,
+* the LMS EP is the baseline and the VERIFY recapture measures the same bank again, which is exactly
+  the pair of EPs that the sequencer compares in service,
+* the test applies the rise test to this pair itself, in binary32 with VERIFY_MARGIN and VERIFY_FLOOR
+  read back from the registers, and the design must decide the same.
+
+Refits and decision accuracy
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+A refit trial is one more round on the unchanged PA. After its COMMIT the test reads the active
+coefficients through the window, and the floating-point loop model gives their long-run EP over the
+whole 16,384-sample source, with the best fractional delay and the peaks left out as the block leaves
+them out. The ratio of this EP to that of the bank the refit replaced (the last kept bank) is compared
+with the threshold of the rule at the replaced bank's long-run EP, (1 + VERIFY_MARGIN) + VERIFY_FLOOR /
+EP, which is 1.90 on this loop. A VERIFY agrees when it rolls back a refit above the threshold or keeps
+one at or below it. A refit whose ratio lies within 25 % of the threshold agrees either way, because
+two captures of one bank give EPs up to 1.8 times apart, so one VERIFY cannot place a bank that close
+to the threshold.
+
+The same runs at lambda 2^-16 and with the longest capture measure the rollback rate that firmware can
+expect from tracking refits. The channel converges on 1,024-sample rounds at lambda 2^-20 first,
+except in one run at lambda 2^-16 that converges at 2^-16 as well. The longest capture is 3,960 samples (the CAPTURE range), so a 4,096-sample capture cannot be asked for,
+and a round on it takes three times as long, so that run has ten refits and allows one disagreement as
+the twenty-refit rule does.
+
+Worse bank
+^^^^^^^^^^
+
+The SOLVE uses lambda 2^-8, which shrinks the equilibrated fit. The loop model must give the committed
+bank a long-run EP at least three times that of the converged bank, and VERIFY must roll it back.
+
+Results
+^^^^^^^
+
+.. list-table::
+   :header-rows: 1
+   :widths: 52 8 20 20
+
+   * - Test
+     - Trials
+     - Required
+     - Last run
+   * - ``test_verify_unchanged.verify_keeps_unchanged_bank``
+     - 4
+     - no rollback
+     - 0 of 4
+   * - ``test_verify_unchanged_long.verify_keeps_unchanged_bank_20``
+     - 20
+     - at most one rollback
+     - 0 of 20
+   * - ``test_verify_accuracy.verify_decision_accuracy``
+     - 3
+     - 3 agree
+     - 3 agree, 2 rolled back
+   * - ``test_verify_accuracy_long.verify_decision_accuracy_20``
+     - 20
+     - at least 19 agree
+     - 20 agree, 6 rolled back
+   * - ``test_verify_accuracy_long.verify_refits_tracking_lambda_20`` (lambda 2^-16 after bring-up at 2^-20)
+     - 20
+     - at least 19 agree
+     - 19 agree, 7 rolled back
+   * - ``test_verify_accuracy_long.verify_refits_tracking_lambda_from_bring_up_20`` (lambda 2^-16 throughout)
+     - 20
+     - at least 19 agree
+     - 17 agree, 3 rolled back, listed as failing
+   * - ``test_verify_accuracy_long.verify_refits_longest_capture_10`` (3,960 samples)
+     - 10
+     - at least 9 agree
+     - 10 agree, 5 rolled back
+   * - ``test_verify_stats.verify_keeps_good_bank`` (refits)
+     - 3
+     - no rollback
+     - 2 of 3, listed as failing
+   * - ``test_verify_stats.verify_rolls_back_worse_bank``
+     - 3
+     - three rollbacks
+     - 3 of 3
+   * - ``test_verify_stats_long.verify_keeps_good_bank_20`` (refits)
+     - 20
+     - at most one rollback
+     - 7 of 20, listed as failing
+   * - ``test_verify_stats_long.verify_rolls_back_worse_bank_20``
+     - 20
+     - at least 19 rollbacks
+     - 20 of 20
+
+The refit tests of ``test_verify_stats`` keep the target of an unchanged bank, although a refit is not
+an unchanged bank. The refits they roll back are about three times worse than the bank they replaced by
+the long-run EP, so the rule is right to roll them back. The floating-point model with the same
 procedure rolls back 1 to 10 of 20 such refits (median 5.5).
+
+At lambda 2^-16 after bring-up at 2^-20, the first seven refits were rolled back against the 2^-20
+bank, the eighth was kept and none of the twelve after it was rolled back. The eighth is the one
+disagreement: its long-run EP is 3.03 times the bank it replaced, but its baseline was 8.9e-6, where
+the seven captures before it measured the same bank at 2.3e-6 to 3.3e-6, so VERIFY kept it.
+
+With lambda 2^-16 from bring-up, 3 of 20 refits were rolled back and none of the three should have
+been: their long-run EPs are 0.91, 0.89 and 1.24 times the bank they replaced, but their VERIFYs
+measured 2.40, 11.2 and 2.00 times the baseline. The other seventeen were kept at 0.56 to 1.29. The
+test is listed as failing until the cause is known.
+
+The 3,960-sample refits behave as the lambda 2^-16 refits after bring-up at 2^-20. The first five
+were 2.10 to 2.39 times worse than the bank from bring-up by the long-run EP and were rolled back, the
+sixth (1.86, close to the threshold) was kept, and the four after it were kept at 0.98 to 1.31 times
+the bank they replaced.
+
+The last runs shared eight cores with about twenty other simulations. There, a twenty-trial run took
+16 minutes for the unchanged bank and 35 to 50 minutes for refits on 1,024-sample captures, the ten
+refits on 3,960-sample captures 62 minutes, and the short tests 9 to 14 minutes each. A round on the longest
+capture takes about three times the simulated time of a round on 1,024 samples.
 
 Protection and review cases
 ---------------------------
