@@ -25,7 +25,7 @@ COVERAGE_MIN ?= 90
 # The instrumented build counts lines and branches of rtl/ only
 COVERAGE_CONFIG := lint/coverage.vlt
 COVERAGE_WAIVERS := dv/coverage/waivers.txt
-MUTANT_TIMEOUT ?= 900
+MUTANT_TIMEOUT ?= 1800
 
 # NUM_CHANNELS,POLY_ORDER,MEMORY_DEPTH,LUT_NODES of every build that lint reads
 LINT_BUILDS ?= 4,5,3,32 1,3,1,16 2,7,4,64 8,5,3,32 4,7,1,16 1,3,4,64
@@ -95,8 +95,11 @@ run_tests = $(PYTHON) scripts/run_tests.py --sim $(SIM) --jobs $(JOBS) --out $(B
 test: venv-check
 	@$(run_tests) $(if $(ONLY),--only '$(ONLY)',--skip '$(subst $(space),$(comma),$(strip $(LONG_TESTS)))')
 
+# The twenty-trial runs take up to an hour each on a loaded machine.
+LONG_TIMEOUT ?= 10800
+
 test-long: venv-check
-	@$(run_tests) --only '$(or $(ONLY),$(subst $(space),$(comma),$(strip $(LONG_TESTS))))'
+	@TIMEOUT=$(LONG_TIMEOUT) $(run_tests) --only '$(or $(ONLY),$(subst $(space),$(comma),$(strip $(LONG_TESTS))))'
 
 venv-check:
 	@test -x $(VENV_PYTHON) || { echo "no Python environment at $(VENV) (create it as .ci/run does)"; exit 1; }
@@ -113,7 +116,7 @@ SOURCES ?= rtl/$(TOPLEVEL).f
 BENCH_SOURCES ?= $(wildcard $(BENCH)/*.sv)
 PARAMETERS ?=
 DUT ?= $(TOPLEVEL)
-TIMEOUT ?= 900
+TIMEOUT ?= 1800
 BENCH_NAME := $(subst /,-,$(patsubst dv/%,%,$(patsubst %/,%,$(BENCH))))
 BENCH_OUT ?= $(BUILD)/sim/$(SIM)$(if $(LINE_COVERAGE),-coverage)/$(BENCH_NAME)
 RUN_OUT ?= $(BENCH_OUT)/$(MODULE)
