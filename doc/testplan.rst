@@ -451,6 +451,17 @@ test_singular_solve: singular_after...    R3-3 with SINGULAR_THRESHOLD 2.0 and C
                                           without the convergence test and leaves both polynomial copies, and
                                           the VERIFY after it neither rolls back nor tests. With VERIFY_MARGIN
                                           -0.99 the next SOLVE rolls its commit back instead
+test_singular_capture: single_tone...     default registers, channel 1: a tone of constant envelope gives
+                                          ALIGN_RANGE, then SOLVE NOT_ALIGNED and COMMIT NOTHING_STAGED. The
+                                          tone switched on inside the capture aligns, SOLVE gives SINGULAR as
+                                          the pivots computed in the test predict, and COMMIT NOTHING_STAGED.
+                                          A zero capture on channel 3 gives ALIGN_RANGE, NOT_ALIGNED and
+                                          NOTHING_STAGED. STATUS after every command equals the model, every
+                                          copy stays identity, the output equals the input and no round counts
+test_singular_capture: singular_flag...   the same cases on channels 3 and 0 while channel 2 fits and commits
+                                          a QAM capture. The SOLVE of the tone and the CAPTURE of channel 2 are
+                                          queued together, and so are both COMMITs. Channel 2 ends in POLY with
+                                          round 1, the other two stay IDLE with round 0
 ========================================  ======================================================================
 
 The last step of ``rollback_rules`` commits a refit of the kept bank on the good PA and lets the next
@@ -469,6 +480,23 @@ up a residual fraction of a sample.
 The floating-point model fits on the source rows that the block captured, found by locating the
 start of each capture through the capture window, because the ACLR of the model itself spreads by
 3 dB over output windows of 8,192 samples.
+
+A single complex tone never reaches SOLVE at the top level. The delay search correlates squared
+envelopes, and the envelope of a tone is constant, so V is zero or holds only the rounding of I and Q.
+We set the tone to 0.494 of full scale, where (xi² + xq²)/2^16 in Q15 units lies halfway between two
+integers, so that ex is the same on every sample, V is exactly zero and ALIGN gives ALIGN_RANGE.
+Whatever its frequency or period, a tone of constant envelope leaves the search only the rounding of I
+and Q to correlate, so it has no true peak to find. To reach SOLVE we switch the same tone on at
+analysis sample 100, inside the correlation length. The source holds TDD low and then 168 zero rows
+ahead of the tone, and a ``tdd_on`` capture pushed while TDD is low starts on the first zero row. The
+search aligns this capture at lag 0.
+
+The basis of the switched-on tone is still nearly singular, because the orders of one memory tap are
+the same tone scaled by q_k of one envelope, except on the two samples where the PA's memory filter
+ramps up. The test builds R from the aligned capture with the fixed-point basis of the correlator,
+equilibrates it with a diagonal of 1 + 2^-20 and takes the Cholesky pivots in double precision. The
+least pivot is 1.24e-6 against a SINGULAR_THRESHOLD of 1.53e-5, and the QAM capture of channel 2
+gives about 1.9e-4. The same computation decides the expected status of every SOLVE in the module.
 
 Command scripts
 ~~~~~~~~~~~~~~~
