@@ -1,49 +1,156 @@
 #!/usr/bin/env python3
-"""Reads the metrics of a finished layout and fails on router DRC faults or negative slack."""
+"""Reads the reports of a finished layout and fails on a missing report, DRC or negative slack."""
 
 import json
+import re
 import sys
 from pathlib import Path
 
+CORNERS = ("WC", "BC")
+NUMBER = r"-?\d+(?:\.\d+)?(?:[eE][-+]?\d+)?"
+
+
+class Missing(Exception):
+    pass
+
+
+def read_json(path, keys):
+    if not path.is_file():
+        raise Missing(f"no report {path}")
+    metrics = json.loads(path.read_text())
+    absent = [key for key in keys if key not in metrics]
+    if absent:
+        raise Missing(f"{path.name}: no {', '.join(absent)}")
+    return {key: metrics[key] for key in keys}
+
+
+def read_drc(path):
+    # An empty report is a clean route, so the file must exist but may have no lines.
+    if not path.is_file():
+        raise Missing(f"no router DRC report {path}")
+    violations = {}
+    for line in path.read_text().splitlines():
+        match = re.match(r"\s*violation type:\s*(.+?)\s*$", line)
+        if match:
+            violations[match.group(1)] = violations.get(match.group(1), 0) + 1
+    return violations
+
+
+def read_corners(path):
+    # Each section is a header line and the slack_only table of report_checks.
+    if not path.is_file():
+        raise Missing(f"no corner report {path}")
+    slacks = {}
+    section = None
+    for line in path.read_text().splitlines():
+        words = line.split()
+        header = re.fullmatch(r"corner (\S+) path_delay (max|min)", line.strip())
+        if header:
+            section = (header.group(1), "setup" if header.group(2) == "max" else "hold")
+            slacks[section] = None
+        elif not words or set(line.strip()) <= set("-") or words[:2] == ["Clock", "Group"] or words == ["Group", "Slack"]:
+            continue
+        elif section and len(words) == 2 and re.fullmatch(NUMBER, words[1]):
+            slack = float(words[1])
+            slacks[section] = slack if slacks[section] is None else min(slacks[section], slack)
+        elif section and line.strip() == "No paths found.":
+            continue
+        else:
+            raise Missing(f"{path.name}: line not understood: {line.strip()}")
+    wanted = [(corner, check) for corner in CORNERS for check in ("setup", "hold")]
+    absent = [f"{corner} {check}" for corner, check in wanted if slacks.get((corner, check)) is None]
+    if absent:
+        raise Missing(f"{path.name}: no slack for {', '.join(absent)}")
+    return slacks
+
+
+def read_die(path):
+    if not path.is_file():
+        raise Missing(f"no routed DEF {path}")
+    units = die = None
+    with path.open() as text:
+        for line in text:
+            match = re.match(r"\s*UNITS DISTANCE MICRONS (\d+)", line)
+            if match:
+                units = int(match.group(1))
+            match = re.match(r"\s*DIEAREA \( (-?\d+) (-?\d+) \) \( (-?\d+) (-?\d+) \)", line)
+            if match:
+                die = [int(value) for value in match.groups()]
+            if line.startswith("COMPONENTS"):
+                break
+    if units is None or die is None:
+        raise Missing(f"{path.name}: no UNITS or DIEAREA")
+    return (die[2] - die[0]) / units, (die[3] - die[1]) / units
+
 
 def main():
-    logs = Path(sys.argv[1])
-    route = json.loads((logs / "5_2_route.json").read_text())
-    final = json.loads((logs / "6_report.json").read_text())
-    figures = {
-        "router DRC violations": route.get("detailedroute__route__drc_errors"),
-        "setup worst slack (ps)": final.get("finish__timing__setup__ws"),
-        "setup total negative slack (ps)": final.get("finish__timing__setup__tns"),
-        "hold worst slack (ps)": final.get("finish__timing__hold__ws"),
-        "hold total negative slack (ps)": final.get("finish__timing__hold__tns"),
-    }
-    # PER CORNER
-    corners = Path(str(logs).replace("/logs/", "/reports/")) / "6_corners.rpt"
-    if corners.is_file():
-        corner = None
-        for line in corners.read_text().splitlines():
-            words = line.split()
-            if line.startswith("corner "):
-                corner = f"{words[1]} {'setup' if words[3] == 'max' else 'hold'}"
-            elif corner and len(words) == 2 and words[1].lstrip("-").replace(".", "", 1).isdigit():
-                figures[f"{corner} worst slack, {words[0]} (ps)"] = float(words[1])
-    else:
-        print(f"no corner report at {corners}")
+    if len(sys.argv) != 2:
+        print("usage: layout_check.py RESULTS_DIR")
+        return 2
+    results = Path(sys.argv[1])
+    logs = Path(str(results).replace("/results/", "/logs/"))
+    reports = Path(str(results).replace("/results/", "/reports/"))
 
-    failed = False
-    for name, value in figures.items():
-        print(f"{name}: {value}")
-        if value is None:
-            failed = True
-    if not failed:
-        failed = (
-            figures["router DRC violations"] > 0
-            or figures["setup worst slack (ps)"] < 0
-            or figures["hold worst slack (ps)"] < 0
-            or any(value < 0 for name, value in figures.items() if "slack," in name)
-        )
-    print("layout: FAILED" if failed else "layout: clean")
-    return 1 if failed else 0
+    failures = []
+    figures = {}
+    checks = [
+        ("route", lambda: read_json(logs / "5_2_route.json", ["detailedroute__route__drc_errors"])),
+        ("drc", lambda: read_drc(reports / "5_route_drc.rpt")),
+        ("finish", lambda: read_json(logs / "6_report.json", [
+            "finish__timing__setup__ws",
+            "finish__timing__hold__ws",
+            "finish__design__instance__utilization",
+            "finish__design__instance__count__stdcell",
+            "finish__design__instance__count__macros",
+        ])),
+        ("corners", lambda: read_corners(reports / "6_corners.rpt")),
+        ("die", lambda: read_die(results / "6_final.def")),
+    ]
+    for name, read in checks:
+        try:
+            figures[name] = read()
+        except (Missing, ValueError, OSError) as error:
+            failures.append(str(error))
+
+    # GDS AND NETLIST
+    for product in ("6_final.gds", "6_final.v"):
+        path = results / product
+        if not path.is_file() or path.stat().st_size == 0:
+            failures.append(f"no {product} in {results}")
+
+    # FIGURES
+    if "die" in figures:
+        width, height = figures["die"]
+        print(f"die: {width:.1f} x {height:.1f} um")
+    if "finish" in figures:
+        finish = figures["finish"]
+        print(f"utilization: {100 * finish['finish__design__instance__utilization']:.1f}%")
+        print(f"standard cells: {finish['finish__design__instance__count__stdcell']}")
+        print(f"macros: {finish['finish__design__instance__count__macros']}")
+    if "route" in figures:
+        count = figures["route"]["detailedroute__route__drc_errors"]
+        print(f"router DRC violations: {count}")
+        if count != 0:
+            failures.append(f"{count} router DRC violations")
+    if "drc" in figures:
+        for kind, count in sorted(figures["drc"].items()):
+            print(f"  {kind}: {count}")
+            failures.append(f"{count} {kind} in 5_route_drc.rpt")
+    if "corners" in figures:
+        for (corner, check), slack in sorted(figures["corners"].items()):
+            print(f"{corner} {check} worst slack: {slack:.1f} ps")
+            if slack < 0:
+                failures.append(f"negative {check} slack at {corner}")
+    if "finish" in figures:
+        for check in ("setup", "hold"):
+            slack = figures["finish"][f"finish__timing__{check}__ws"]
+            if slack < 0:
+                failures.append(f"negative {check} slack in the final report ({slack})")
+
+    for failure in failures:
+        print(f"layout: {failure}")
+    print("layout: FAILED" if failures else "layout: clean")
+    return 1 if failures else 0
 
 
 if __name__ == "__main__":
