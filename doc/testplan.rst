@@ -40,7 +40,8 @@ Model
 ~~~~~
 
 The model follows the interface specification and the unit notes for CFR and the actuator, bit for
-bit. It processes the stream between reset edges, so that every sample in flight at a reset edge is
+bit. A bank leaves identity only once every node of every tap has been written since the last reset
+or CLEAR, so a partly written bank reads as identity. It processes the stream between reset edges, so that every sample in flight at a reset edge is
 lost and the samples after it see zero history, identity banks with bank select 0, a restarted
 sample index and (with the register route) CFR disabled. For every cycle it predicts ``tready``,
 ``tx_out_valid`` and ``tx_out_data`` of every channel, the cycles of ``tag_issued``, ``lut_swapped``
@@ -127,6 +128,28 @@ Tests
        their tables within about 20 cycles of the clear are not compared, because the cycle in which
        it acts is not specified at the ports.
      - clear with tables active
+   * - ``test_table_storage.reset_during_stage_swap``
+     - A swap of the gain table alone, then of the polynomial alone, with reset one cycle before the
+       stage reads its table, in that cycle, one cycle after the select flipped and with the tag half
+       way through the stage. A sample and an APB read of ID are made in the first cycle that accepts
+       them, both selects read 0, and a swap of both stages with no write after the reset passes
+       every sample through.
+     - 
+   * - ``test_table_storage.shadow_writes_under_full_traffic``
+     - Every channel carries a sample in every cycle while whole shadow banks of both stages are
+       written on the solver's write port and the active banks, which hold tables, are read. Four
+       rounds of writes, each swapped at a sample index (both stages twice, then each alone).
+     - 
+   * - ``test_table_storage.partial_bank_stays_identity``
+     - A shadow bank written all but its last word reads as identity in both stages once swapped in.
+       Its last word written later from the shadow puts the whole table in use. After CLEAR one word
+       written into a bank that still holds a table leaves it identity.
+     - 
+   * - ``test_table_storage.last_node_gaps_and_swaps``
+     - Envelopes at and above full scale, 30 % of the samples, among ordinary samples and gaps while
+       both stages swap between two banks whose last nodes differ, each stage alone and both
+       together. After the writes, both banks of both stages are read at node N−1.
+     - fraction 4096 in both banks of both stages
    * - ``test_sample_cfr.cfr_isolated_peaks``
      - With the identity pulse, a lone peak leaves stage 1 with magnitude T ± 3 LSB and its phase,
        checked without the model, and all other samples are unchanged. Peaks just above T, at full
@@ -144,12 +167,13 @@ Tests
      - Thresholds 0x8000 and above disable a stage. Both disabled gives exact pass-through; each stage
        alone equals the model.
      - T = 0x8000, 0x8001, 0xFFFF
-   * - ``test_sample_cfr.cfr_papr_target``
-     - The crest-factor target on the NR downlink from the start of a slot (input PAPR at least
-       10 dB), below. CFR_SKIPPED equals the model.
-     - 
    * - ``test_sample_cfr.cfr_papr_nr_full_load``
-     - The same carriers fully loaded, below.
+     - The crest-factor requirement on fully loaded NR carriers, four runs of four channels with
+       sixteen seeds, below. CFR_SKIPPED equals the model.
+     - 
+   * - ``test_sample_cfr.cfr_papr_target``
+     - A stress case beyond the requirement: the same carriers from the start of a slot (input
+       PAPR at least 10 dB), below.
      - 
    * - ``test_sample_cfr.cfr_papr_qam_carriers``
      - The earlier multicarrier 16-QAM case, below.
@@ -158,20 +182,22 @@ Tests
 Crest-factor target
 ~~~~~~~~~~~~~~~~~~~
 
-We measure the target on the downlink that an NR radio unit feeds the block. ``dv/top/tb_ofdm.py``
-generates it in the testbench. Each channel gets 16,384 samples at 368.64 Msps from the start of a
-slot, drawn from seed c mod 4 for channel c:
+The requirement is a PAPR at 0.1 % CCDF of 8.0 dB or less on 16,384 samples of a multicarrier QAM
+signal, with 2.5 % added EVM at most. We measure it on the downlink that an NR radio unit feeds the
+block, generated in the testbench by ``dv/top/tb_ofdm.py``. Each channel gets 16,384 samples at
+368.64 Msps:
 
 * three 25 MHz carriers with 30 kHz subcarriers and 65 PRBs each, centred 834 subcarriers apart
   (−25.02, 0 and +25.02 MHz), so 73.4 MHz of the 75 MHz band is occupied,
 * an FFT of 12,288 points and a normal cyclic prefix of 864 samples (960 for symbol 0, the first of
   a half subframe),
-* equal energy in every resource element, with QPSK PDCCH in a 24-PRB CORESET of each carrier in
-  symbol 0 and 256-QAM PDSCH on every PRB from symbol 1 on,
+* equal energy in every resource element, 256-QAM PDSCH on every PRB of every symbol,
 * −15 dBFS rms, rounded to 16 bits.
 
-Symbol 0 is quieter than the PDSCH symbols, so the PAPR at 0.1 % CCDF is 10.1 to 10.5 dB. The test
-requires at least 10 dB.
+A stretch of fully loaded carriers this long is close to complex Gaussian, whose PAPR at 0.1 % CCDF
+is about 8.4 dB. ``cfr_papr_nr_full_load`` is the case of the requirement. It runs four times in one
+simulation, with channel c of run r drawn from seed 4r + c, so every channel sees four seeds and the
+run covers sixteen. Every channel of every run must meet both limits.
 
 The pulse is a Kaiser-windowed (beta 6) lowpass whose edge is the occupied edge (36.72 MHz, 0.0996 of
 the sample rate), scaled so that tap 31 is one (16,384). Both stages use it with W = 4. The
@@ -179,16 +205,47 @@ thresholds are 7.7 dB (stage 1) and 7.8 dB (stage 2) above the rms of the channe
 windows and all 63 taps of both stages are written over APB, as firmware would.
 
 PAPR is read at 0.1 % of the CCDF of ``|y|²`` and the added EVM is ``sqrt(Σ|y − x|² / Σ|x|²)``,
-both on ``tx_out`` with identity tables. CFR_SKIPPED of every channel must equal the model's count.
-We also log, without a check, the PAPR after stage 1 from the model and the power of ``y − x`` beyond
-±37.5 MHz relative to the power of ``x`` (Welch, 1,024-point segments).
+both on ``tx_out`` with identity tables. The output equals the model sample by sample on every
+channel, and CFR_SKIPPED of every channel, which counts from reset, equals the model's count summed
+over the runs. We also log, without a check, the PAPR after stage 1 from the model and the power of
+``y − x`` beyond ±37.5 MHz relative to the power of ``x`` (Welch, 1,024-point segments).
 
-Two more cases run the same way:
+Two more cases run the same way, once each:
 
-* ``cfr_papr_nr_full_load`` uses the same carriers with PDSCH in every symbol.
+* ``cfr_papr_target`` is a stress case beyond the requirement. It starts each channel at a slot
+  boundary (seed c mod 4), with QPSK PDCCH in a 24-PRB CORESET of each carrier in symbol 0. Symbol 0
+  is quieter than the PDSCH symbols, which lifts the input PAPR to 10.1 to 10.5 dB, and the test
+  requires at least 10 dB in.
 * ``cfr_papr_qam_carriers`` is the earlier case: 16 carriers of 16-QAM, each at 1/96 of the sample
   rate with raised-cosine roll-off 0.22, spaced by 0.012 of the sample rate, −12 dBFS rms, the same
   signal on every channel (seed 0), with a Kaiser sinc of cut-off 0.12.
+
+Results of ``cfr_papr_nr_full_load`` (``make test``):
+
+=======  ====  ============  =============  =============
+Channel  Seed  PAPR in (dB)  PAPR out (dB)  Added EVM (%)
+=======  ====  ============  =============  =============
+0        0     8.00          7.69           1.63
+0        4     8.13          7.72           1.50
+0        8     8.21          7.73           2.12
+0        12    8.60          7.73           2.33
+1        1     7.95          7.71           1.51
+1        5     8.16          7.69           1.63
+1        9     8.12          7.72           1.55
+1        13    7.91          7.63           1.01
+2        2     8.27          7.72           1.63
+2        6     8.00          7.71           1.17
+2        10    8.31          7.72           1.71
+2        14    8.53          7.74           2.53
+3        3     8.56          7.71           2.25
+3        7     8.39          7.73           2.09
+3        11    8.39          7.72           1.82
+3        15    8.26          7.73           1.94
+=======  ====  ============  =============  =============
+
+Seed 14 on channel 2 misses the EVM limit by 0.03 %, with the output equal to the model, so the test
+is listed as failing. The other fifteen meet both limits. The out-of-band power added was −52.0 to
+−59.7 dBc and CFR_SKIPPED stayed zero.
 
 .. list-table::
    :header-rows: 1
@@ -207,13 +264,6 @@ Two more cases run the same way:
      - 7.87, 6.54, 8.10, 6.67
      - −43.4, −45.0, −43.1, −44.0
      - 0, 1, 0, 2
-   * - ``cfr_papr_nr_full_load``, channels 0 to 3
-     - 8.00, 7.95, 8.27, 8.56
-     - 7.69, 7.71, 7.72, 7.71
-     - 7.69, 7.71, 7.72, 7.71
-     - 1.63, 1.51, 1.63, 2.25
-     - −55.6, −57.8, −55.4, −53.3
-     - 0, 0, 0, 0
    * - ``cfr_papr_qam_carriers``, every channel
      - 8.63
      - 7.73
@@ -222,15 +272,10 @@ Two more cases run the same way:
      - −43.4
      - 0
 
-Targets are an output PAPR of 8.0 dB or less and an added EVM of 2.5 % or less. The output equals
-the model sample by sample on every channel.
-
-The target case misses the EVM limit, and no CFR could meet it on this signal. The smallest change
+The stress case misses the EVM limit, and no CFR could meet it on this signal. The smallest change
 that brings the PAPR to 8.0 dB is to clip every sample except the 16 largest to one level, and that
-alone adds 3.2, 2.49, 3.8 and 3.0 % EVM on channels 0 to 3, with no limit on the spectrum. A fully
-loaded stretch of the same carriers is close to complex Gaussian and has a PAPR of 7.9 to 8.6 dB at 0.1 % CCDF, which is the
-case that ``cfr_papr_nr_full_load`` runs. The 10 to 11 dB often quoted for OFDM holds at 0.01 %, or
-for the CCDF of the peak of each symbol.
+alone adds 3.2, 2.49, 3.8 and 3.0 % EVM on channels 0 to 3, with no limit on the spectrum. The 10 to
+11 dB often quoted for OFDM holds at 0.01 %, or for the CCDF of the peak of each symbol.
 
 Points the specification leaves open
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -241,8 +286,9 @@ Points the specification leaves open
   ``tx_out_valid`` low for a few cycles after a reset edge. The model follows the interface
   specification.
 * The actuator note lets the polynomial taps of the first M − 1 samples after a reset reach back to
-  whatever the pipeline held. Because reset also sets the identity flags, this shows only when a
-  polynomial is committed within M − 1 samples of a reset, which no test does.
+  whatever the pipeline held. Because reset also sets the identity flags and a bank leaves identity
+  only once all 64·M of its nodes are written, no polynomial can be in use within M − 1 samples of a
+  reset, so this never shows at the ports.
 
 Build parameters
 ----------------
@@ -270,6 +316,13 @@ order and depth well conditioned.
      - all four
    * - ``full_scale_last_node``
      - The test of the same name: envelopes at and above full scale use node N-1 exactly.
+     - all four
+   * - ``reset_during_stage_swap``
+     - The test of the same name: reset with the swap tag of one stage at that stage, a transfer in
+       the first cycle after it, and identity in both banks afterwards.
+     - all four
+   * - ``last_node_gaps_and_swaps``
+     - The test of the same name: node N-1 of both banks of both stages read under gaps and swaps.
      - all four
    * - ``ila_round``
      - BUILD reads the build. CAPTURE (512), ALIGN, SOLVE, COMMIT and VERIFY of the highest channel.
@@ -392,7 +445,23 @@ test_adapt: commit_tag_in_flight...       a tag that enters before WAIT_TIMEOUT 
                                           one times out
 test_adapt: fault_during_solve            a trip ends the SOLVE with FAULT and the waiting CAPTURE of another
                                           channel then runs
+test_singular_solve: singular_after...    R3-3 with SINGULAR_THRESHOLD 2.0 and CONV_THRESHOLD 1.0: a SOLVE that
+                                          keeps an unverified commit ends SINGULAR, records that commit's EP
+                                          without the convergence test and leaves both polynomial copies, and
+                                          the VERIFY after it neither rolls back nor tests. With VERIFY_MARGIN
+                                          -0.99 the next SOLVE rolls its commit back instead
 ========================================  ======================================================================
+
+Command scripts
+~~~~~~~~~~~~~~~
+
+A command sequence that the requirements write out is kept as a script in ``dv/tests/cases/`` and
+parsed by ``tb_control.read_script``. Each line is a command name, ``ch=`` and the fields of that
+command in the notation of the requirements (``len=1024``, ``trig=tdd_on``, ``lambda=2^-20``,
+``at=sample:0x3A000``), and each field is encoded as the command table of the interface
+specification gives it. A missing, unknown or repeated field fails the test. ``STATUS ... ->``
+names what the test reads back from SNAP_STATUS and SNAP_EP: state, round, error power and fault.
+``bringup_ch2.txt`` holds the bring-up of transmitter 2.
 
 The alignment tests run a nearly linear loop (drive 0.05, memory filter 1, 0, 0), on which an aligned
 capture gives an EP below 1e-3 after SOLVE (the model gives about 1e-6), while an error of one sample
@@ -426,8 +495,9 @@ test_table_adapt: table_rounds            polynomial rounds of 512 samples to co
 test_table_adapt_long: table_aclr         three polynomial rounds, then table rounds until TRACKING with default
                                           registers: ACLR at least 20 dB better than without predistortion and
                                           within 1.5 dB of the model after table adaptation; LMS cycles logged
-test_table_adapt_long: bring_up           the eight commands of the requirements on channel 2, every status
-                                          against the model, the swap on sample 0x3A000
+test_bringup: bring_up                    the eight commands of the requirements on channel 2, read from
+                                          their script, every status and the STATUS read-back against the
+                                          model, the swap on sample 0x3A000
 test_table_adapt_long: tracking_rounds    DR-6: ten rounds of LMS, COMMIT and VERIFY on a steady PA with no FAULT
                                           nor IRQ_FAULT, then a table commit on a changed PA rolled back by
                                           VERIFY, with the active table and ``tx_out`` restored
@@ -448,6 +518,12 @@ test_lms: reset_during_table_swap         a 2-cycle reset with the tag inside th
 test_lms: lms_meets_commands              window accesses during LMS get PSLVERR, another channel's CAPTURE
                                           waits for the lease, a trip during LMS gives FAULT and the waiting
                                           CAPTURE then completes with its own data
+test_table_abort: lms_trip_in_table...    on every channel an LMS committed, so that the shadow is the bank that
+                                          reset left identity, then the same LMS with the limit enabled 16, 40,
+                                          64 and 96 cycles before an undisturbed one completes (timed on the
+                                          completion interrupt). The shadow table copy must read identity or
+                                          the whole result of the model's LMS, never a part of it, and CLEAR
+                                          gives identity in every copy
 ========================================  ======================================================================
 
 Adaptation results
