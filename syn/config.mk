@@ -21,13 +21,22 @@ HDP_MACROS = fakeram7_2048x39 fakeram_256x64 fakeram7_256x32 fakeram7_128x64 fak
   fakeregfile_128x64
 export ADDITIONAL_LEFS = $(foreach macro,$(HDP_MACROS),$(PLATFORM_DIR)/lef/$(macro).lef)
 export ADDITIONAL_LIBS = $(foreach macro,$(HDP_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
-export MACRO_PLACE_HALO = 2 2
+# Each macro has all its signal pins on one side edge in M4, two or three tracks apart. The wide
+# halo left and right leaves room for those wires to turn onto M3 and M5 before the next macro.
+export MACRO_PLACE_HALO = 10 4
+# Rows stop 6 um short of a macro's sides, so that no cell pins or cell wiring crowd the pin columns.
+export MACRO_ROWS_HALO_X = 6
+export MACRO_ROWS_HALO_Y = 2
 export GDS_ALLOW_EMPTY = fake.*
+export POST_MACRO_PLACE_TCL = $(HDP_ROOT)/syn/macro_align.tcl
 
 # FLOORPLAN AND PLACEMENT
 export CORE_UTILIZATION = 40
 export PLACE_DENSITY = 0.55
 
 # TIMING
+# Hold is repaired to 15 ps over the estimate of global routing, because the extracted wires of
+# the final report can move a path that only just met by a few ps.
+export HOLD_SLACK_MARGIN = 15
 export PRE_CTS_TCL = $(HDP_ROOT)/syn/clock_tree.tcl
 export POST_FINAL_REPORT_TCL = $(HDP_ROOT)/syn/corner_report.tcl
