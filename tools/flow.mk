@@ -76,24 +76,44 @@ synth-units: flow-check lists
 	  $(BUILD)/synth-units/area.rpt
 
 # LAYOUT
-# The router takes the stock flow's scripts and the netlist of our synthesis. Passing the synthesis
-# results to make with -o keeps each call from redoing every stage.
+# The router takes the stock flow's scripts and the netlist of our synthesis. pnr-stage runs the
+# flow up to PNR_TARGET (floorplan, place, cts, grt, route or finish) on the netlist already in
+# build/pnr/synth. Once the netlist has been copied in, the -o options keep make from redoing
+# every stage on each call.
 PNR_OUT = $(abspath $(BUILD))/pnr
 PNR_FLOW = $(ORFS) NUM_CHANNELS=$(PNR_CHANNELS) WORK_HOME=$(PNR_OUT)/flow \
   OPENROAD_EXE=$$(command -v $(LAYPNR)) SYNTH_NETLIST_FILES=$(PNR_OUT)/synth/$(TOP).v \
   VERILOG_FILES=$(PNR_OUT)/synth/$(TOP).v \
   NUM_CORES=$(JOBS)
 PNR_RESULTS = $(PNR_OUT)/flow/results/asap7/$(TOP)_$(PNR_CHANNELS)ch/base
+PNR_TARGET ?= finish
 
 pnr: flow-check lists
 	@$(call run_synthesis,$(PNR_CHANNELS),$(PNR_OUT)/synth)
+	rm -rf $(PNR_OUT)/flow
+	start=$$(date +%s)
 	$(PNR_FLOW) finish 2>&1 | tee $(PNR_OUT)/flow.log | grep -E '^(Elapsed|\[ERROR|Error)' || true
-	test -f $(PNR_RESULTS)/6_final.gds || { echo "pnr: no routed GDS, see $(PNR_OUT)/flow.log"; exit 1; }
+	echo "pnr: flow took $$(( ($$(date +%s) - start) / 60 )) minutes"
 	status=0
-	$(PYTHON) scripts/layout_check.py $(subst /results/,/logs/,$(PNR_RESULTS)) || status=1
-	$(MAKE) --no-print-directory equivalence || status=1
-	echo "pnr: $(PNR_RESULTS)/6_final.gds"
+	$(PYTHON) scripts/layout_check.py $(PNR_RESULTS) || status=1
+	if [ -f $(PNR_RESULTS)/6_final.v ]; then
+	  $(MAKE) --no-print-directory equivalence || status=1
+	else
+	  echo "equivalence: no routed netlist"; status=1
+	fi
 	exit $$status
+
+pnr-synth: flow-check lists
+	@$(call run_synthesis,$(PNR_CHANNELS),$(PNR_OUT)/synth)
+
+pnr-stage: flow-check
+	@test -f $(PNR_OUT)/synth/$(TOP).v || { echo "pnr-stage: no netlist in $(PNR_OUT)/synth (run make pnr-synth)"; exit 1; }
+	copied=$$(test -f $(PNR_RESULTS)/1_2_yosys.v && echo "-o $(PNR_RESULTS)/1_2_yosys.v -o $(PNR_RESULTS)/1_2_yosys.sdc" || true)
+	$(PNR_FLOW) $$copied $(PNR_TARGET) 2>&1 \
+	  | tee $(PNR_OUT)/flow-$(PNR_TARGET).log | grep -E '^(Elapsed|\[ERROR|Error)' || true
+
+layout-check:
+	@$(PYTHON) scripts/layout_check.py $(PNR_RESULTS)
 
 # EQUIVALENCE
 # eqcheck refuses inputs in its working folder and paths through links, so the job runs in the real
@@ -120,6 +140,7 @@ equivalence: flow-check
 	  echo "clock: ['clk']"
 	  echo "hints: ['inputs/stages']"
 	  echo "budget_wall_s: 3600"
+	  echo "threads: $(JOBS)"
 	  echo "report_json: report.json"
 	} > $(EQ_OUT)/job.yaml
 	cp -r $(PNR_OUT)/synth/stages $(EQ_OUT)/inputs/stages
@@ -133,13 +154,13 @@ tools-check:
 	  command -v $$tool > /dev/null || { echo "$$tool is not installed"; exit 1; }
 	done
 
-.PHONY: flow-check equivalence tools-check synth-units
+.PHONY: flow-check equivalence tools-check synth-units pnr-synth pnr-stage layout-check
 
 # GATE-LEVEL SIMULATION
-# The one-channel netlist of make pnr (or GATE_NETLIST, such as the routed 6_final.v) runs from an
+# The routed netlist of make pnr (or GATE_NETLIST, such as the synthesized one) runs from an
 # unknown state with the platform's cell models and no specify blocks: a reset test that every
 # control output is known, then the identity case of the sample-path test.
-GATE_NETLIST ?= $(PNR_OUT)/synth/$(TOP).v
+GATE_NETLIST ?= $(PNR_RESULTS)/6_final.v
 GATE_OUT = $(abspath $(BUILD))/gate
 GATE_CELLS = $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/*RVT*.v) \
   $(FLOW_HOME)/platforms/asap7/verilog/stdcell/empty.v
