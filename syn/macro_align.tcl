@@ -1,8 +1,8 @@
-# PIN COLUMNS BETWEEN TRACKS
-# The macros have every signal pin in one column on a horizontal layer at a side edge. Where a
-# track of the vertical layer above runs through that column, the router drops a via on each pin
-# and the vias jam against the macro's own supply rails and obstruction, so each macro is moved by
-# less than one track pitch to put its pin column midway between two tracks.
+# PIN COLUMNS ON TRACKS
+# The macros have every signal pin in one column on a horizontal layer at a side edge, with their
+# own supply rails 24 to 72 nm inside it. A via to the vertical layer above that lands between the
+# pins and the rails cannot keep its spacing to the rails, so each macro is moved by less than one
+# track pitch to put a track of that layer on its pin edge and the next one beyond the pins.
 set block [ord::get_db_block]
 set core [$block getCoreArea]
 
@@ -48,15 +48,14 @@ foreach inst [$block getInsts] {
   set pitch [expr {[lindex $tracks 1] - [lindex $tracks 0]}]
   set origin [lindex $tracks 0]
 
-  # shift that centres the first column between two tracks
+  # shift that puts a track on the edge of the macro that holds the pins
   lassign [lindex [dict keys $columns] 0] left right
-  set centre [expr {($left + $right) / 2}]
-  set target [expr {$origin + $pitch / 2}]
-  set shift [expr {($target - $centre) % $pitch}]
+  set box [$inst getBBox]
+  set edge [expr {$left == [$box xMin] ? $left : $right}]
+  set shift [expr {($origin - $edge) % $pitch}]
   if {$shift > $pitch / 2} {
     set shift [expr {$shift - $pitch}]
   }
-  set box [$inst getBBox]
   if {[$box xMin] + $shift < [$core xMin] || [$box xMax] + $shift > [$core xMax]} {
     set shift [expr {$shift > 0 ? $shift - $pitch : $shift + $pitch}]
   }
