@@ -201,10 +201,16 @@ def draw(args):
     # CANDIDATE LINES
     # With --since, only lines added or changed after that revision are drawn, so that new logic
     # joins the table by added rows.
+    # With --units, only the files of those units are drawn, so that every unit gets its share.
     recent = changed_lines(args.since) if args.since else None
+    units = args.units.split() if args.units else None
     candidates = {"control": [], "datapath": []}
+    drawable = set()
     for path in sorted(Path("rtl").glob("hdp_*.sv")):
         if EXCLUDED.search(path.name):
+            continue
+        unit = owner.get(path.name, path.stem[len("hdp_"):].split("_")[0])
+        if units is not None and unit not in units:
             continue
         for number, text in enumerate(path.read_text().splitlines(), start=1):
             if SKIP.match(text) or not text.strip() or (str(path), str(number)) in taken:
@@ -219,8 +225,13 @@ def draw(args):
                 continue
             kind = "control" if CONTROL_WORDS.search(text) else "datapath"
             candidates[kind].append(f"{path}:{number}")
+            drawable.add(unit)
     for kind, lines in candidates.items():
         print(f"{len(lines)} {kind} lines to draw from")
+    missing = sorted(set(units or []) - drawable)
+    if missing:
+        print(f"mutants: no line of {' '.join(missing)} to draw from; nothing drawn")
+        return 1
 
     # DRAW
     scratch = Path(args.scratch)
@@ -228,6 +239,8 @@ def draw(args):
     next_id = max([int(row["id"][1:]) for row in rows] + [0]) + 1
     for kind in ("control", "datapath"):
         share = args.count // 2 + (args.count % 2 if kind == "control" else 0)
+        if not candidates[kind]:
+            continue
         for entry in sorted(shuf(candidates[kind], share, args.seed, scratch / f"{kind}.txt"),
                             key=lambda item: (item.split(":")[0], int(item.split(":")[1]))):
             file, number = entry.rsplit(":", 1)
@@ -407,6 +420,7 @@ def main():
     drawing.add_argument("--seed", required=True)
     drawing.add_argument("--scratch", default="build/mutants-draw")
     drawing.add_argument("--since", help="draw only from RTL lines changed after this git revision")
+    drawing.add_argument("--units", help="draw only from the files of these units, space separated")
     running = commands.add_parser("run")
     running.add_argument("--table", required=True)
     running.add_argument("--out", required=True)
