@@ -1,4 +1,5 @@
 rtl/checkers/hdp_align_chk.sv
+rtl/checkers/hdp_align_stream_chk.sv
 rtl/checkers/hdp_cap_chk.sv
 rtl/checkers/hdp_cfr_chk.sv
 rtl/checkers/hdp_corr_chk.sv
