@@ -20,7 +20,7 @@ KNOWN_FAILURES := dv/known_failures.txt
 MUTANT_TABLE := dv/mutants.tsv
 MUTANT_UNITS ?=
 # Units whose own tests pass; CI runs their share of the mutants
-CI_MUTANT_UNITS := align cap cfr corr ingress mag prot regs seq solve
+CI_MUTANT_UNITS := align cap cfr corr ingress lut mag mpoly prot regs seq solve
 COVERAGE_MIN ?= 90
 # The instrumented build counts lines and branches of rtl/ only
 COVERAGE_CONFIG := lint/coverage.vlt
