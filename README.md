@@ -163,22 +163,24 @@ kept, later refits are kept at 0.8 to 1.3 times the bank they replace.
 
 From `make synth-units` (the units kept as modules of their own). The per-channel units come from the
 one-channel build (`SYNTH_CHANNELS=1`), because synthesis builds repeated modules flat. Macros count at
-their library area, without the 2 um placement halo. The flat four-channel netlist of `make synth` is
-98,231 um², against 133,771 um² with the tables and the CFR pulse store in flops.
+their library area, without the 2 um placement halo. The last column is from the same target run on the design
+before the tables and the CFR pulse store moved into register files; units marked unchanged moved by
+less than 20 um². The flat four-channel netlist of `make synth` is 98,231 um², against 133,771 um²
+before, and its estimate met the clock with 14 ps to spare, against 23 ps before.
 
-| Unit | Instances | Area each (um²) | Area, four channels (um²) |
-|---|---|---|---|
-| hdp_ingress | 4 | 48 | 194 |
-| hdp_cfr (five 64 x 64 register files) | 4 | 5,881 | 23,524 |
-| hdp_lut (two 32 x 46 register files) | 4 | 1,431 | 5,722 |
-| hdp_mpoly (six 64 x 64 register files) | 4 | 3,941 | 15,765 |
-| hdp_prot | 4 | 942 | 3,767 |
-| hdp_cap (four 2048 x 39 SRAM macros) | 1 | 13,566 | 13,566 |
-| hdp_align (replica tables in six 32 x 46 register files) | 1 | 9,346 | 9,346 |
-| hdp_corr | 1 | 7,596 | 7,596 |
-| hdp_solve (working store and coefficient store macros) | 1 | 10,405 | 10,405 |
-| hdp_seq | 1 | 953 | 953 |
-| hdp_regs | 1 | 320 | 320 |
+| Unit | Instances | Area each (um²) | Area, four channels (um²) | Each, with the tables and pulse store in flops (um²) |
+|---|---|---|---|---|
+| hdp_ingress | 4 | 48 | 194 | unchanged |
+| hdp_cfr (five 64 x 64 register files) | 4 | 5,881 | 23,524 | 8,233 |
+| hdp_lut (two 32 x 46 register files) | 4 | 1,431 | 5,722 | 2,400 |
+| hdp_mpoly (six 64 x 64 register files) | 4 | 3,941 | 15,765 | 8,915 |
+| hdp_prot | 4 | 942 | 3,767 | unchanged |
+| hdp_cap (four 2048 x 39 SRAM macros) | 1 | 13,566 | 13,566 | unchanged |
+| hdp_align (replica tables in six 32 x 46 register files) | 1 | 9,346 | 9,346 | 12,008 |
+| hdp_corr | 1 | 7,596 | 7,596 | unchanged |
+| hdp_solve (working store and coefficient store macros) | 1 | 10,405 | 10,405 | unchanged |
+| hdp_seq | 1 | 953 | 953 | unchanged |
+| hdp_regs | 1 | 320 | 320 | unchanged |
 
 The tables use these register files, chosen by area with the halo counted against flops at 0.45 um² a
 bit (measured on the gain table in flops). Every build uses macros, because an array would need fewer
