@@ -20,7 +20,7 @@ STATES = dict(IDLE=0, POLY=1, TABLE=2, TRACKING=3, FAULT=4)
 CAPTURE_ENGINE, ALIGN_ENGINE, SOLVE_ENGINE = range(3)
 
 # REGISTER MAP
-ID, BUILD, CMD_WORD0, CMD_WORD1 = 0x000, 0x004, 0x010, 0x014
+ID, BUILD, VERSION, CMD_WORD0, CMD_WORD1 = 0x000, 0x004, 0x008, 0x010, 0x014
 QUEUE_STATUS, COMPLETION, IRQ_STATUS, IRQ_ENABLE = 0x018, 0x01C, 0x020, 0x024
 CONV_THRESHOLD, SINGULAR_THRESHOLD, VERIFY_MARGIN = 0x030, 0x034, 0x038
 WAIT_TIMEOUT, LEASE_TIMEOUT, ALIGN_CORR_LEN, ALIGN_MIN_PEAK = 0x03C, 0x040, 0x044, 0x048
@@ -408,6 +408,7 @@ async def test_registers(dut):
     n = env.channels
     assert await env.read(ID) == 0x48445031
     assert await env.read(BUILD) == n | 5 << 4 | 3 << 8 | 32 << 12
+    assert await env.read(VERSION) == 0x00010000
     for addr, value in [(CONV_THRESHOLD, 0x3A800000), (SINGULAR_THRESHOLD, 0x37800000),
                         (VERIFY_MARGIN, 0x3F600000), (WAIT_TIMEOUT, 0x00100000),
                         (LEASE_TIMEOUT, 0x00010000), (ALIGN_CORR_LEN, 256),
@@ -426,7 +427,7 @@ async def test_registers(dut):
             assert await env.read(chan(c, offset)) == value, (c, hex(offset))
 
     # unmapped addresses and channels that are not built read zero
-    for addr in [0x008, 0x0FC, 0x300, 0xFFFC] + [chan(c, CH_SETTLE) for c in range(n, 8)]:
+    for addr in [0x00C, 0x0FC, 0x300, 0xFFFC] + [chan(c, CH_SETTLE) for c in range(n, 8)]:
         assert await env.read(addr) == 0, hex(addr)
 
     # read-only registers ignore writes, and neither raises PSLVERR
