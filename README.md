@@ -142,7 +142,7 @@ the requirement.
 | Routed netlist from X | control outputs known after reset, one top-level test passes | test_gate_reset and test_sample_path.random_traffic_identity pass | `make gate-sim` |
 | Line and branch coverage by unit, unit and top-level benches | 90% of lines and of branches per unit, every exclusion with a reason | every unit at or above 90% after 15 waivers, lowest cfr branches 90.0% and corr branches 90.1%; design 98.3% lines and 97.5% branches (97.3% and 96.4% raw) | `make coverage` |
 | Functional coverage | every cover point of the test plan | 133 of 225 bins; holes listed in the test plan | `make coverage` |
-| Tests | every unit and top-level test passes, failures only as listed | «TESTS» | `make test` |
+| Tests | every unit and top-level test passes, failures only as listed | 223 test modules in the CI run: 219 passed, 5 failed. Four are listed below; the fifth, test_control.test_registers, still took 0x008 as unmapped after the VERSION register was added, and after its fix the control bench passes 11 of 11 | `make test` |
 | Mutants, one-line test bugs | each killed, or proved equivalent, at most two waived | 52 rows: 40 killed, 10 proved equivalent with eqy, 2 waived | `make mutants` |
 | Formal | bank-swap atomicity, exclusive observation grant | bank_swap proved by k-induction (depth 8) on the register-file tables for the polynomial stage at depth 1 and 3 and for the gain table; obs_grant proved (PDR) and BMC to depth 40; sequencer proved without a depth bound (k-induction) at 1, 2, 4 and 8 channels: queue order, one record per command in push order, queue and FIFO bounds, lease exclusivity and ending, commit and rollback bank state, with covers of a full queue, a full FIFO, a lease timeout and a VERIFY rollback | `make formal` |
 
@@ -286,4 +286,10 @@ with its reason. Test cases that fail for a listed reason are also in `dv/known_
   M17 and M27 were not rechecked.
 - `JOB_STATUS_EP` is routed to the solver by the sequencer but never issued, and the solver would refuse
   it. Its branch is waived in the coverage report as unreachable.
-- «CI»
+- One run of `.ci/run` in a fresh clone with an empty HOME took 28 minutes on 8 cores (lint 1, tests
+  18, elaboration under 1, proofs 5, mutants 5, installation the rest). It failed on one test,
+  test_control.test_registers, whose unmapped-address check still read 0x008, now the VERSION register.
+  The test was fixed after that run and passes with its bench (11 of 11), but the whole of `.ci/run`
+  was not run again. On 2 cores the run is estimated at about two hours from the per-test times; that
+  was not measured. The statistical runs are in `make test-long` and not in this figure; of them only
+  test_table_aclr was rerun on this release.
