@@ -291,5 +291,7 @@ with its reason. Test cases that fail for a listed reason are also in `dv/known_
   test_control.test_registers, whose unmapped-address check still read 0x008, now the VERSION register.
   The test was fixed after that run and passes with its bench (11 of 11), but the whole of `.ci/run`
   was not run again. On 2 cores the run is estimated at about two hours from the per-test times; that
-  was not measured. The statistical runs are in `make test-long` and not in this figure; of them only
-  test_table_aclr was rerun on this release.
+  was not measured. The statistical runs are in `make test-long` and not in this figure. Of them only
+  test_table_aclr was run on the final design. The VERIFY trials, decision accuracy and refit rates
+  were run on the design before the register-file storage, the CFR changes and the alignment register
+  stage, which change the latency by one cycle and leave the adaptation arithmetic as it was.
