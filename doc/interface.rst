@@ -18,10 +18,12 @@ Parameter          Values         Default  Meaning
 ``POLY_ORDER``     3 to 7         5        polynomial order K
 ``MEMORY_DEPTH``   1 to 4         3        memory taps M
 ``LUT_NODES``      16, 32, 64     32       gain-table nodes
+``CROSS_TERMS``    0 to 4         2        cross terms C_x of the polynomial stage
 =================  =============  =======  ==========================================
 
-The polynomial stage always uses 64-node tables. A channel has K·M complex coefficients (15 by
-default, 28 at most).
+The polynomial stage always uses 64-node tables. A SOLVE fits n = K·M + (K−1)·E complex coefficients,
+where E is the number of cross terms that its pairing enables (15 by default with none enabled, 23 with
+two, 52 at most). A build with ``CROSS_TERMS`` = 0 behaves as release 1.0 in every cycle.
 
 Ports
 -----
@@ -67,10 +69,12 @@ per clock and never back-pressures: ``s_axis_tx_tready`` is high in every cycle 
 with ``tvalid`` low is an upstream gap. It enters the pipeline as a zero sample marked invalid and
 leaves at the same latency with ``tx_out_valid`` low and ``tx_out_data`` zero.
 
-The latency is 126 cycles for every sample, every gap pattern and every coefficient swap. A sample
-presented in cycle t (transferred at the clock edge that ends cycle t) is on ``tx_out_data`` in cycle
-t + 126. CFR takes 88 of these cycles, the gain table 15, the polynomial stage 17, protection 4 and the
-input and output registers one each.
+The latency is 127 cycles in a build with cross terms (the default) and 126 cycles in a build without
+them, for every sample, every gap pattern and every coefficient swap. A sample presented in cycle t
+(transferred at the clock edge that ends cycle t) is on ``tx_out_data`` in cycle t + 127. CFR takes 88
+of these cycles, the gain table 15, the polynomial stage 18 (17 without cross terms), protection 4 and
+the input and output registers one each. The extra cycle lets the leading cross term see |v(n+1)|
+before u(n) is formed.
 
 ``tdd_tx_on[c]`` is sampled together with the sample of channel ``c`` and travels with it. A sample that
 entered with ``tdd_tx_on`` low leaves as zero with its valid bit unchanged. The ``next_tdd`` commit
@@ -80,7 +84,8 @@ The output of a channel is
 
 * y = CFR stage 2 (CFR stage 1 (x)), two peak-cancellation stages (``units/cfr.rst``),
 * v = y · G_lut(|y|), the interpolated gain table (``units/actuator.rst``),
-* u(n) = Σ_m v(n−m) · G_m(|v(n−m)|) for m = 0 .. M−1, the polynomial stage,
+* u(n) = Σ_m v(n−m) · G_m(|v(n−m)|) for m = 0 .. M−1, plus Σ_j v(n−d_j) · X_j(|v(n−d_j−l_j)|) over
+  the enabled cross terms j of the active bank, the polynomial stage (cross terms below),
 * then TDD gating, the power-limit gain and saturation to 16 bits.
 
 Table envelope
@@ -109,6 +114,41 @@ with its flag set reads as unity gain (gain table and polynomial tap 0) or zero 
 1 .. M−1), so an identity channel passes every sample through exactly. Every job that writes a stage
 writes all of its nodes.
 
+Cross terms
+~~~~~~~~~~~
+
+A build with ``CROSS_TERMS`` C_x > 0 adds C_x cross terms to the polynomial stage, after the
+generalized memory polynomial (A Generalized Memory Polynomial Model for Digital Predistortion of RF
+Power Amplifiers). The structure below is this block's own. Cross term j scales the sample v(n−d_j) by
+its own 64-node interpolated table X_j, indexed by the envelope of a neighbouring sample
+v(n−d_j−l_j). The offset l_j lags for l_j > 0 and leads for l_j = −1.
+
+* Each term has a pairing: enable, data delay d_j (0 to M−1) and envelope offset l_j (−1, +1, +2 or
+  +3). Firmware writes the pairing of a channel in its PAIRING register.
+* The pairing belongs to a polynomial bank. SOLVE stages a copy with the tables in the shadow bank,
+  COMMIT swaps it with the tables, a rollback restores the previous one, and reset and CLEAR leave
+  every bank with all terms disabled. A disabled term contributes zero whatever its table holds, and a
+  bank with its identity flag set reads every cross table as zero.
+* The bank select and the pairing are taken at the position of the output sample, one sample behind
+  the look-ahead, so u(s) is the first output of the new bank for COMMIT, rollback and CLEAR in every
+  build. At the boundary u(s) reads the new cross tables and pairing on the same v samples as the new
+  memory tables.
+* The identity flag of a polynomial bank is cleared only once every node of every memory tap and every
+  cross table of that bank has been written since reset or CLEAR. Every SOLVE writes all of them, with
+  the tables of disabled terms written as zero.
+
+A SOLVE uses the pairing that was in the channel's PAIRING register when it was pushed. It takes a copy
+when it is dispatched and uses only that copy for the basis, the two_pass replica, the conversion and
+the staging. A write to PAIRING while a SOLVE of that channel is queued or running completes with
+PSLVERR and changes nothing. A SOLVE whose pairing enables two equal terms (the same d and l), or
+holds an enabled term with d outside 0 to M−1 or l outside the four offsets, completes with
+BAD_COMMAND. Fields of disabled terms and of terms at or above C_x are not checked.
+
+The cross basis of term j takes the orthogonal orders k = 2 to K of ``units/observation.rst`` on the
+envelope of s(n−d_j−l_j), times s(n−d_j). It leaves out k = 1, whose column s(n−d_j) is already the
+linear column of memory tap d_j and would make R singular. Its coefficient c(j, k) is stored at
+cross index i = j·(K−1) + k − 2, and the cross table is X_j(node) = Σ_k c(j, k) q_k at the 64 nodes.
+
 Observation input
 -----------------
 
@@ -119,7 +159,7 @@ observation receiver. They change only between captures, and every switch is fol
 programmed settling time before the capture starts. The testbench switch model delivers samples tagged
 with ``orx_sel`` while ``orx_en`` is high.
 
-A capture records W = len + 136 consecutive cycles of the channel's reference tap (the input of the gain
+A capture records W = len + 140 (len + 136 without cross terms) consecutive cycles of the channel's reference tap (the input of the gain
 table) and of the observation input delayed by the channel's LOOP_DELAY. Gaps in the reference are
 recorded as zero samples. The capture is aborted with CAPTURE_ABORT, and leaves no valid capture, when
 within the window an observation cycle has ``tvalid`` low, an observation sample carries another tag, a
@@ -171,7 +211,7 @@ Word       Bits        Field
 ===========  ======  ===================================================  ====================================
 Command      Opcode  Argument A                                           Argument B
 ===========  ======  ===================================================  ====================================
-CAPTURE      1       [12:0] len, 64 to 3960                               [0] trig: 0 now, 1 tdd_on
+CAPTURE      1       [12:0] len, 64 to 3956 (3960)                        [0] trig: 0 now, 1 tdd_on
 ALIGN        2       [6:0] win, 1 to 64                                   unused
 SOLVE        3       [1:0] stage, 0 = poly; [4] mode: 0 ila, 1 two_pass;  unused
                      [13:8] lambda exponent e, 1 to 63, lambda = 2^-e
@@ -183,8 +223,10 @@ CLEAR        8       unused                                               unused
 ===========  ======  ===================================================  ====================================
 
 Unused bits are ignored. Opcode 0 and 9 to 15, and any field outside its range, give BAD_COMMAND. The
-longest capture is 3960 samples, because the 4096-word capture memories also hold 65 lags on each side
-of the search, three Farrow taps and three memory taps (136 words) whatever ALIGN later asks for.
+longest capture is 3956 samples (3960 in a build without cross terms), because the 4096-word capture
+memories also hold 65 lags on each side of the search, three Farrow taps, three memory taps, and with
+cross terms one lead and three lags (140 words, 136 without), whatever ALIGN later asks for. SOLVE
+also checks the pairing it copies at dispatch (cross terms above).
 
 Dispatch
 ~~~~~~~~
@@ -420,6 +462,10 @@ capture window access during a capture,       PSLVERR, reads zero
 ALIGN, SOLVE, LMS or VERIFY
 coefficient window access while the solver    PSLVERR, reads zero
 runs any job
+PAIRING write while a SOLVE of that channel   PSLVERR, the register keeps its value; a write to another
+is queued or running                          channel's PAIRING completes normally
+PAIRING write in the cycle that a SOLVE of    the write is refused, because the SOLVE is queued from the
+the channel is pushed or completes            push and running until its record is written
 lease held but no job running                 window accesses complete normally
 CLEAR while a COMMIT of the channel is armed  CLEAR waits in the queue behind the COMMIT, which completes first
                                               (OK or TIMEOUT)
@@ -458,7 +504,7 @@ Offset   Name                Access  Reset        Description
 =======  ==================  ======  ===========  ===============================================================
 0x000    ID                  RO      0x48445031   block identifier
 0x004    BUILD               RO      build        [3:0] NUM_CHANNELS, [7:4] POLY_ORDER, [11:8] MEMORY_DEPTH,
-                                                  [18:12] LUT_NODES
+                                                  [18:12] LUT_NODES, [22:20] CROSS_TERMS
 0x008    VERSION             RO      0x00010000   release, [31:16] major and [15:0] minor (1.0)
 0x010    CMD_WORD0           RW      0            first command word
 0x014    CMD_WORD1           WO      0            second command word, a write pushes the command
@@ -480,7 +526,14 @@ Offset   Name                Access  Reset        Description
 0x04C    VERIFY_FLOOR        RW      0x33D6BF95   binary32, absolute EP allowance of the rise test, 1e-7
 0x050    EP_PEAK             RW      0x00002E00   [15:0] amplitude above which EP leaves samples out, 2^15 is
                                                   full scale
+0x080    PAIRING             RW      0            cross-term pairing of channel c at 0x080 + 4c, term j in byte j:
+                                                  [8j] enable, [8j+3:8j+1] d, [8j+6:8j+4] l (signed)
 =======  ==================  ======  ===========  ===============================================================
+
+PAIRING of a channel that is not built, and the bytes of terms at or above ``CROSS_TERMS``, read zero
+and ignore writes. Bit 8j+7 reads zero. A build without cross terms has no PAIRING registers, and the
+addresses read zero. A PAIRING write is refused with PSLVERR while a SOLVE of the channel is queued or
+running (cross terms).
 
 ``irq`` is high while any bit of IRQ_STATUS AND IRQ_ENABLE is set. An event in the same cycle as a W1C
 write of its bit leaves the bit set.
@@ -536,12 +589,17 @@ Byte address       Access     Contents
                               0x000 + 8j polynomial active copy, re then im of coefficient j = (k−1)·M + m,
                               0x100 + 8j polynomial shadow copy,
                               0x200 + 8i gain table active copy, node i,
-                              0x400 + 8i gain table shadow copy, node i
+                              0x400 + 8i gain table shadow copy, node i,
+                              0x600 + 8i cross coefficient i of the active copy,
+                              0x700 + 8i cross coefficient i of the shadow copy,
+                              0x800 pairing of the active bank, 0x804 pairing of the shadow bank,
+                              in the PAIRING format
 =================  =========  ===============================================================================
 
 The coefficient window of a channel that is not built reads zero without an error. A copy with its
 identity flag set reads as identity (coefficient j = 0 is 1.0 and the others zero, every
-table node 1.0). Writes to a window complete with PSLVERR. A window access while a job is writing or
+table node 1.0, every cross coefficient zero and the pairing zero). Cross coefficients of a disabled
+term read zero. Writes to a window complete with PSLVERR. A window access while a job is writing or
 reading that memory completes with PSLVERR and reads zero (see the table of requests that meet).
 
 Interrupt

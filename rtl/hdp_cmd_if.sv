@@ -23,6 +23,7 @@ interface hdp_cmd_if #(
   logic [NUM_CHANNELS-1:0] lease_held;
   logic [NUM_CHANNELS-1:0] capture_valid;
   logic [NUM_CHANNELS-1:0] capture_aligned;
+  logic [NUM_CHANNELS-1:0] solve_pending;  // a SOLVE of the channel is queued or running
 
   modport regs(
       output push,
@@ -41,7 +42,8 @@ interface hdp_cmd_if #(
       input commit_armed,
       input lease_held,
       input capture_valid,
-      input capture_aligned
+      input capture_aligned,
+      input solve_pending
   );
   modport seq(
       input push,
@@ -60,6 +62,7 @@ interface hdp_cmd_if #(
       output commit_armed,
       output lease_held,
       output capture_valid,
-      output capture_aligned
+      output capture_aligned,
+      output solve_pending
   );
 endinterface

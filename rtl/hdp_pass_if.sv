@@ -18,6 +18,7 @@ interface hdp_pass_if;
   logic req;
   logic ready;
   logic basis_on_x;  // basis on x_al (second pass of two_pass), else on y_al
+  hdp_pairing_t pairing;  // cross terms of the job, the copy taken at dispatch
   logic lms;  // LMS pass: every sample is pushed on the sample outputs, no sums
   logic [CAP_LEN_W-1:0] first;  // first analysis sample of an LMS pass, 0 otherwise
   logic [CAP_LEN_W-1:0] count;
@@ -30,9 +31,9 @@ interface hdp_pass_if;
   logic sample_valid;
   hdp_lms_sample_t sample;
 
-  modport master(output req, output basis_on_x, output lms, output first, output count,
+  modport master(output req, output basis_on_x, output pairing, output lms, output first, output count,
                  output lane, input ready, input done, input result, input sample_valid,
                  input sample);
-  modport slave(input req, input basis_on_x, input lms, input first, input count, input lane,
+  modport slave(input req, input basis_on_x, input pairing, input lms, input first, input count, input lane,
                 output ready, output done, output result, output sample_valid, output sample);
 endinterface

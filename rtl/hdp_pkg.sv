@@ -9,8 +9,11 @@ package hdp_pkg;
   localparam int unsigned LUT_NODES_MAX = 64;
   localparam int unsigned POLY_NODES = 64;
   localparam int unsigned NODE_W = 6;
-  localparam int unsigned COEFS_MAX = POLY_ORDER_MAX * MEMORY_DEPTH_MAX;
-  localparam int unsigned COEF_INDEX_W = 5;
+  localparam int unsigned CROSS_TERMS_MAX = 4;
+  localparam int unsigned MEMORY_COEFS_MAX = POLY_ORDER_MAX * MEMORY_DEPTH_MAX;  // 28
+  localparam int unsigned CROSS_COEFS_MAX = (POLY_ORDER_MAX - 1) * CROSS_TERMS_MAX;  // 24
+  localparam int unsigned COEFS_MAX = MEMORY_COEFS_MAX + CROSS_COEFS_MAX;  // 52
+  localparam int unsigned COEF_INDEX_W = 6;
 
   // SAMPLE FORMATS
   localparam int unsigned SAMPLE_W = 16;  // signed, full scale 1.0 = 2^15
@@ -53,11 +56,55 @@ package hdp_pkg;
   localparam int unsigned LAT_CFR = 2 * LAT_CFR_STAGE;
   localparam int unsigned LAT_MAG = 9;  // envelope, inside LAT_LUT and LAT_MPOLY
   localparam int unsigned LAT_LUT = 15;
-  localparam int unsigned LAT_MPOLY = 17;
+  localparam int unsigned LAT_MPOLY_BASE = 17;  // without cross terms
   localparam int unsigned LAT_PROT = 4;
   localparam int unsigned LAT_EGRESS = 1;
-  localparam int unsigned LAT_TOTAL =
-      LAT_INGRESS + LAT_CFR + LAT_LUT + LAT_MPOLY + LAT_PROT + LAT_EGRESS;
+  localparam int unsigned LAT_TOTAL_MAX = 128;
+
+  // A build with cross terms reads |v(n+1)| for the leading term, one cycle more
+  function automatic int unsigned lat_mpoly(input int unsigned cross_terms);
+    return LAT_MPOLY_BASE + ((cross_terms > 0) ? 1 : 0);
+  endfunction
+
+  function automatic int unsigned lat_total(input int unsigned cross_terms);
+    return LAT_INGRESS + LAT_CFR + LAT_LUT + lat_mpoly(cross_terms) + LAT_PROT + LAT_EGRESS;
+  endfunction
+
+  // CROSS TERMS
+  // Term j scales v(n-d) by the table G_j(|v(n-d-l)|), with d in 0 .. M-1 and l in -1, +1, +2, +3.
+  localparam int unsigned XTERM_LEAD = 1;  // largest lead, l = -1
+  localparam int unsigned XTERM_LAG_MAX = 3;  // largest lag, l = +3
+  localparam int unsigned XTERM_DELAY_W = 3;
+  localparam int unsigned XTERM_OFFSET_W = 3;
+  localparam int unsigned XTERM_FIELD_W = 8;  // one byte of the PAIRING register per term
+
+  typedef struct packed {
+    logic signed [XTERM_OFFSET_W-1:0] offset;  // l, legal -1, 1, 2, 3
+    logic [XTERM_DELAY_W-1:0] delay;  // d, legal 0 .. MEMORY_DEPTH-1
+    logic enable;
+  } hdp_xterm_t;
+
+  typedef hdp_xterm_t [CROSS_TERMS_MAX-1:0] hdp_pairing_t;
+
+  localparam hdp_pairing_t PAIRING_NONE = '0;
+
+  // Register image of a pairing: term j in bits [8j+6:8j], bit 8j+7 reads zero
+  function automatic logic [31:0] pairing_to_word(input hdp_pairing_t pairing);
+    logic [31:0] word;
+    word = '0;
+    for (int term = 0; term < CROSS_TERMS_MAX; term++) begin
+      word[XTERM_FIELD_W*term+:XTERM_FIELD_W-1] = pairing[term];
+    end
+    return word;
+  endfunction
+
+  function automatic hdp_pairing_t word_to_pairing(input logic [31:0] word);
+    hdp_pairing_t pairing;
+    for (int term = 0; term < CROSS_TERMS_MAX; term++) begin
+      pairing[term] = word[XTERM_FIELD_W*term+:XTERM_FIELD_W-1];
+    end
+    return pairing;
+  endfunction
 
   // CFR
   localparam int unsigned CFR_STAGES = 2;
@@ -74,9 +121,17 @@ package hdp_pkg;
   localparam int unsigned ALIGN_WIN_MAX = 64;
   localparam int unsigned ALIGN_LAGS = ALIGN_WIN_MAX + 1;  // searched each side
   localparam int unsigned FARROW_TAPS = 4;
-  localparam int unsigned CAP_MARGIN = 2 * ALIGN_LAGS + (FARROW_TAPS - 1) + (MEMORY_DEPTH_MAX - 1);
+  localparam int unsigned CAP_MARGIN_BASE = 2 * ALIGN_LAGS + (FARROW_TAPS - 1) + (MEMORY_DEPTH_MAX - 1);
   localparam int unsigned CAP_LEN_MIN = 64;
-  localparam int unsigned CAP_LEN_MAX = CAP_DEPTH - CAP_MARGIN;  // 3960
+
+  // 136 words without cross terms (longest len 3960), 140 with them (3956)
+  function automatic int unsigned cap_margin(input int unsigned cross_terms);
+    return CAP_MARGIN_BASE + ((cross_terms > 0) ? XTERM_LEAD + XTERM_LAG_MAX : 0);
+  endfunction
+
+  function automatic int unsigned cap_len_max(input int unsigned cross_terms);
+    return CAP_DEPTH - cap_margin(cross_terms);
+  endfunction
   localparam int unsigned CAP_LEN_W = 13;
   localparam int unsigned ALIGN_LAGS_PER_PASS = 8;
   localparam int unsigned CORR_LANES = 4;
@@ -211,6 +266,7 @@ package hdp_pkg;
     hdp_solve_mode_e mode;
     logic [5:0] exponent;  // lambda or mu as 2^-exponent
     logic [7:0] sweeps;
+    hdp_pairing_t pairing;  // SOLVE: copy of the channel's PAIRING taken at dispatch
   } hdp_job_t;
 
   // Version numbers kept per stage for each committed bank
@@ -243,6 +299,7 @@ package hdp_pkg;
     logic [3:0] plim_block_log2;  // 2^b samples per block
     logic [3:0] meter_log2;  // meters integrate 2^(p+8) samples
     logic plim_enable;
+    hdp_pairing_t pairing;  // cross-term pairing for the next SOLVE
   } hdp_chan_cfg_t;
 
   // Per-channel live status towards the registers
@@ -277,6 +334,7 @@ package hdp_pkg;
   localparam logic [PADDR_W-1:0] REG_ALIGN_MIN_PEAK = 'h0048;
   localparam logic [PADDR_W-1:0] REG_VERIFY_FLOOR = 'h004C;
   localparam logic [PADDR_W-1:0] REG_EP_PEAK = 'h0050;
+  localparam logic [PADDR_W-1:0] REG_PAIRING_BASE = 'h0080;  // channel c at 0x080 + 4c
 
   localparam logic [PADDR_W-1:0] REG_CHAN_BASE = 'h0100;
   localparam int unsigned REG_CHAN_STRIDE = 'h40;
@@ -305,6 +363,10 @@ package hdp_pkg;
   localparam logic [11:0] COEF_POLY_SHADOW = 12'h100;
   localparam logic [11:0] COEF_LUT_ACTIVE = 12'h200;
   localparam logic [11:0] COEF_LUT_SHADOW = 12'h400;
+  localparam logic [11:0] COEF_CROSS_ACTIVE = 12'h600;  // 8i, i = j*(K-1) + k-1
+  localparam logic [11:0] COEF_CROSS_SHADOW = 12'h700;
+  localparam logic [11:0] COEF_PAIRING_ACTIVE = 12'h800;
+  localparam logic [11:0] COEF_PAIRING_SHADOW = 12'h804;
 
   // Interrupt status bits
   localparam int unsigned IRQ_COMPLETION = 0;

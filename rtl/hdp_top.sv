@@ -5,7 +5,8 @@ module hdp_top
     parameter int unsigned NUM_CHANNELS = 4,
     parameter int unsigned POLY_ORDER = 5,
     parameter int unsigned MEMORY_DEPTH = 3,
-    parameter int unsigned LUT_NODES = 32
+    parameter int unsigned LUT_NODES = 32,
+    parameter int unsigned CROSS_TERMS = 2
 ) (
     input logic clk,
     input logic rst_n,
