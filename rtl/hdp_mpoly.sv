@@ -4,7 +4,8 @@ module hdp_mpoly
 #(
     parameter int unsigned NUM_CHANNELS = 4,
     parameter int unsigned CHANNEL = 0,
-    parameter int unsigned MEMORY_DEPTH = 3
+    parameter int unsigned MEMORY_DEPTH = 3,
+    parameter int unsigned CROSS_TERMS = 0
 ) (
     input logic clk,
     input logic rst_n,
@@ -20,25 +21,43 @@ module hdp_mpoly
     $error("hdp_mpoly CHANNEL out of range");
   end
 
+  localparam int unsigned LATENCY = lat_mpoly(CROSS_TERMS);
+
   // SHADOW WRITE DECODE
   logic write;
+  logic write_pairing;
+  logic tap_in_range;
+  logic own_channel;
   logic active;
   logic swapped;
   logic core_sat;
 
-  assign write = tbl_wr.valid && !tbl_wr.replica && 32'(tbl_wr.channel) == CHANNEL &&
-      tbl_wr.stage == STAGE_POLY && 32'(tbl_wr.tap) < MEMORY_DEPTH;
+  assign own_channel = !tbl_wr.replica && 32'(tbl_wr.channel) == CHANNEL;
+
+  if (CROSS_TERMS > 0) begin : g_cross_decode
+    assign tap_in_range = tbl_wr.cross_term ? 32'(tbl_wr.tap) < CROSS_TERMS :
+        32'(tbl_wr.tap) < MEMORY_DEPTH;
+  end else begin : g_memory_decode
+    assign tap_in_range = !tbl_wr.cross_term && 32'(tbl_wr.tap) < MEMORY_DEPTH;
+  end
+
+  assign write = tbl_wr.valid && own_channel && tbl_wr.stage == STAGE_POLY && tap_in_range;
+  assign write_pairing = tbl_wr.pairing_wr && own_channel && (CROSS_TERMS > 0);
 
   hdp_mpoly_core #(
       .MEMORY_DEPTH(MEMORY_DEPTH),
+      .CROSS_TERMS(CROSS_TERMS),
       .BANKS(2)
   ) u_core (
       .clk(clk),
       .rst_n(rst_n),
       .wr_en(write),
+      .wr_cross(tbl_wr.cross_term && CROSS_TERMS > 0),
       .wr_tap(tbl_wr.tap),
       .wr_node(tbl_wr.node),
       .wr_data(tbl_wr.data),
+      .pairing_wr(write_pairing),
+      .pairing(tbl_wr.pairing),
       .set_identity(bank.clear[CHANNEL]),
       .in_data(in.data),
       .in_side(in.side),
@@ -53,13 +72,13 @@ module hdp_mpoly
   assign bank.poly_swapped[CHANNEL] = swapped;
 
   // UPSTREAM CLIP FLAG
-  logic [LAT_MPOLY-1:0] sat_q;
+  logic [LATENCY-1:0] sat_q;
 
   always_ff @(posedge clk) begin
     if (!rst_n) sat_q <= '0;
-    else sat_q <= {sat_q[LAT_MPOLY-2:0], in_sat};
+    else sat_q <= {sat_q[LATENCY-2:0], in_sat};
   end
 
-  assign out_sat = sat_q[LAT_MPOLY-1] | core_sat;
+  assign out_sat = sat_q[LATENCY-1] | core_sat;
 
 endmodule

@@ -3,17 +3,21 @@ module hdp_mpoly_core
   import hdp_pkg::*;
 #(
     parameter int unsigned MEMORY_DEPTH = 3,
+    parameter int unsigned CROSS_TERMS = 0,
     parameter int unsigned BANKS = 2
 ) (
     input logic clk,
     input logic rst_n,
 
     // table writes into the shadow bank, or the only bank
-    input logic                   wr_en,
-    input logic      [       1:0] wr_tap,
-    input logic      [NODE_W-1:0] wr_node,
-    input hdp_coef_t              wr_data,
-    input logic                   set_identity, // pulse, every bank reads as identity
+    input logic                      wr_en,
+    input logic                      wr_cross,     // tap is a cross term
+    input logic         [       1:0] wr_tap,
+    input logic         [NODE_W-1:0] wr_node,
+    input hdp_coef_t                 wr_data,
+    input logic                      pairing_wr,   // pairing of the same bank as wr_en
+    input hdp_pairing_t              pairing,
+    input logic                      set_identity, // pulse, every bank reads as identity
 
     input hdp_iq_t   in_data,
     input hdp_side_t in_side,
@@ -25,23 +29,32 @@ module hdp_mpoly_core
     output logic      swapped    // pulse, first cycle with the new active bank
 );
 
+  localparam bit HAS_CROSS = CROSS_TERMS > 0;
   localparam int unsigned LAT_GAIN = 3;  // registered read, slope, interpolation
   localparam int unsigned LAT_CMUL = 2;
-  localparam int unsigned LAT_SUM = 3;  // pair sums, total with rounding, saturation
+  localparam int unsigned LAT_SUM = HAS_CROSS ? 4 : 3;  // pair sums, totals, saturation
   localparam int unsigned LAT_AFTER_MAG = LAT_GAIN + LAT_CMUL + LAT_SUM;
   localparam int unsigned TAP_W = SAMPLE_W + COEF_W + 1;
   localparam int unsigned PAIR_W = TAP_W + 1;
   localparam int unsigned SUM_W = TAP_W + 2;
+  localparam int unsigned TOTAL_W = HAS_CROSS ? TAP_W + 4 : SUM_W;
   localparam int unsigned PAIRS = (MEMORY_DEPTH + 1) / 2;
+  localparam int unsigned CROSS_PAIRS = (CROSS_TERMS + 1) / 2;
   localparam int unsigned DATA_DELAY = MEMORY_DEPTH - 1 + LAT_GAIN;
-  localparam int unsigned ENTRIES = MEMORY_DEPTH * POLY_NODES;  // every node of every tap
+  localparam int unsigned INDEX_DEPTH = HAS_CROSS ? MEMORY_DEPTH + XTERM_LEAD + XTERM_LAG_MAX :
+      MEMORY_DEPTH;
+  localparam int unsigned TABLES = MEMORY_DEPTH + CROSS_TERMS;
+  localparam int unsigned ENTRIES = TABLES * POLY_NODES;  // every node of every table
   localparam int unsigned ENTRY_W = $clog2(ENTRIES);
 
-  if (LAT_MAG + LAT_AFTER_MAG != LAT_MPOLY) begin : g_latency_check
-    $error("hdp_mpoly_core pipeline does not match LAT_MPOLY");
+  if (LAT_MAG + LAT_AFTER_MAG != lat_mpoly(CROSS_TERMS)) begin : g_latency_check
+    $error("hdp_mpoly_core pipeline does not match lat_mpoly");
   end
   if (MEMORY_DEPTH < 1 || MEMORY_DEPTH > MEMORY_DEPTH_MAX) begin : g_depth_check
     $error("hdp_mpoly_core MEMORY_DEPTH out of range");
+  end
+  if (CROSS_TERMS > CROSS_TERMS_MAX) begin : g_cross_check
+    $error("hdp_mpoly_core CROSS_TERMS out of range");
   end
 
   // ENVELOPE
@@ -69,8 +82,10 @@ module hdp_mpoly_core
   logic swapped_q;
   logic write_q;
   logic write_in_range;
+  logic write_cross_q;
   logic [1:0] write_tap_q;
   logic [NODE_W-1:0] write_node_q;
+  logic [ENTRY_W-1:0] write_entry;
   hdp_coef_t write_data_q;
   logic write_bank;
 
@@ -83,13 +98,22 @@ module hdp_mpoly_core
   // A write in the swap cycle goes to the bank just left, which no sample reads again.
   assign write_bank = BANKS == 2 ? ~read_bank : 1'b0;
 
-  assign write_in_range = 32'(write_tap_q) < MEMORY_DEPTH;
+  if (HAS_CROSS) begin : g_cross_entry
+    assign write_in_range = write_cross_q ? 32'(write_tap_q) < CROSS_TERMS :
+        32'(write_tap_q) < MEMORY_DEPTH;
+    assign write_entry = ENTRY_W'({
+      write_cross_q ? 3'(MEMORY_DEPTH) + 3'(write_tap_q) : 3'(write_tap_q), write_node_q
+    });
+  end else begin : g_memory_entry
+    assign write_in_range = 32'(write_tap_q) < MEMORY_DEPTH;
+    assign write_entry = ENTRY_W'({write_tap_q, write_node_q});
+  end
 
-  // The tables are not reset, so a bank stays identity until every node of every tap has been
+  // The tables are not reset, so a bank stays identity until every node of every table has been
   // written since the last reset or identity setting.
   always_comb begin
     written_next = written_q[write_bank];
-    written_next[ENTRY_W'({write_tap_q, write_node_q})] = 1'b1;
+    written_next[write_entry] = 1'b1;
   end
 
   always_ff @(posedge clk) begin
@@ -114,18 +138,21 @@ module hdp_mpoly_core
   end
 
   always_ff @(posedge clk) begin
-    write_tap_q  <= wr_tap;
-    write_node_q <= wr_node;
-    write_data_q <= wr_data;
+    write_cross_q <= wr_cross;
+    write_tap_q   <= wr_tap;
+    write_node_q  <= wr_node;
+    write_data_q  <= wr_data;
   end
 
   assign active  = select_q;
   assign swapped = swapped_q;
 
   // TAP DELAY LINES
+  // With cross terms the index line runs from the lead v(n+1) back to v(n-M-2), one cycle after
+  // the memory taps of the same output have read.
   hdp_iq_t data_q[DATA_DELAY+1];
-  logic [NODE_W-1:0] index_q[MEMORY_DEPTH];
-  logic [FRAC_W:0] frac_q[MEMORY_DEPTH];
+  logic [NODE_W-1:0] index_q[INDEX_DEPTH];
+  logic [FRAC_W:0] frac_q[INDEX_DEPTH];
 
   assign data_q[0]  = mag_out.data;
   assign index_q[0] = mag_out.index;
@@ -133,15 +160,18 @@ module hdp_mpoly_core
 
   always_ff @(posedge clk) begin
     for (int unsigned stage = 1; stage <= DATA_DELAY; stage++) data_q[stage] <= data_q[stage-1];
-    for (int unsigned tap = 1; tap < MEMORY_DEPTH; tap++) begin
+    for (int unsigned tap = 1; tap < INDEX_DEPTH; tap++) begin
       index_q[tap] <= index_q[tap-1];
       frac_q[tap]  <= frac_q[tap-1];
     end
   end
 
   // TAP TABLES AND PRODUCTS
+  logic memory_write;
   logic signed [TAP_W-1:0] tap_re[MEMORY_DEPTH];
   logic signed [TAP_W-1:0] tap_im[MEMORY_DEPTH];
+
+  assign memory_write = HAS_CROSS ? write_q && !write_cross_q : write_q;
 
   for (genvar tap = 0; tap < MEMORY_DEPTH; tap++) begin : g_tap
     hdp_coef_t gain;
@@ -152,7 +182,7 @@ module hdp_mpoly_core
         .IDENTITY(tap == 0 ? COEF_ONE : '0)
     ) u_table (
         .clk(clk),
-        .wr_en(write_q && write_tap_q == 2'(tap)),
+        .wr_en(memory_write && write_tap_q == 2'(tap)),
         .wr_bank(write_bank),
         .wr_node(write_node_q),
         .wr_data(write_data_q),
@@ -206,6 +236,74 @@ module hdp_mpoly_core
     sum_im_q <= sum_im;
   end
 
+  // CROSS TERMS
+  logic signed [TOTAL_W-1:0] result_re;
+  logic signed [TOTAL_W-1:0] result_im;
+
+  if (HAS_CROSS) begin : g_cross
+    logic signed [PAIR_W-1:0] cross_re[CROSS_PAIRS];
+    logic signed [PAIR_W-1:0] cross_im[CROSS_PAIRS];
+    logic signed [TOTAL_W-1:0] total_re;
+    logic signed [TOTAL_W-1:0] total_im;
+    logic signed [TOTAL_W-1:0] total_re_q;
+    logic signed [TOTAL_W-1:0] total_im_q;
+
+    hdp_mpoly_cross #(
+        .MEMORY_DEPTH(MEMORY_DEPTH),
+        .CROSS_TERMS(CROSS_TERMS),
+        .BANKS(BANKS),
+        .INDEX_DEPTH(INDEX_DEPTH),
+        .DATA_DEPTH(DATA_DELAY + 1),
+        .PAIR_W(PAIR_W),
+        .CROSS_PAIRS(CROSS_PAIRS)
+    ) u_cross (
+        .clk(clk),
+        .rst_n(rst_n),
+        .set_identity(set_identity),
+        .pairing_wr(pairing_wr),
+        .pairing(pairing),
+        .wr_en(write_q && write_cross_q),
+        .wr_bank(write_bank),
+        .wr_tap(write_tap_q),
+        .wr_node(write_node_q),
+        .wr_data(write_data_q),
+        .rd_bank(read_bank),
+        .rd_identity(identity_q[read_bank]),
+        .index(index_q),
+        .frac(frac_q),
+        .data(data_q),
+        .pair_re(cross_re),
+        .pair_im(cross_im)
+    );
+
+    // The memory taps read one cycle before the cross taps of the same output, so their total
+    // arrives here together with the cross pairs.
+    always_comb begin
+      total_re = TOTAL_W'(sum_re_q);
+      total_im = TOTAL_W'(sum_im_q);
+      for (int unsigned pair = 0; pair < CROSS_PAIRS; pair++) begin
+        total_re = total_re + TOTAL_W'(cross_re[pair]);
+        total_im = total_im + TOTAL_W'(cross_im[pair]);
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      total_re_q <= total_re;
+      total_im_q <= total_im;
+    end
+
+    assign result_re = total_re_q;
+    assign result_im = total_im_q;
+  end else begin : g_no_cross
+    /* verilator lint_off UNUSEDSIGNAL */
+    logic unused_cross;  // cross writes and pairings have no table in this build
+    /* verilator lint_on UNUSEDSIGNAL */
+    assign unused_cross = ^{write_cross_q, pairing_wr, pairing};
+
+    assign result_re = sum_re_q;
+    assign result_im = sum_im_q;
+  end
+
   // ROUND AND SATURATE
   logic clip_i;
   logic clip_q;
@@ -213,17 +311,17 @@ module hdp_mpoly_core
   logic signed [SAMPLE_W-1:0] round_q;
 
   hdp_lut_saturate #(
-      .IN_W(SUM_W)
+      .IN_W(TOTAL_W)
   ) u_saturate_i (
-      .value  (sum_re_q),
+      .value  (result_re),
       .result (round_i),
       .clipped(clip_i)
   );
 
   hdp_lut_saturate #(
-      .IN_W(SUM_W)
+      .IN_W(TOTAL_W)
   ) u_saturate_q (
-      .value  (sum_im_q),
+      .value  (result_im),
       .result (round_q),
       .clipped(clip_q)
   );

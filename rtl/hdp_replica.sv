@@ -2,40 +2,55 @@
 module hdp_replica
   import hdp_pkg::*;
 #(
-    parameter int unsigned MEMORY_DEPTH = 3
+    parameter int unsigned MEMORY_DEPTH = 3,
+    parameter int unsigned CROSS_TERMS  = 0
 ) (
     input logic clk,
     input logic rst_n,
     hdp_tbl_wr_if.dst tbl_wr,
-    input logic set_identity,  // pulse: table reads as identity until the next replica write
+    input logic set_identity,  // pulse: tables read as identity and the pairing is cleared
     input logic in_valid,
     input hdp_iq_t in_data,
     output logic out_valid,
-    output hdp_iq_t out_data  // latency LAT_MPOLY, bit-exact with hdp_mpoly
+    output hdp_iq_t out_data  // latency lat_mpoly(CROSS_TERMS), bit-exact with hdp_mpoly
 );
 
   logic write;
+  logic write_pairing;
+  logic tap_in_range;
   hdp_side_t in_side;
   hdp_side_t out_side;
   logic core_sat;
   logic core_active;
   logic core_swapped;
 
-  assign write = tbl_wr.valid && tbl_wr.replica && tbl_wr.stage == STAGE_POLY &&
-      32'(tbl_wr.tap) < MEMORY_DEPTH;
+
+  if (CROSS_TERMS > 0) begin : g_cross_decode
+    assign tap_in_range = tbl_wr.cross_term ? 32'(tbl_wr.tap) < CROSS_TERMS :
+        32'(tbl_wr.tap) < MEMORY_DEPTH;
+  end else begin : g_memory_decode
+    assign tap_in_range = !tbl_wr.cross_term && 32'(tbl_wr.tap) < MEMORY_DEPTH;
+  end
+
+  assign write = tbl_wr.valid && tbl_wr.replica && tbl_wr.stage == STAGE_POLY && tap_in_range;
+  assign write_pairing = tbl_wr.pairing_wr && tbl_wr.replica && (CROSS_TERMS > 0);
 
   assign in_side = '{valid: in_valid, tdd: 1'b0, swap_lut: 1'b0, swap_poly: 1'b0};
 
   hdp_mpoly_core #(
       .MEMORY_DEPTH(MEMORY_DEPTH),
+      .CROSS_TERMS(CROSS_TERMS),
       .BANKS(1)
   ) u_core (
       .clk(clk),
       .rst_n(rst_n),
       .wr_en(write),
+      .wr_cross(tbl_wr.cross_term && CROSS_TERMS > 0),
       .wr_tap(tbl_wr.tap),
       .wr_node(tbl_wr.node),
       .wr_data(tbl_wr.data),
+      .pairing_wr(write_pairing),
+      .pairing(tbl_wr.pairing),
       .set_identity(set_identity),
       .in_data(in_data),
       .in_side(in_side),

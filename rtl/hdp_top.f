@@ -27,6 +27,7 @@ rtl/hdp_lut_cmul.sv
 rtl/hdp_lut_saturate.sv
 rtl/hdp_lut.sv
 rtl/hdp_mpoly_core.sv
+rtl/hdp_mpoly_cross.sv
 rtl/hdp_mpoly.sv
 rtl/hdp_prot_square.sv
 rtl/hdp_prot_meter.sv

@@ -119,7 +119,8 @@ module hdp_top
     hdp_mpoly #(
         .NUM_CHANNELS(NUM_CHANNELS),
         .CHANNEL(ch),
-        .MEMORY_DEPTH(MEMORY_DEPTH)
+        .MEMORY_DEPTH(MEMORY_DEPTH),
+        .CROSS_TERMS(CROSS_TERMS)
     ) u_mpoly (
         .clk(clk),
         .rst_n(rst_n),

@@ -18,6 +18,7 @@ rtl/hdp_lut_table.sv
 rtl/hdp_lut_cmul.sv
 rtl/hdp_lut_saturate.sv
 rtl/hdp_mpoly_core.sv
+rtl/hdp_mpoly_cross.sv
 rtl/hdp_replica.sv
 rtl/hdp_align_mul.sv
 rtl/hdp_align_div.sv
