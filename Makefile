@@ -27,8 +27,8 @@ COVERAGE_CONFIG := lint/coverage.vlt
 COVERAGE_WAIVERS := dv/coverage/waivers.txt
 MUTANT_TIMEOUT ?= 1800
 
-# NUM_CHANNELS,POLY_ORDER,MEMORY_DEPTH,LUT_NODES of every build that lint reads
-LINT_BUILDS ?= 4,5,3,32 1,3,1,16 2,7,4,64 8,5,3,32 4,7,1,16 1,3,4,64
+# NUM_CHANNELS,POLY_ORDER,MEMORY_DEPTH,LUT_NODES,CROSS_TERMS of every build that lint reads
+LINT_BUILDS ?= 4,5,3,32,2 4,5,3,32,0 1,3,1,16,1 2,7,4,64,4 8,5,3,32,2 4,7,1,16,4 1,3,4,64,0
 
 list_files = $(shell sed -e 's,//.*,,' -e 's,\#.*,,' $(1))
 MACRO_FILES = $(call list_files,$(MACRO_LIST))
@@ -64,8 +64,8 @@ lists:
 lint: lists
 	@status=0
 	for build in $(LINT_BUILDS); do
-	  IFS=, read -r channels order depth nodes <<< "$$build"
-	  params="NUM_CHANNELS=$$channels POLY_ORDER=$$order MEMORY_DEPTH=$$depth LUT_NODES=$$nodes"
+	  IFS=, read -r channels order depth nodes cross <<< "$$build"
+	  params="NUM_CHANNELS=$$channels POLY_ORDER=$$order MEMORY_DEPTH=$$depth LUT_NODES=$$nodes CROSS_TERMS=$$cross"
 	  echo "lint $(TOP) $$params"
 	  verilator --lint-only -Wall --top-module $(TOP) $(LINT_CONFIG) $$(for p in $$params; do echo -G$$p; done) \
 	    -f $(TOP_LIST) $(addprefix -v ,$(MACRO_FILES)) || status=1
