@@ -7,6 +7,7 @@ rtl/checkers/hdp_ingress_chk.sv
 rtl/checkers/hdp_lut_chk.sv
 rtl/checkers/hdp_lut_table_chk.sv
 rtl/checkers/hdp_mpoly_chk.sv
+rtl/checkers/hdp_mpoly_cross_chk.sv
 rtl/checkers/hdp_prot_chk.sv
 rtl/checkers/hdp_regs_chk.sv
 rtl/checkers/hdp_seq_chk.sv

@@ -3,27 +3,35 @@ module hdp_mpoly_chk
   import hdp_pkg::*;
 #(
     parameter int unsigned BANKS = 2,
-    parameter int unsigned MEMORY_DEPTH = 3
+    parameter int unsigned MEMORY_DEPTH = 3,
+    parameter int unsigned CROSS_TERMS = 0,
+    parameter int unsigned INDEX_DEPTH = MEMORY_DEPTH
 ) (
     input logic                   clk,
     input logic                   rst_n,
     input logic                   select_q,
     /* verilator lint_off UNUSEDSIGNAL */
-    input logic                   read_bank,                   // unused by the one-bank replica
+    input logic                   read_bank,                  // unused by the one-bank replica
     input logic                   swap_tag,
     input logic                   swapped_q,
     input logic                   write_q,
     input logic                   write_bank,
+    input logic                   write_cross,                // constant low without cross terms
     /* verilator lint_on UNUSEDSIGNAL */
     input logic      [       1:0] write_tap,
     input logic      [NODE_W-1:0] write_node,
     input logic                   set_identity,
     input logic      [       1:0] identity,
-    input logic      [NODE_W-1:0] read_index  [MEMORY_DEPTH],
+    /* verilator lint_off UNUSEDSIGNAL */
+    input logic      [NODE_W-1:0] read_index  [INDEX_DEPTH],  // the cross taps check the rest
+    /* verilator lint_on UNUSEDSIGNAL */
     input hdp_side_t              in_side,
     input hdp_side_t              out_side,
     input logic                   out_sat
 );
+
+  localparam int unsigned LATENCY = lat_mpoly(CROSS_TERMS);
+  localparam int unsigned TABLES = MEMORY_DEPTH + CROSS_TERMS;
 
   // CYCLES SINCE RESET
   logic [7:0] settled_q;
@@ -34,11 +42,11 @@ module hdp_mpoly_chk
   end
 
   // SIDEBAND HISTORY
-  hdp_side_t history_q[LAT_MPOLY];
+  hdp_side_t history_q[LATENCY];
 
   always_ff @(posedge clk) begin
     history_q[0] <= in_side;
-    for (int unsigned stage = 1; stage < LAT_MPOLY; stage++) history_q[stage] <= history_q[stage-1];
+    for (int unsigned stage = 1; stage < LATENCY; stage++) history_q[stage] <= history_q[stage-1];
   end
 
   // BANK SELECT
@@ -71,15 +79,19 @@ module hdp_mpoly_chk
   end
 
   // WRITTEN NODES
-  // Our own record of the nodes written into each bank of each tap since the last reset or
-  // identity setting. Every tap of one output reads the same bank in the same cycle.
-  logic [POLY_NODES-1:0] written_q[2][MEMORY_DEPTH];
+  // Our own record of the nodes written into each bank of each table since the last reset or
+  // identity setting, memory taps first and cross tables after them. Every memory tap of one output
+  // reads the same bank in the same cycle.
+  logic [POLY_NODES-1:0] written_q[2][TABLES];
 
   always_ff @(posedge clk) begin
     if (!rst_n || set_identity) written_q <= '{default: '{default: '0}};
     else if (write_q)
-      for (int unsigned tap = 0; tap < MEMORY_DEPTH; tap++)
-      if (32'(write_tap) == tap) written_q[write_bank][tap][write_node] <= 1'b1;
+      for (int unsigned table_index = 0; table_index < TABLES; table_index++)
+      if (table_index < MEMORY_DEPTH ?
+          (CROSS_TERMS == 0 || !write_cross) && 32'(write_tap) == table_index :
+          write_cross && 32'(write_tap) == table_index - MEMORY_DEPTH)
+        written_q[write_bank][table_index][write_node] <= 1'b1;
   end
 
   for (genvar tap = 0; tap < MEMORY_DEPTH; tap++) begin : g_tap
@@ -96,8 +108,8 @@ module hdp_mpoly_chk
   always_comb begin
     for (int unsigned bank = 0; bank < 2; bank++) begin
       all_written[bank] = 1'b1;
-      for (int unsigned tap = 0; tap < MEMORY_DEPTH; tap++)
-      all_written[bank] = all_written[bank] && &written_q[bank][tap];
+      for (int unsigned table_index = 0; table_index < TABLES; table_index++)
+      all_written[bank] = all_written[bank] && &written_q[bank][table_index];
     end
   end
 
@@ -124,7 +136,7 @@ module hdp_mpoly_chk
   // LATENCY AND SIDEBAND
   sideband_latency :
   assert property (@(posedge clk) disable iff (!rst_n)
-      settled_q > 8'(LAT_MPOLY) |-> out_side == history_q[LAT_MPOLY-1])
+      settled_q > 8'(LATENCY) |-> out_side == history_q[LATENCY-1])
   else $error("polynomial sideband lost or latency changed");
 
   clip_only_valid :
@@ -134,7 +146,9 @@ endmodule
 
 bind hdp_mpoly_core hdp_mpoly_chk #(
     .BANKS(BANKS),
-    .MEMORY_DEPTH(MEMORY_DEPTH)
+    .MEMORY_DEPTH(MEMORY_DEPTH),
+    .CROSS_TERMS(CROSS_TERMS),
+    .INDEX_DEPTH(INDEX_DEPTH)
 ) u_mpoly_chk (
     .clk(clk),
     .rst_n(rst_n),
@@ -144,6 +158,7 @@ bind hdp_mpoly_core hdp_mpoly_chk #(
     .swapped_q(swapped_q),
     .write_q(write_q),
     .write_bank(write_bank),
+    .write_cross(write_cross_q),
     .write_tap(write_tap_q),
     .write_node(write_node_q),
     .set_identity(set_identity),
