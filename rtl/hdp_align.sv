@@ -5,7 +5,8 @@ module hdp_align
     /* verilator lint_off UNUSEDPARAM */  // the channel comes with the job
     parameter int unsigned NUM_CHANNELS = 4,
     /* verilator lint_on UNUSEDPARAM */
-    parameter int unsigned MEMORY_DEPTH = 3
+    parameter int unsigned MEMORY_DEPTH = 3,
+    parameter int unsigned CROSS_TERMS = 2
 ) (
     input logic clk,
     input logic rst_n,
@@ -45,8 +46,12 @@ module hdp_align
     PROBE_FINAL
   } probe_e;
 
-  localparam int unsigned A0 = ALIGN_LAGS + (FARROW_TAPS - 1);  // first analysis word
-  localparam int unsigned STREAM_LEAD = MEMORY_DEPTH_MAX - 1;
+  // The lags of the cross terms reach three samples further back, so a cross-term build moves the
+  // analysis region and the stream index of n = 0 up by three.
+  localparam int unsigned XTERM_BACK = CROSS_TERMS > 0 ? XTERM_LAG_MAX : 0;
+  localparam int unsigned A0 = ALIGN_LAGS + (FARROW_TAPS - 1) + XTERM_BACK;  // first analysis word
+  localparam int unsigned STREAM_LEAD = MEMORY_DEPTH_MAX - 1 + XTERM_BACK;
+  localparam int unsigned LAT_REPLICA = lat_mpoly(CROSS_TERMS);
   localparam int unsigned WARM = 8;  // replica and filter history before the first sample
   localparam int unsigned LAGS = ALIGN_LAGS_PER_PASS;
   localparam int unsigned COV_W = 58;
@@ -414,12 +419,12 @@ module hdp_align
             search_reads_q <= 1'b0;
             gain_reads_q <= 1'b0;
             read_index_q <= '0;
-            read_total_q <= COUNT_W'(stream.count) + COUNT_W'(WARM + LAT_MPOLY);
-            output_from_q <= COUNT_W'(WARM + LAT_MPOLY);
+            read_total_q <= COUNT_W'(stream.count) + COUNT_W'(WARM + LAT_REPLICA);
+            output_from_q <= COUNT_W'(WARM + LAT_REPLICA);
             ref_base_q <= address_t'(A0) + address_t'(stream.start) - address_t'(STREAM_LEAD) +
                           address_t'(base_shift_q) + 1 - address_t'(WARM);
             obs_base_q <= address_t'(A0) + address_t'(stream.start) - address_t'(STREAM_LEAD) +
-                          address_t'(lag_q) - address_t'(WARM + LAT_MPOLY);
+                          address_t'(lag_q) - address_t'(WARM + LAT_REPLICA);
             state_q <= AL_STREAM;
           end
         end
@@ -493,10 +498,10 @@ module hdp_align
             gain_reads_q <= 1'b1;
             read_index_q <= '0;
             read_total_q <= (probe_q == PROBE_FINAL ? COUNT_W'(length_q) : COUNT_W'(corr_len_q)) +
-                            COUNT_W'(WARM + LAT_MPOLY);
-            output_from_q <= COUNT_W'(WARM + LAT_MPOLY);
+                            COUNT_W'(WARM + LAT_REPLICA);
+            output_from_q <= COUNT_W'(WARM + LAT_REPLICA);
             ref_base_q <= address_t'(A0) + address_t'(base_shift_q) + 1 - address_t'(WARM);
-            obs_base_q <= address_t'(A0) + address_t'(lag_q) - address_t'(WARM + LAT_MPOLY);
+            obs_base_q <= address_t'(A0) + address_t'(lag_q) - address_t'(WARM + LAT_REPLICA);
             state_q <= AL_GAIN_WAIT;
           end
         end
@@ -655,6 +660,7 @@ module hdp_align
   // STREAM DATAPATH
   hdp_align_stream #(
       .MEMORY_DEPTH(MEMORY_DEPTH),
+      .CROSS_TERMS(CROSS_TERMS),
       .VALUE_W(STREAM_W),
       .GAIN_W(GAIN_W)
   ) u_stream (

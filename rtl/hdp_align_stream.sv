@@ -3,6 +3,7 @@ module hdp_align_stream
   import hdp_pkg::*;
 #(
     parameter int unsigned MEMORY_DEPTH = 3,
+    parameter int unsigned CROSS_TERMS = 2,
     parameter int unsigned VALUE_W = 18,
     parameter int unsigned GAIN_W = 18
 ) (
@@ -38,6 +39,7 @@ module hdp_align_stream
 );
 
   localparam int unsigned LAT_FILTER = 3;
+  localparam int unsigned LAT_REPLICA = lat_mpoly(CROSS_TERMS);
   localparam int unsigned GAIN_SHIFT = 10;
   localparam int unsigned PRODUCT_W = GAIN_W + SAMPLE_W;
   localparam logic signed [PRODUCT_W:0] HALF = (PRODUCT_W + 1)'(1) <<< (GAIN_SHIFT - 1);
@@ -46,7 +48,7 @@ module hdp_align_stream
 
   typedef logic signed [PRODUCT_W:0] wide_t;
 
-  hdp_iq_t x_line[LAT_MPOLY+1];
+  hdp_iq_t x_line[LAT_REPLICA+1];
   hdp_iq_t replica_out;
   hdp_iq_t y_raw_q[LAT_FILTER];
   logic signed [PRODUCT_W-1:0] y_product_q[4];
@@ -85,7 +87,7 @@ module hdp_align_stream
   // REFERENCE AND REPLICA
   assign x_line[0] = hdp_iq_t'(in_ref);
 
-  for (genvar stage = 1; stage <= LAT_MPOLY; stage++) begin : g_x_line
+  for (genvar stage = 1; stage <= LAT_REPLICA; stage++) begin : g_x_line
     always_ff @(posedge clk) x_line[stage] <= x_line[stage-1];
   end
 
@@ -105,7 +107,7 @@ module hdp_align_stream
   hdp_align_farrow u_farrow_x (
       .clk(clk),
       .weight(weight),
-      .in_data(x_line[LAT_MPOLY]),
+      .in_data(x_line[LAT_REPLICA]),
       .out_data(out_x)
   );
 
@@ -117,7 +119,7 @@ module hdp_align_stream
   );
 
   // OBSERVATION TIMES GAIN
-  // The observation is read LAT_MPOLY cycles after the reference of the same output sample, so
+  // The observation is read LAT_REPLICA cycles after the reference of the same output sample, so
   // its path is only as long as the filters.
   always_ff @(posedge clk) begin
     y_raw_q[0] <= hdp_iq_t'(in_obs);

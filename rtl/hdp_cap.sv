@@ -4,8 +4,9 @@ module hdp_cap
 #(
     parameter int unsigned NUM_CHANNELS = 4,
     /* verilator lint_off UNUSEDPARAM */  // the capture margin is sized for the deepest build
-    parameter int unsigned MEMORY_DEPTH = 3
+    parameter int unsigned MEMORY_DEPTH = 3,
     /* verilator lint_on UNUSEDPARAM */
+    parameter int unsigned CROSS_TERMS = 2
 ) (
     input logic clk,
     input logic rst_n,
@@ -84,7 +85,8 @@ module hdp_cap
 
   // CONTROL
   hdp_cap_ctrl #(
-      .NUM_CHANNELS(NUM_CHANNELS)
+      .NUM_CHANNELS(NUM_CHANNELS),
+      .CROSS_TERMS (CROSS_TERMS)
   ) u_ctrl (
       .clk(clk),
       .rst_n(rst_n),

@@ -2,7 +2,8 @@
 module hdp_cap_ctrl
   import hdp_pkg::*;
 #(
-    parameter int unsigned NUM_CHANNELS = 4
+    parameter int unsigned NUM_CHANNELS = 4,
+    parameter int unsigned CROSS_TERMS = 2
 ) (
     input logic clk,
     input logic rst_n,
@@ -55,10 +56,11 @@ module hdp_cap_ctrl
   } cap_state_e;
 
   localparam int unsigned COUNT_W = CAP_ADDR_W + 1;
+  localparam int unsigned MARGIN = cap_margin(CROSS_TERMS);
 
   cap_state_e state_q;
   hdp_trig_e trig_q;
-  logic [COUNT_W-1:0] words_q;  // W = len + CAP_MARGIN
+  logic [COUNT_W-1:0] words_q;  // W = len + MARGIN
   logic [15:0] settle_count_q;
   logic [31:0] wait_count_q;
   logic [COUNT_W-1:0] ref_count_q;
@@ -167,7 +169,7 @@ module hdp_cap_ctrl
             buf_len <= job_len;
             buf_seq <= buf_seq + 1'b1;
             trig_q <= job_trig;
-            words_q <= job_len + COUNT_W'(CAP_MARGIN);
+            words_q <= job_len + COUNT_W'(MARGIN);
             wait_count_q <= '0;
             settle_count_q <= chan_settle;
             if (switch_needed) begin

@@ -4,7 +4,10 @@ module hdp_corr
 #(
     parameter int unsigned POLY_ORDER   = 5,
     parameter int unsigned MEMORY_DEPTH = 3,
-    parameter int unsigned LUT_NODES    = 32
+    parameter int unsigned LUT_NODES    = 32,
+    /* verilator lint_off UNUSEDPARAM */  // the basis has no cross columns yet
+    parameter int unsigned CROSS_TERMS  = 2
+    /* verilator lint_on UNUSEDPARAM */
 ) (
     input logic clk,
     input logic rst_n,

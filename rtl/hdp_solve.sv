@@ -6,7 +6,8 @@ module hdp_solve
     parameter int unsigned NUM_CHANNELS = 4,
     parameter int unsigned POLY_ORDER = 5,
     parameter int unsigned MEMORY_DEPTH = 3,
-    parameter int unsigned LUT_NODES = 32
+    parameter int unsigned LUT_NODES = 32,
+    parameter int unsigned CROSS_TERMS = 2
 ) (
     input logic clk,
     input logic rst_n,
@@ -48,6 +49,7 @@ module hdp_solve
   logic [FP_W-1:0] lambda;
   logic [5:0] run_exponent;
   logic [7:0] run_sweeps;
+  hdp_pairing_t run_pairing;  // the SOLVE's own copy, fixed for the whole job
 
   // LOOP NEST
   /* verilator lint_off UNUSEDSIGNAL */  // the working store takes the low bits
@@ -614,9 +616,12 @@ module hdp_solve
       run_ep_prev_valid <= job.ep_prev_valid;
       run_exponent <= job.job.exponent;
       run_sweeps <= job.job.sweeps;
+      run_pairing <= CROSS_TERMS > 0 ? job.job.pairing : PAIRING_NONE;
       lambda <= {1'b0, 8'd127 - {2'b00, job.job.exponent}, 23'd0};
     end
   end
+
+  assign pass.pairing = run_pairing;
 
   assign job.ready = state == SS_IDLE;
   assign job.busy = state != SS_IDLE;

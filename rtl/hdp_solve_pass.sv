@@ -215,12 +215,12 @@ module hdp_solve_pass
       unique case (write_entry.op)
         LANE_R: begin
           ws_we   = 1'b1;
-          ws_addr = {write_entry.b, write_entry.a};
+          ws_addr = {write_entry.b[WS_ROW_W-1:0], write_entry.a[WS_COL_W-1:0]};
           ws_data = '{im: write_result.im ^ 32'h8000_0000, re: write_result.re};
         end
         LANE_P: begin
           ws_we   = 1'b1;
-          ws_addr = {ROW_P, write_entry.a};
+          ws_addr = {ROW_P, write_entry.a[WS_COL_W-1:0]};
         end
         LANE_EP: begin
           ws_we   = 1'b1;

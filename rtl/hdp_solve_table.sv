@@ -64,5 +64,8 @@ module hdp_solve_table
   assign tbl_wr.tap = table_tap_out;
   assign tbl_wr.node = table_node_out;
   assign tbl_wr.data = '{q: fixed_im, i: fixed_re};
+  assign tbl_wr.cross_term = 1'b0;
+  assign tbl_wr.pairing_wr = 1'b0;
+  assign tbl_wr.pairing = PAIRING_NONE;
 
 endmodule

@@ -151,7 +151,8 @@ module hdp_top
   // OBSERVATION AND ADAPTATION
   hdp_cap #(
       .NUM_CHANNELS(NUM_CHANNELS),
-      .MEMORY_DEPTH(MEMORY_DEPTH)
+      .MEMORY_DEPTH(MEMORY_DEPTH),
+      .CROSS_TERMS (CROSS_TERMS)
   ) u_cap (
       .clk(clk),
       .rst_n(rst_n),
@@ -172,7 +173,8 @@ module hdp_top
 
   hdp_align #(
       .NUM_CHANNELS(NUM_CHANNELS),
-      .MEMORY_DEPTH(MEMORY_DEPTH)
+      .MEMORY_DEPTH(MEMORY_DEPTH),
+      .CROSS_TERMS (CROSS_TERMS)
   ) u_align (
       .clk(clk),
       .rst_n(rst_n),
@@ -186,7 +188,8 @@ module hdp_top
   hdp_corr #(
       .POLY_ORDER(POLY_ORDER),
       .MEMORY_DEPTH(MEMORY_DEPTH),
-      .LUT_NODES(LUT_NODES)
+      .LUT_NODES(LUT_NODES),
+      .CROSS_TERMS(CROSS_TERMS)
   ) u_corr (
       .clk(clk),
       .rst_n(rst_n),
@@ -199,7 +202,8 @@ module hdp_top
       .NUM_CHANNELS(NUM_CHANNELS),
       .POLY_ORDER(POLY_ORDER),
       .MEMORY_DEPTH(MEMORY_DEPTH),
-      .LUT_NODES(LUT_NODES)
+      .LUT_NODES(LUT_NODES),
+      .CROSS_TERMS(CROSS_TERMS)
   ) u_solve (
       .clk(clk),
       .rst_n(rst_n),

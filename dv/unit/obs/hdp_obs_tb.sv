@@ -5,7 +5,8 @@ module hdp_obs_tb
     parameter int unsigned NUM_CHANNELS = 2,
     parameter int unsigned POLY_ORDER   = 5,
     parameter int unsigned MEMORY_DEPTH = 3,
-    parameter int unsigned LUT_NODES    = 32
+    parameter int unsigned LUT_NODES    = 32,
+    parameter int unsigned CROSS_TERMS  = 0
 ) (
     input logic clk,
     input logic rst_n,
@@ -72,7 +73,8 @@ module hdp_obs_tb
     input  logic                         pass_lms,
     input  logic [  CAP_LEN_W-1:0]       pass_first,
     input  logic [  CAP_LEN_W-1:0]       pass_count,
-    input  logic [ CORR_LANES-1:0][11:0] pass_lane,          // {op, a, b} per lane
+    input  logic [ CORR_LANES-1:0][2+2*COEF_INDEX_W-1:0] pass_lane,  // {op, a, b} per lane
+    input  logic [               31:0] pass_pairing,  // PAIRING register format
     output logic                         pass_done,
     output logic [ CORR_LANES-1:0][63:0] pass_result,        // {im, re} per lane
     output logic                         pass_sample_valid,
@@ -175,6 +177,7 @@ module hdp_obs_tb
   // PASSES
   assign pass.req = pass_req;
   assign pass.basis_on_x = pass_basis_on_x;
+  assign pass.pairing = word_to_pairing(pass_pairing);
   assign pass.lms = pass_lms;
   assign pass.first = pass_first;
   assign pass.count = pass_count;
@@ -203,7 +206,8 @@ module hdp_obs_tb
   // UNITS
   hdp_cap #(
       .NUM_CHANNELS(NUM_CHANNELS),
-      .MEMORY_DEPTH(MEMORY_DEPTH)
+      .MEMORY_DEPTH(MEMORY_DEPTH),
+      .CROSS_TERMS (CROSS_TERMS)
   ) u_cap (
       .clk(clk),
       .rst_n(rst_n),
@@ -224,7 +228,8 @@ module hdp_obs_tb
 
   hdp_align #(
       .NUM_CHANNELS(NUM_CHANNELS),
-      .MEMORY_DEPTH(MEMORY_DEPTH)
+      .MEMORY_DEPTH(MEMORY_DEPTH),
+      .CROSS_TERMS (CROSS_TERMS)
   ) u_align (
       .clk(clk),
       .rst_n(rst_n),
@@ -238,7 +243,8 @@ module hdp_obs_tb
   hdp_corr #(
       .POLY_ORDER  (POLY_ORDER),
       .MEMORY_DEPTH(MEMORY_DEPTH),
-      .LUT_NODES   (LUT_NODES)
+      .LUT_NODES   (LUT_NODES),
+      .CROSS_TERMS (CROSS_TERMS)
   ) u_corr (
       .clk(clk),
       .rst_n(rst_n),

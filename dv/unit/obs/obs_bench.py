@@ -14,6 +14,8 @@ SETTLE_PS = 200
 # Longest wait on one request; every job and pass here ends within a few thousand cycles
 WATCHDOG_CYCLES = 20000
 EP_PEAK_OFF = 1 << 15  # full scale, no sample left out of EP
+INDEX_BITS = 6
+LANE_BITS = 2 + 2 * INDEX_BITS
 
 
 def signed(value, bits):
@@ -88,7 +90,7 @@ class ObsBench:
                      "tap_valid", "tap_tdd", "plim_trip", "s_axis_obs_tdata", "s_axis_obs_tdest",
                      "s_axis_obs_tvalid", "win_req", "win_addr", "tbl_valid", "tbl_tap",
                      "tbl_node", "tbl_data", "pass_req", "pass_basis_on_x", "pass_lms", "pass_first", "pass_count",
-                     "pass_lane"):
+                     "pass_lane", "pass_pairing"):
             getattr(dut, name).value = 0
         for _ in range(4):
             await RisingEdge(dut.clk)
@@ -125,8 +127,8 @@ class ObsBench:
         self.align_queue.append(request)
         return request
 
-    def correlate(self, count, lanes, basis_on_x=False):
-        request = Request(dict(count=count, lanes=lanes, basis_on_x=int(basis_on_x)))
+    def correlate(self, count, lanes, basis_on_x=False, pairing=0):
+        request = Request(dict(count=count, lanes=lanes, basis_on_x=int(basis_on_x), pairing=pairing))
         self.pass_queue.append(request)
         return request
 
@@ -238,9 +240,10 @@ class ObsBench:
             dut.pass_req.value = 1
             dut.pass_count.value = fields["count"]
             dut.pass_basis_on_x.value = fields["basis_on_x"]
+            dut.pass_pairing.value = fields.get("pairing", 0)
             word = 0
             for lane, (op, a, b) in enumerate(fields["lanes"]):
-                word |= ((op << 10) | (a << 5) | b) << (12 * lane)
+                word |= ((op << 2 * INDEX_BITS) | (a << INDEX_BITS) | b) << (LANE_BITS * lane)
             dut.pass_lane.value = word
         else:
             dut.pass_req.value = 0

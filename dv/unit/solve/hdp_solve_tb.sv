@@ -5,7 +5,8 @@ module hdp_solve_tb
     parameter int unsigned NUM_CHANNELS = 4,
     parameter int unsigned POLY_ORDER = 5,
     parameter int unsigned MEMORY_DEPTH = 3,
-    parameter int unsigned LUT_NODES = 32
+    parameter int unsigned LUT_NODES = 32,
+    parameter int unsigned CROSS_TERMS = 2
 ) (
     input logic clk,
     input logic rst_n,
@@ -18,6 +19,7 @@ module hdp_solve_tb
     input  logic                 job_mode,
     input  logic [          5:0] job_exponent,
     input  logic [          7:0] job_sweeps,
+    input  logic [         31:0] job_pairing,  // PAIRING register format
     input  logic                 job_verify,
     input  logic [     FP_W-1:0] job_ep_base,
     input  logic [     FP_W-1:0] job_ep_prev,
@@ -93,6 +95,7 @@ module hdp_solve_tb
     job.job.mode = hdp_solve_mode_e'(job_mode);
     job.job.exponent = job_exponent;
     job.job.sweeps = job_sweeps;
+    job.job.pairing = word_to_pairing(job_pairing);
     job.verify = job_verify;
     job.ep_base = job_ep_base;
     job.ep_prev = job_ep_prev;
@@ -159,7 +162,8 @@ module hdp_solve_tb
       .NUM_CHANNELS(NUM_CHANNELS),
       .POLY_ORDER(POLY_ORDER),
       .MEMORY_DEPTH(MEMORY_DEPTH),
-      .LUT_NODES(LUT_NODES)
+      .LUT_NODES(LUT_NODES),
+      .CROSS_TERMS(CROSS_TERMS)
   ) u_dut (
       .clk(clk),
       .rst_n(rst_n),

@@ -22,7 +22,8 @@ NUM_COEFS = POLY_ORDER * MEMORY_DEPTH
 NODES = 64
 CAPTURE_LEN = 1024
 LANES = 4
-LANE_BITS = 2 + 2 * 5
+INDEX_BITS = 6
+LANE_BITS = 2 + 2 * INDEX_BITS
 PASS_OVERHEAD = 30  # the correlator takes count + 30 cycles per pass
 CLOCK_PS = 2713
 JOB_SOLVE, JOB_LMS, JOB_EP = 2, 3, 4
@@ -196,7 +197,7 @@ class Bench:
                      "job_verify", "job_ep_base", "job_ep_prev", "job_ep_prev_valid",
                      "job_abort", "pass_ready", "pass_done", "pass_result", "bank_clear",
                      "bank_poly_active", "win_req", "win_addr", "job_sweeps", "bank_lut_active",
-                     "verify_floor", "pass_sample_valid", "pass_sample"):
+                     "verify_floor", "pass_sample_valid", "pass_sample", "job_pairing"):
             getattr(dut, name).value = 0
         dut.conv_threshold.value = f32_bits(1e-3)
         dut.singular_threshold.value = f32_bits(SINGULAR_THRESHOLD)
@@ -245,7 +246,8 @@ class Bench:
             word = 0
             for lane in range(LANES):
                 field = (lanes >> (lane * LANE_BITS)) & ((1 << LANE_BITS) - 1)
-                op, a, b = field >> 10, (field >> 5) & 31, field & 31
+                mask = (1 << INDEX_BITS) - 1
+                op, a, b = field >> (2 * INDEX_BITS), (field >> INDEX_BITS) & mask, field & mask
                 value = self.correlator.lane_result(op, a, b, basis_on_x, tables)
                 pair = (f32_bits(value.imag) << 32) | f32_bits(value.real)
                 word |= pair << (lane * 64)
