@@ -152,7 +152,8 @@ module hdp_top
   // OBSERVATION AND ADAPTATION
   hdp_cap #(
       .NUM_CHANNELS(NUM_CHANNELS),
-      .MEMORY_DEPTH(MEMORY_DEPTH)
+      .MEMORY_DEPTH(MEMORY_DEPTH),
+      .CROSS_TERMS (CROSS_TERMS)
   ) u_cap (
       .clk(clk),
       .rst_n(rst_n),
@@ -173,7 +174,8 @@ module hdp_top
 
   hdp_align #(
       .NUM_CHANNELS(NUM_CHANNELS),
-      .MEMORY_DEPTH(MEMORY_DEPTH)
+      .MEMORY_DEPTH(MEMORY_DEPTH),
+      .CROSS_TERMS (CROSS_TERMS)
   ) u_align (
       .clk(clk),
       .rst_n(rst_n),
@@ -187,7 +189,8 @@ module hdp_top
   hdp_corr #(
       .POLY_ORDER(POLY_ORDER),
       .MEMORY_DEPTH(MEMORY_DEPTH),
-      .LUT_NODES(LUT_NODES)
+      .LUT_NODES(LUT_NODES),
+      .CROSS_TERMS(CROSS_TERMS)
   ) u_corr (
       .clk(clk),
       .rst_n(rst_n),
@@ -200,7 +203,8 @@ module hdp_top
       .NUM_CHANNELS(NUM_CHANNELS),
       .POLY_ORDER(POLY_ORDER),
       .MEMORY_DEPTH(MEMORY_DEPTH),
-      .LUT_NODES(LUT_NODES)
+      .LUT_NODES(LUT_NODES),
+      .CROSS_TERMS(CROSS_TERMS)
   ) u_solve (
       .clk(clk),
       .rst_n(rst_n),
