@@ -5,7 +5,8 @@ module hdp_regs
     parameter int unsigned NUM_CHANNELS = 4,
     parameter int unsigned POLY_ORDER = 5,
     parameter int unsigned MEMORY_DEPTH = 3,
-    parameter int unsigned LUT_NODES = 32
+    parameter int unsigned LUT_NODES = 32,
+    parameter int unsigned CROSS_TERMS = 2
 ) (
     input logic clk,
     input logic rst_n,
@@ -69,7 +70,8 @@ module hdp_regs
       .NUM_CHANNELS(NUM_CHANNELS),
       .POLY_ORDER(POLY_ORDER),
       .MEMORY_DEPTH(MEMORY_DEPTH),
-      .LUT_NODES(LUT_NODES)
+      .LUT_NODES(LUT_NODES),
+      .CROSS_TERMS(CROSS_TERMS)
   ) u_file (
       .clk(clk),
       .rst_n(rst_n),
@@ -101,6 +103,7 @@ module hdp_regs
       .lease_held(cmd.lease_held),
       .capture_valid(cmd.capture_valid),
       .capture_aligned(cmd.capture_aligned),
+      .solve_pending(cmd.solve_pending),
       .pulse_valid(pulse_wr.valid),
       .pulse_channel(pulse_wr.channel),
       .pulse_stage(pulse_wr.stage),

@@ -5,7 +5,8 @@ module hdp_regs_file
     parameter int unsigned NUM_CHANNELS = 4,
     parameter int unsigned POLY_ORDER = 5,
     parameter int unsigned MEMORY_DEPTH = 3,
-    parameter int unsigned LUT_NODES = 32
+    parameter int unsigned LUT_NODES = 32,
+    parameter int unsigned CROSS_TERMS = 2
 ) (
     input logic clk,
     input logic rst_n,
@@ -43,6 +44,7 @@ module hdp_regs_file
     input  logic             [NUM_CHANNELS-1:0] lease_held,
     input  logic             [NUM_CHANNELS-1:0] capture_valid,
     input  logic             [NUM_CHANNELS-1:0] capture_aligned,
+    input  logic             [NUM_CHANNELS-1:0] solve_pending,
 
     // CFR pulse indirect port
     output logic                    pulse_valid,
@@ -62,9 +64,9 @@ module hdp_regs_file
   localparam logic [CFR_TAP_W-1:0] TAP_LAST = CFR_TAP_W'(CFR_TAPS - 1);
   localparam logic [CFR_WIN_W-1:0] WINDOW_MAX = CFR_WIN_W'(CFR_WIN_MAX);
   localparam logic [CAP_LEN_W-1:0] CORR_LEN_MIN = CAP_LEN_W'(CAP_LEN_MIN);
-  localparam logic [CAP_LEN_W-1:0] CORR_LEN_MAX = CAP_LEN_W'(CAP_LEN_MAX);
+  localparam logic [CAP_LEN_W-1:0] CORR_LEN_MAX = CAP_LEN_W'(cap_len_max(CROSS_TERMS));
   localparam logic [31:0] BUILD_VALUE = {
-    13'd0, 7'(LUT_NODES), 4'(MEMORY_DEPTH), 4'(POLY_ORDER), 4'(NUM_CHANNELS)
+    9'd0, 3'(CROSS_TERMS), 1'b0, 7'(LUT_NODES), 4'(MEMORY_DEPTH), 4'(POLY_ORDER), 4'(NUM_CHANNELS)
   };
   localparam logic [15:0] SETTLE_RESET = 16'd256;
   localparam logic [15:0] CFR_THRESHOLD_RESET = 16'h8000;
@@ -78,6 +80,7 @@ module hdp_regs_file
   localparam logic [FP_W-1:0] VERIFY_FLOOR_RESET = 32'h33D6_BF95;
   localparam logic [SAMPLE_W-1:0] EP_PEAK_RESET = 16'h2E00;
   localparam logic [FP_W-1:0] ALIGN_MIN_PEAK_RESET = 32'h3F00_0000;
+  localparam int TERMS = int'(CROSS_TERMS);  // signed, so lint accepts a build without terms
 
   // FIELD LIMITS
   function automatic logic [CFR_WIN_W-1:0] window_field(input logic [CFR_WIN_W-1:0] value);
@@ -122,6 +125,29 @@ module hdp_regs_file
       if (chan_index == CHANNEL_W'(c)) chan_built = 1'b1;
     end
   end
+
+  // PAIRING DECODE
+  // 0x080 to 0x09C, one word per channel field whether built or not
+  localparam bit PAIRING_BUILT = (CROSS_TERMS > 0);
+
+  logic pairing_hit;
+  logic [CHANNEL_W-1:0] pairing_index;
+  logic pairing_locked;
+  logic pairing_refused;
+  hdp_pairing_t pairing_written;
+
+  assign pairing_hit = PAIRING_BUILT && global_hit && (addr[7:5] == REG_PAIRING_BASE[7:5]);
+  assign pairing_index = addr[2+:CHANNEL_W];
+  assign pairing_written = word_to_pairing(wdata);
+
+  always_comb begin
+    pairing_locked = 1'b0;
+    for (int c = 0; c < NUM_CHANNELS; c++) begin
+      if (pairing_index == CHANNEL_W'(c)) pairing_locked = solve_pending[c];
+    end
+  end
+
+  assign pairing_refused = wr && pairing_hit && pairing_locked;
 
   // GLOBAL REGISTERS
   logic [31:0] word0_q;
@@ -198,8 +224,10 @@ module hdp_regs_file
 
   for (genvar c = 0; c < NUM_CHANNELS; c++) begin : g_chan
     logic chan_wr;
+    logic pairing_wr;
 
     assign chan_wr = wr && chan_region && chan_index == CHANNEL_W'(c);
+    assign pairing_wr = wr && pairing_hit && pairing_index == CHANNEL_W'(c) && !solve_pending[c];
     assign status_word[c] = {
       8'd0,
       capture_aligned[c],
@@ -225,7 +253,8 @@ module hdp_regs_file
             plim_threshold: '1,
             plim_block_log2: '0,
             meter_log2: '0,
-            plim_enable: 1'b0
+            plim_enable: 1'b0,
+            pairing: PAIRING_NONE
         };
         pulse_tap_q[c] <= '0;
         pulse_stage_q[c] <= 1'b0;
@@ -255,6 +284,12 @@ module hdp_regs_file
             end
             default: ;
           endcase
+        end
+        // bytes of terms the build does not have stay zero
+        if (pairing_wr) begin
+          for (int term = 0; term < TERMS; term++) begin
+            chan[c].pairing[term] <= pairing_written[term];
+          end
         end
         if (snapshot[c]) begin
           snap_status_q[c] <= status_word[c];
@@ -318,6 +353,14 @@ module hdp_regs_file
 
   // READ DATA
   logic [31:0] global_rdata;
+  logic [31:0] pairing_rdata;
+
+  always_comb begin
+    pairing_rdata = '0;
+    for (int c = 0; c < NUM_CHANNELS; c++) begin
+      if (pairing_index == CHANNEL_W'(c)) pairing_rdata = pairing_to_word(chan[c].pairing);
+    end
+  end
 
   always_comb begin
     unique case (reg_addr)
@@ -353,7 +396,8 @@ module hdp_regs_file
 
   always_comb begin
     rdata = '0;
-    if (global_hit) rdata = global_rdata;
+    if (pairing_hit) rdata = pairing_rdata;
+    else if (global_hit) rdata = global_rdata;
     else if (chan_region) begin
       for (int c = 0; c < NUM_CHANNELS; c++) begin
         if (chan_index == CHANNEL_W'(c)) rdata = chan_rdata[c];
@@ -361,7 +405,8 @@ module hdp_regs_file
     end
   end
 
-  // Window writes and refused pushes end with an error; window reads are answered elsewhere.
-  assign err = (wr && addr[PADDR_W-1]) || push_refused;
+  // Window writes, refused pushes and refused PAIRING writes end with an error. Window reads are
+  // answered elsewhere.
+  assign err = (wr && addr[PADDR_W-1]) || push_refused || pairing_refused;
 
 endmodule

@@ -2,7 +2,9 @@
 module hdp_seq
   import hdp_pkg::*;
 #(
-    parameter int unsigned NUM_CHANNELS = 4
+    parameter int unsigned NUM_CHANNELS = 4,
+    parameter int unsigned MEMORY_DEPTH = 3,
+    parameter int unsigned CROSS_TERMS  = 2
 ) (
     input logic clk,
     input logic rst_n,
@@ -30,6 +32,7 @@ module hdp_seq
   logic dispatch;
   hdp_cmd_t dispatch_cmd;
   logic [NUM_CHANNELS-1:0] buffer_queued;
+  logic [NUM_CHANNELS-1:0] solve_queued;
 
   hdp_seq_queue #(
       .NUM_CHANNELS(NUM_CHANNELS)
@@ -44,7 +47,8 @@ module hdp_seq
       .dispatch_cmd(dispatch_cmd),
       .count(cmd.queue_count),
       .full(cmd.full),
-      .buffer_queued(buffer_queued)
+      .buffer_queued(buffer_queued),
+      .solve_queued(solve_queued)
   );
 
   // SLOT SIGNALS
@@ -79,6 +83,8 @@ module hdp_seq
   logic [ENGINES-1:0][NUM_CHANNELS-1:0] engine_owned;
   logic [ENGINES-1:0][NUM_CHANNELS-1:0] engine_done;
   logic [NUM_CHANNELS-1:0] owned_any;
+  logic [NUM_CHANNELS-1:0] solve_running;
+  hdp_pairing_t [NUM_CHANNELS-1:0] pairing;
 
   // ENGINE OF EACH JOB
   for (genvar c = 0; c < NUM_CHANNELS; c++) begin : g_route
@@ -91,6 +97,10 @@ module hdp_seq
   end
 
   // CHANNEL SLOTS
+  for (genvar c = 0; c < NUM_CHANNELS; c++) begin : g_pairing
+    assign pairing[c] = cfg.chan[c].pairing;
+  end
+
   for (genvar c = 0; c < NUM_CHANNELS; c++) begin : g_slot
     logic job_done;
     hdp_status_e job_status;
@@ -109,12 +119,15 @@ module hdp_seq
     assign job_ep_close = solve_job.ep_close;
 
     hdp_seq_slot #(
-        .CHANNEL(c)
+        .CHANNEL(c),
+        .MEMORY_DEPTH(MEMORY_DEPTH),
+        .CROSS_TERMS(CROSS_TERMS)
     ) u_slot (
         .clk(clk),
         .rst_n(rst_n),
         .wait_timeout(cfg.glob.wait_timeout),
         .plim_trip(plim_trip[c]),
+        .pairing(pairing[c]),
         .load(dispatch && dispatch_cmd.channel == CMD_CHANNEL_W'(c)),
         .load_cmd(dispatch_cmd),
         .free(slot_free[c]),
@@ -163,11 +176,17 @@ module hdp_seq
         .status(cmd.status[c]),
         .poly_staged(cmd.poly_staged[c]),
         .lut_staged(cmd.lut_staged[c]),
-        .commit_armed(cmd.commit_armed[c])
+        .commit_armed(cmd.commit_armed[c]),
+        .solve_running(solve_running[c])
     );
   end
 
   assign bank.clear = clear;
+
+  // PAIRING WRITE GUARD
+  // A SOLVE holds its slot until its record is written, so the register stays locked from the
+  // push up to and including that cycle.
+  assign cmd.solve_pending = solve_queued | solve_running;
 
   // REFUSED CHANNEL FIELDS
   // A command for a channel that is not built holds this slot only until its record is written.

@@ -2,7 +2,9 @@
 module hdp_seq_check
   import hdp_pkg::*;
 #(
-    parameter int unsigned CHANNEL = 0
+    parameter int unsigned CHANNEL = 0,
+    parameter int unsigned MEMORY_DEPTH = 3,
+    parameter int unsigned CROSS_TERMS = 2
 ) (
     /* verilator lint_off UNUSEDSIGNAL */  // tag and channel only go into the slot's record
     input hdp_cmd_t cmd,
@@ -19,6 +21,7 @@ module hdp_seq_check
     input hdp_trig_e capture_trig,
     input logic [CAP_LEN_W-1:0] capture_len,
     input logic align_known,
+    input hdp_pairing_t pairing,  // copy taken at dispatch, terms at or above CROSS_TERMS zero
 
     output logic        finish,     // complete with status, no further step
     output hdp_status_e status,
@@ -29,10 +32,13 @@ module hdp_seq_check
 );
 
   localparam logic [CAP_LEN_W-1:0] LEN_MIN = CAP_LEN_W'(CAP_LEN_MIN);
-  localparam logic [CAP_LEN_W-1:0] LEN_MAX = CAP_LEN_W'(CAP_LEN_MAX);
+  localparam logic [CAP_LEN_W-1:0] LEN_MAX = CAP_LEN_W'(cap_len_max(CROSS_TERMS));
   localparam logic [6:0] WIN_MAX = 7'(ALIGN_WIN_MAX);
   localparam logic [5:0] MU_EXPONENT_MIN = 6'(LMS_MU_EXP_MIN);
   localparam logic [5:0] MU_EXPONENT_MAX = 6'(LMS_MU_EXP_MAX);
+  localparam logic [XTERM_DELAY_W-1:0] DELAY_MAX = XTERM_DELAY_W'(MEMORY_DEPTH - 1);
+  localparam logic signed [XTERM_OFFSET_W-1:0] OFFSET_LEAD = -XTERM_OFFSET_W'(XTERM_LEAD);
+  localparam int TERMS = int'(CROSS_TERMS);  // signed, so lint accepts a build without terms
 
   // COMMAND FIELDS
   hdp_opcode_e opcode;
@@ -54,12 +60,31 @@ module hdp_seq_check
   assign arg_at = cmd.arg[1:0];
   assign in_fault = (state == CH_FAULT);
 
+  // PAIRING OF A SOLVE
+  logic pairing_bad;
+
+  always_comb begin
+    pairing_bad = 1'b0;
+    for (int term = 0; term < TERMS; term++) begin
+      if (pairing[term].enable) begin
+        if (pairing[term].delay > DELAY_MAX) pairing_bad = 1'b1;
+        if (pairing[term].offset < OFFSET_LEAD || pairing[term].offset == '0) pairing_bad = 1'b1;
+        for (int other = 0; other < term; other++) begin
+          if (pairing[other].enable && pairing[other].delay == pairing[term].delay &&
+              pairing[other].offset == pairing[term].offset) begin
+            pairing_bad = 1'b1;
+          end
+        end
+      end
+    end
+  end
+
   // FIELD RANGES
   always_comb begin
     unique case (opcode)
       OP_CAPTURE: field_bad = (arg_len < LEN_MIN) || (arg_len > LEN_MAX);
       OP_ALIGN: field_bad = (arg_win == '0) || (arg_win > WIN_MAX);
-      OP_SOLVE: field_bad = (arg_stage != STAGE_POLY) || (arg_exponent == '0);
+      OP_SOLVE: field_bad = (arg_stage != STAGE_POLY) || (arg_exponent == '0) || pairing_bad;
       OP_LMS:
       field_bad = (arg_stage != STAGE_LUT) || (arg_exponent < MU_EXPONENT_MIN) ||
           (arg_exponent > MU_EXPONENT_MAX) || (arg_sweeps == '0);
@@ -84,7 +109,8 @@ module hdp_seq_check
         win: arg_win,
         mode: hdp_solve_mode_e'(cmd.arg[4]),
         exponent: arg_exponent,
-        sweeps: '0
+        sweeps: '0,
+        pairing: PAIRING_NONE
     };
 
     if (field_bad) begin
@@ -110,7 +136,8 @@ module hdp_seq_check
         end
         OP_SOLVE: begin
           job_fields.kind = JOB_SOLVE;
-          job_fields.len  = capture_len;
+          job_fields.len = capture_len;
+          job_fields.pairing = pairing;
           if (!(state inside {CH_IDLE, CH_POLY}) || lut_staged) begin
             status = ST_STATE;
           end else if (!capture_valid) begin

@@ -18,7 +18,8 @@ module hdp_seq_queue
 
     output logic [     COUNT_W-1:0] count,
     output logic                    full,
-    output logic [NUM_CHANNELS-1:0] buffer_queued  // a buffer command of the channel waits
+    output logic [NUM_CHANNELS-1:0] buffer_queued,  // a buffer command of the channel waits
+    output logic [NUM_CHANNELS-1:0] solve_queued
 );
 
   localparam int unsigned DEPTH = CMD_QUEUE_DEPTH;
@@ -92,6 +93,22 @@ module hdp_seq_queue
     for (int c = 0; c < NUM_CHANNELS; c++) begin
       for (int k = 0; k < DEPTH; k++) begin
         if (buffer_entry[k] && entry_q[k].channel == CMD_CHANNEL_W'(c)) buffer_queued[c] = 1'b1;
+      end
+    end
+  end
+
+  // SOLVE COMMANDS PER CHANNEL
+  logic [DEPTH-1:0] solve_entry;
+
+  for (genvar k = 0; k < DEPTH; k++) begin : g_solve_entry
+    assign solve_entry[k] = (COUNT_W'(k) < count_q) && (entry_q[k].opcode == OP_SOLVE);
+  end
+
+  always_comb begin
+    solve_queued = '0;
+    for (int c = 0; c < NUM_CHANNELS; c++) begin
+      for (int k = 0; k < DEPTH; k++) begin
+        if (solve_entry[k] && entry_q[k].channel == CMD_CHANNEL_W'(c)) solve_queued[c] = 1'b1;
       end
     end
   end

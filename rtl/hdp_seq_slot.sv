@@ -2,12 +2,15 @@
 module hdp_seq_slot
   import hdp_pkg::*;
 #(
-    parameter int unsigned CHANNEL = 0
+    parameter int unsigned CHANNEL = 0,
+    parameter int unsigned MEMORY_DEPTH = 3,
+    parameter int unsigned CROSS_TERMS = 2
 ) (
-    input logic        clk,
-    input logic        rst_n,
-    input logic [31:0] wait_timeout,
-    input logic        plim_trip,
+    input logic                clk,
+    input logic                rst_n,
+    input logic         [31:0] wait_timeout,
+    input logic                plim_trip,
+    input hdp_pairing_t        pairing,       // the channel's PAIRING register
 
     // dispatch
     input  logic     load,
@@ -68,7 +71,8 @@ module hdp_seq_slot
     output hdp_chan_status_t status,
     output logic             poly_staged,
     output logic             lut_staged,
-    output logic             commit_armed
+    output logic             commit_armed,
+    output logic             solve_running
 );
 
   typedef enum logic [2:0] {
@@ -89,6 +93,7 @@ module hdp_seq_slot
   } shadow_e;
 
   localparam logic [SAMPLE_INDEX_W-1:0] AHEAD_MAX = SAMPLE_INDEX_W'(COMMIT_AHEAD_MAX);
+  localparam int TERMS = int'(CROSS_TERMS);  // signed, so lint accepts a build without terms
 
   // SLOT REGISTERS
   phase_e phase_q;
@@ -125,6 +130,7 @@ module hdp_seq_slot
   logic align_known_q;
   logic [6:0] align_win_q;
   logic trip_q;
+  hdp_pairing_t pairing_q;  // SOLVE's copy taken at dispatch
 
   // COMMAND FIELDS
   hdp_opcode_e opcode;
@@ -156,7 +162,9 @@ module hdp_seq_slot
   hdp_job_t check_job_fields;
 
   hdp_seq_check #(
-      .CHANNEL(CHANNEL)
+      .CHANNEL(CHANNEL),
+      .MEMORY_DEPTH(MEMORY_DEPTH),
+      .CROSS_TERMS(CROSS_TERMS)
   ) u_check (
       .cmd(cmd_q),
       .state(state_q),
@@ -171,6 +179,7 @@ module hdp_seq_slot
       .capture_trig(capture_trig_q),
       .capture_len(capture_len_q),
       .align_known(align_known_q),
+      .pairing(pairing_q),
       .finish(check_finish),
       .status(check_status),
       .lease(check_lease),
@@ -378,9 +387,22 @@ module hdp_seq_slot
     end
   end
 
+  // PAIRING COPY
+  // Terms that the build does not have are dropped here, so neither the checks nor the job see
+  // them.
+  hdp_pairing_t pairing_built;
+
+  always_comb begin
+    pairing_built = PAIRING_NONE;
+    for (int term = 0; term < TERMS; term++) pairing_built[term] = pairing[term];
+  end
+
   // Command and job fields are data, loaded at dispatch and at each job step.
   always_ff @(posedge clk) begin
-    if (load && phase_q == PH_IDLE) cmd_q <= load_cmd;
+    if (load && phase_q == PH_IDLE) begin
+      cmd_q <= load_cmd;
+      pairing_q <= pairing_built;
+    end
     if (checking) job_q <= check_job_fields;
     if (next_align) begin
       job_q.kind <= JOB_ALIGN;
@@ -575,5 +597,6 @@ module hdp_seq_slot
   assign poly_staged = (shadow_poly_q == SHADOW_STAGED);
   assign lut_staged = (shadow_lut_q == SHADOW_STAGED);
   assign commit_armed = phase_q inside {PH_ARM, PH_TAG, PH_FLIP};
+  assign solve_running = (phase_q != PH_IDLE) && (opcode == OP_SOLVE);
 
 endmodule

@@ -212,7 +212,9 @@ module hdp_top
   );
 
   hdp_seq #(
-      .NUM_CHANNELS(NUM_CHANNELS)
+      .NUM_CHANNELS(NUM_CHANNELS),
+      .MEMORY_DEPTH(MEMORY_DEPTH),
+      .CROSS_TERMS(CROSS_TERMS)
   ) u_seq (
       .clk(clk),
       .rst_n(rst_n),
@@ -229,7 +231,8 @@ module hdp_top
       .NUM_CHANNELS(NUM_CHANNELS),
       .POLY_ORDER(POLY_ORDER),
       .MEMORY_DEPTH(MEMORY_DEPTH),
-      .LUT_NODES(LUT_NODES)
+      .LUT_NODES(LUT_NODES),
+      .CROSS_TERMS(CROSS_TERMS)
   ) u_regs (
       .clk(clk),
       .rst_n(rst_n),

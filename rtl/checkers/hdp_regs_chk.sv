@@ -1,7 +1,10 @@
 // Assertions on the APB port, the window handshakes and the interrupt.
 module hdp_regs_chk
   import hdp_pkg::*;
-(
+#(
+    parameter int unsigned NUM_CHANNELS = 4,
+    parameter int unsigned CROSS_TERMS  = 2
+) (
     input logic clk,
     input logic rst_n,
 
@@ -21,7 +24,10 @@ module hdp_regs_chk
     input logic coef_req,
     input logic coef_ack,
     input logic push,
-    input logic full
+    input logic full,
+
+    input hdp_chan_cfg_t [NUM_CHANNELS-1:0] chan,
+    input logic          [NUM_CHANNELS-1:0] solve_pending
 );
 
   default clocking cb @(posedge clk);
@@ -61,9 +67,48 @@ module hdp_regs_chk
   a_irq_level :
   assert property (disable iff (!rst_n) irq == |(irq_status & irq_enable));
 
+  // PAIRING
+  // A write in its address phase is refused exactly while a SOLVE of the channel is pending, and
+  // only an accepted write changes the register.
+  localparam int TERMS = int'(CROSS_TERMS);
+
+  logic setup_write;
+
+  assign setup_write = psel && !penable && pwrite &&
+      paddr[PADDR_W-1:5] == REG_PAIRING_BASE[PADDR_W-1:5];
+
+  for (genvar c = 0; c < NUM_CHANNELS; c++) begin : g_pairing
+    logic hit;
+    logic accepted;
+    hdp_pairing_t word;
+    hdp_pairing_t written;
+    hdp_pairing_t pairing;
+
+    assign hit = setup_write && paddr[4:2] == 3'(c) && CROSS_TERMS > 0;
+    assign accepted = hit && !solve_pending[c];
+
+    assign word = word_to_pairing(pwdata);
+    assign pairing = chan[c].pairing;
+
+    always_comb begin
+      written = PAIRING_NONE;
+      for (int term = 0; term < TERMS; term++) written[term] = word[term];
+    end
+
+    a_pairing_refused :
+    assert property (disable iff (!rst_n) hit |=> pready && pslverr == $past(solve_pending[c]));
+    a_pairing_written :
+    assert property (disable iff (!rst_n) accepted |=> pairing == $past(written));
+    a_pairing_kept :
+    assert property (disable iff (!rst_n) !accepted |=> pairing == $past(pairing));
+  end
+
 endmodule
 
-bind hdp_regs hdp_regs_chk u_hdp_regs_chk (
+bind hdp_regs hdp_regs_chk #(
+    .NUM_CHANNELS(NUM_CHANNELS),
+    .CROSS_TERMS (CROSS_TERMS)
+) u_hdp_regs_chk (
     .clk(clk),
     .rst_n(rst_n),
     .paddr(paddr),
@@ -81,5 +126,7 @@ bind hdp_regs hdp_regs_chk u_hdp_regs_chk (
     .coef_req(coef_win.req),
     .coef_ack(coef_win.ack),
     .push(cmd.push),
-    .full(cmd.full)
+    .full(cmd.full),
+    .chan(u_file.chan),
+    .solve_pending(cmd.solve_pending)
 );

@@ -3,6 +3,7 @@ module hdp_seq_chk
   import hdp_pkg::*;
 #(
     parameter int unsigned NUM_CHANNELS = 4,
+    parameter int unsigned CROSS_TERMS = 2,
     localparam int unsigned ENGINES = 3,
     localparam int unsigned SLOTS = NUM_CHANNELS + 1
 ) (
@@ -50,7 +51,12 @@ module hdp_seq_chk
 
     input logic     [ENGINES-1:0] job_req,
     input logic     [ENGINES-1:0] job_ready,
-    input hdp_job_t [ENGINES-1:0] job
+    input hdp_job_t [ENGINES-1:0] job,
+
+    input hdp_opcode_e                      push_opcode,
+    input logic         [CMD_CHANNEL_W-1:0] push_channel,
+    input hdp_pairing_t [NUM_CHANNELS-1:0] pairing,
+    input logic         [NUM_CHANNELS-1:0] solve_pending
 );
 
   localparam int unsigned ENGINE_SOLVE = 2;
@@ -314,10 +320,48 @@ module hdp_seq_chk
                      !lut_staged[c] && state inside {CH_IDLE, CH_POLY, CH_FAULT});
   end
 
+  // PAIRING LOCK
+  // A SOLVE is pending from its push until its record is written, and the job carries the pairing
+  // the channel had then, with the terms the build lacks cleared.
+  localparam int TERMS = int'(CROSS_TERMS);
+
+  for (genvar c = 0; c < NUM_CHANNELS; c++) begin : g_pairing
+    logic [4:0] solves_q;  // pushed and not yet written
+    logic solve_pushed;
+    logic solve_written;
+    hdp_pairing_t pushed_q;
+    hdp_pairing_t pushed_built;
+
+    assign solve_pushed = push && !full && push_opcode == OP_SOLVE &&
+        push_channel == CMD_CHANNEL_W'(c);
+    assign solve_written = record_taken[c] && record[c].opcode == OP_SOLVE;
+
+    always_ff @(posedge clk) begin
+      if (!rst_n) solves_q <= '0;
+      else solves_q <= solves_q + 5'(solve_pushed) - 5'(solve_written);
+      if (solve_pushed) pushed_q <= pairing[c];
+    end
+
+    always_comb begin
+      pushed_built = PAIRING_NONE;
+      for (int term = 0; term < TERMS; term++) pushed_built[term] = pushed_q[term];
+    end
+
+    a_solve_pending :
+    assert property (solve_pending[c] == (solves_q != '0));
+    a_pairing_locked :
+    assert property (solve_pending[c] |=> $stable(pairing[c]));
+    a_solve_pairing :
+    assert property (job_req[ENGINE_SOLVE] && job[ENGINE_SOLVE].kind == JOB_SOLVE &&
+                     job[ENGINE_SOLVE].channel == CHANNEL_W'(c) |->
+                     job[ENGINE_SOLVE].pairing == pushed_built);
+  end
+
 endmodule
 
 bind hdp_seq hdp_seq_chk #(
-    .NUM_CHANNELS(NUM_CHANNELS)
+    .NUM_CHANNELS(NUM_CHANNELS),
+    .CROSS_TERMS(CROSS_TERMS)
 ) u_hdp_seq_chk (
     .clk(clk),
     .rst_n(rst_n),
@@ -357,5 +401,9 @@ bind hdp_seq hdp_seq_chk #(
     .lut_staged(cmd.lut_staged),
     .job_req({solve_job.req, align_job.req, cap_job.req}),
     .job_ready({solve_job.ready, align_job.ready, cap_job.ready}),
-    .job({solve_job.job, align_job.job, cap_job.job})
+    .job({solve_job.job, align_job.job, cap_job.job}),
+    .push_opcode(cmd.cmd.opcode),
+    .push_channel(cmd.cmd.channel),
+    .pairing(pairing),
+    .solve_pending(cmd.solve_pending)
 );
