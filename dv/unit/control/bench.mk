@@ -1,7 +1,8 @@
 TOPLEVEL := hdp_control_tb
 SOURCES := dv/unit/control/hdp_control.f
 CONTROL_CHANNELS ?= 4
-export CONTROL_CHANNELS
-PARAMETERS := NUM_CHANNELS=$(CONTROL_CHANNELS)
-# Each channel count builds in a folder of its own.
-BENCH_OUT = $(BUILD)/sim/$(SIM)$(if $(LINE_COVERAGE),-coverage)/unit-control-$(CONTROL_CHANNELS)ch
+CONTROL_CROSS_TERMS ?= 2
+export CONTROL_CHANNELS CONTROL_CROSS_TERMS
+PARAMETERS := NUM_CHANNELS=$(CONTROL_CHANNELS) CROSS_TERMS=$(CONTROL_CROSS_TERMS)
+# Each build builds in a folder of its own.
+BENCH_OUT = $(BUILD)/sim/$(SIM)$(if $(LINE_COVERAGE),-coverage)/unit-control-$(CONTROL_CHANNELS)ch-$(CONTROL_CROSS_TERMS)x

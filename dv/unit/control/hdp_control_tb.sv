@@ -2,7 +2,9 @@
 module hdp_control_tb
   import hdp_pkg::*;
 #(
-    parameter int unsigned NUM_CHANNELS = 4
+    parameter int unsigned NUM_CHANNELS = 4,
+    parameter int unsigned MEMORY_DEPTH = 3,
+    parameter int unsigned CROSS_TERMS  = 2
 ) (
     input logic clk,
     input logic rst_n,
@@ -47,6 +49,7 @@ module hdp_control_tb
     output logic [            2:0] eng_mode,
     output logic [        3*6-1:0] eng_exponent,
     output logic [        3*8-1:0] eng_sweeps,
+    output logic [       3*32-1:0] eng_pairing,
     output logic [            2:0] eng_verify,
     output logic [     3*FP_W-1:0] eng_ep_base,
     output logic [     3*FP_W-1:0] eng_ep_prev,
@@ -100,7 +103,9 @@ module hdp_control_tb
 
   // UNITS UNDER TEST
   hdp_seq #(
-      .NUM_CHANNELS(NUM_CHANNELS)
+      .NUM_CHANNELS(NUM_CHANNELS),
+      .MEMORY_DEPTH(MEMORY_DEPTH),
+      .CROSS_TERMS (CROSS_TERMS)
   ) u_seq (
       .clk(clk),
       .rst_n(rst_n),
@@ -114,7 +119,9 @@ module hdp_control_tb
   );
 
   hdp_regs #(
-      .NUM_CHANNELS(NUM_CHANNELS)
+      .NUM_CHANNELS(NUM_CHANNELS),
+      .MEMORY_DEPTH(MEMORY_DEPTH),
+      .CROSS_TERMS (CROSS_TERMS)
   ) u_regs (
       .clk(clk),
       .rst_n(rst_n),
@@ -173,6 +180,7 @@ module hdp_control_tb
     assign eng_mode[e] = job[e].job.mode;
     assign eng_exponent[6*e+:6] = job[e].job.exponent;
     assign eng_sweeps[8*e+:8] = job[e].job.sweeps;
+    assign eng_pairing[32*e+:32] = pairing_to_word(job[e].job.pairing);
     assign eng_verify[e] = job[e].verify;
     assign eng_ep_base[FP_W*e+:FP_W] = job[e].ep_base;
     assign eng_ep_prev[FP_W*e+:FP_W] = job[e].ep_prev;

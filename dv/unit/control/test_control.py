@@ -31,10 +31,16 @@ CH_PULSE_ADDR, CH_PULSE_DATA, CH_PLIM_THRESHOLD, CH_PLIM_CONFIG = 0x20, 0x24, 0x
 CH_METER_IN, CH_CFR_SKIPPED = 0x30, 0x3C
 CAP_WINDOW, OBS_WINDOW, COEF_WINDOW = 0x10000, 0x14000, 0x18000
 
+PAIRING = 0x080
 IRQ_COMPLETION, IRQ_OVERFLOW, IRQ_FAULT, IRQ_COMPL_FULL = 1, 2, 4, 8
 COUNTER_BASE = 0x1000
 LAMBDA = 20 << 8
 LMS_ARG = 1 | 9 << 8
+
+# Build of the bench (bench.mk), and the longest capture of the specification for it
+CROSS_TERMS = int(os.environ.get("CONTROL_CROSS_TERMS", "2"))
+MEMORY_DEPTH = 3
+CAP_LEN_MAX = 3956 if CROSS_TERMS else 3960
 
 
 def chan(channel, offset):
@@ -106,6 +112,7 @@ class Engines:
                    mode=field(d.eng_mode, engine, 1),
                    exponent=field(d.eng_exponent, 6 * engine, 6),
                    sweeps=field(d.eng_sweeps, 8 * engine, 8),
+                   pairing=field(d.eng_pairing, 32 * engine, 32),
                    verify=field(d.eng_verify, engine, 1),
                    ep_base=field(d.eng_ep_base, 32 * engine, 32),
                    ep_prev=field(d.eng_ep_prev, 32 * engine, 32),
@@ -407,7 +414,7 @@ async def test_registers(dut):
     env = await bench(dut)
     n = env.channels
     assert await env.read(ID) == 0x48445031
-    assert await env.read(BUILD) == n | 5 << 4 | 3 << 8 | 32 << 12
+    assert await env.read(BUILD) == n | 5 << 4 | 3 << 8 | 32 << 12 | CROSS_TERMS << 20
     assert await env.read(VERSION) == 0x00010000
     for addr, value in [(CONV_THRESHOLD, 0x3A800000), (SINGULAR_THRESHOLD, 0x37800000),
                         (VERIFY_MARGIN, 0x3F600000), (WAIT_TIMEOUT, 0x00100000),
@@ -459,7 +466,9 @@ async def test_registers(dut):
     await env.write(ALIGN_CORR_LEN, 10)
     assert await env.read(ALIGN_CORR_LEN) == 64
     await env.write(ALIGN_CORR_LEN, 5000)
-    assert await env.read(ALIGN_CORR_LEN) == 3960
+    assert await env.read(ALIGN_CORR_LEN) == CAP_LEN_MAX
+    await env.write(ALIGN_CORR_LEN, 3960)
+    assert await env.read(ALIGN_CORR_LEN) == CAP_LEN_MAX
     await env.write(chan(0, CH_CFR_WINDOW), 0x0F00)
     assert await env.read(chan(0, CH_CFR_WINDOW)) == 0x0801
 
@@ -682,8 +691,8 @@ async def test_errors_and_queue(dut):
     ingress, engines = env.ingress, env.engines
     for field_value in sorted({n, 8, 12, 15} - set(range(n))):
         await env.run("STATUS", field_value, 1, expect="BAD_CHANNEL")
-    bad = [(0, 0, 0), (9, 0, 0), (15, 0, 0), (1, 63, 0), (1, 3961, 0), (2, 0, 0), (2, 65, 0),
-           (3, 1 | 20 << 8, 0), (3, 0, 0), (3, 0x3F00 | 2, 0), (4, 0 | 9 << 8, 1),
+    bad = [(0, 0, 0), (9, 0, 0), (15, 0, 0), (1, 63, 0), (1, CAP_LEN_MAX + 1, 0), (2, 0, 0),
+           (2, 65, 0), (3, 1 | 20 << 8, 0), (3, 0, 0), (3, 0x3F00 | 2, 0), (4, 0 | 9 << 8, 1),
            (4, 1 | 32 << 8, 1), (4, 1 | 0 << 8, 1), (4, 1 | 3 << 8, 1), (4, 1 | 9 << 8, 0),
            (5, 3, 0)]
     for opcode, arg, param in bad:
@@ -692,7 +701,7 @@ async def test_errors_and_queue(dut):
         assert record["status"] == "BAD_COMMAND", (opcode, arg, param, record)
         assert record["opcode"] == opcode
     # the edges of every range pass
-    await env.run("CAPTURE", 0, 1, 3960, 0, expect="OK")
+    await env.run("CAPTURE", 0, 1, CAP_LEN_MAX, 0, expect="OK")
     await env.run("CAPTURE", 0, 1, 64, 1, expect="OK")
     await env.run("ALIGN", 0, 1, 1, expect="OK")
     await env.run("ALIGN", 0, 1, 64, expect="OK")
