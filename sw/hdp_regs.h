@@ -22,6 +22,7 @@
 #define HDP_ALIGN_MIN_PEAK      0x048u
 #define HDP_VERIFY_FLOOR        0x04Cu
 #define HDP_EP_PEAK             0x050u
+#define HDP_PAIRING(c)          (0x080u + 4u * (c))  /* builds with cross terms only */
 
 #define HDP_ID_VALUE            0x48445031u
 #define HDP_VERSION_VALUE       0x00010000u  /* release 1.0 */
@@ -48,6 +49,7 @@
 #define HDP_BUILD_POLY_ORDER(v)    (((v) >> 4) & 0xFu)
 #define HDP_BUILD_MEMORY_DEPTH(v)  (((v) >> 8) & 0xFu)
 #define HDP_BUILD_LUT_NODES(v)     (((v) >> 12) & 0x7Fu)
+#define HDP_BUILD_CROSS_TERMS(v)   (((v) >> 20) & 0x7u)
 
 /* QUEUE_STATUS fields */
 #define HDP_QUEUE_COUNT(v)         ((v) & 0x1Fu)
@@ -66,6 +68,17 @@
 #define HDP_IRQ_OVERFLOW           (1u << 1)
 #define HDP_IRQ_FAULT              (1u << 2)
 #define HDP_IRQ_COMPL_FULL         (1u << 3)
+
+/* PAIRING fields, cross term j in byte j */
+#define HDP_CROSS_TERMS_MAX        4u
+#define HDP_XTERM_OFFSET_LEAD      (-1)
+#define HDP_XTERM_OFFSET_LAG_MAX   3
+#define HDP_XTERM(j, delay, offset) \
+  ((1u | (((uint32_t)(delay) & 0x7u) << 1) | (((uint32_t)(offset) & 0x7u) << 4)) << (8u * (j)))
+#define HDP_XTERM_ENABLE(j)        (1u << (8u * (j)))
+#define HDP_XTERM_DELAY(v, j)      (((v) >> (8u * (j) + 1u)) & 0x7u)
+#define HDP_XTERM_OFFSET(v, j)     ((int)(((v) >> (8u * (j) + 4u)) & 0x7u) - \
+                                    (int)((((v) >> (8u * (j) + 6u)) & 0x1u) << 3))
 
 /* Channel registers, channel c at HDP_CHAN(c) + offset */
 #define HDP_CHAN(c)                (0x100u + 0x40u * (c))
@@ -115,6 +128,12 @@
 #define HDP_COEF_POLY_SHADOW(j)    (0x100u + 8u * (j))
 #define HDP_COEF_LUT_ACTIVE(i)     (0x200u + 8u * (i))
 #define HDP_COEF_LUT_SHADOW(i)     (0x400u + 8u * (i))
+#define HDP_COEF_CROSS_ACTIVE(i)   (0x600u + 8u * (i))
+#define HDP_COEF_CROSS_SHADOW(i)   (0x700u + 8u * (i))
+#define HDP_COEF_PAIRING_ACTIVE    0x800u  /* PAIRING format */
+#define HDP_COEF_PAIRING_SHADOW    0x804u
+/* Cross coefficient of term j and order k (2 to K) */
+#define HDP_CROSS_INDEX(j, k, order) ((j) * ((order) - 1u) + (k) - 2u)
 
 /* Command word 0 */
 #define HDP_CMD(op, ch, tag, arg)  (((uint32_t)(arg) << 16) | (((tag) & 0xFFu) << 8) | \
@@ -133,7 +152,7 @@
 /* Argument A fields */
 #define HDP_CAPTURE_LEN(len)       ((len) & 0x1FFFu)
 #define HDP_CAPTURE_LEN_MIN        64u
-#define HDP_CAPTURE_LEN_MAX        3960u
+#define HDP_CAPTURE_LEN_MAX(cross_terms) ((cross_terms) ? 3956u : 3960u)
 #define HDP_ALIGN_WIN(win)         ((win) & 0x7Fu)
 #define HDP_ALIGN_WIN_MAX          64u
 #define HDP_STAGE_POLY             0u
