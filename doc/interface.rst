@@ -491,8 +491,8 @@ Registers
 
 All registers are 32 bits wide at word-aligned byte addresses. Reads of unmapped addresses return zero,
 writes to them and to read-only registers are ignored, and neither raises PSLVERR. A value written out
-of its range is clamped: CFR_WINDOW fields to 1 .. 8, ALIGN_CORR_LEN to 64 .. 3960, and a PULSE_ADDR tap
-of 63 becomes 0. Register accesses
+of its range is clamped: CFR_WINDOW fields to 1 .. 8, ALIGN_CORR_LEN to 64 .. the longest capture
+(3956, or 3960 without cross terms), and a PULSE_ADDR tap of 63 becomes 0. Register accesses
 complete with ``pready`` high in the access phase. Window reads insert wait states until the data
 returns.
 
@@ -521,7 +521,7 @@ Offset   Name                Access  Reset        Description
 0x038    VERIFY_MARGIN       RW      0x3F600000   binary32, relative, 0.875
 0x03C    WAIT_TIMEOUT        RW      0x00100000   cycles
 0x040    LEASE_TIMEOUT       RW      0x00010000   cycles
-0x044    ALIGN_CORR_LEN      RW      256          [12:0] correlation length of the delay search, 64 to 3960
+0x044    ALIGN_CORR_LEN      RW      256          [12:0] correlation length of the delay search, 64 to the longest capture
 0x048    ALIGN_MIN_PEAK      RW      0x3F000000   binary32, minimum normalised correlation peak, 0.5
 0x04C    VERIFY_FLOOR        RW      0x33D6BF95   binary32, absolute EP allowance of the rise test, 1e-7
 0x050    EP_PEAK             RW      0x00002E00   [15:0] amplitude above which EP leaves samples out, 2^15 is
