@@ -7,6 +7,9 @@ cover
 cover_verify
 queue
 compl
+regs2
+regs8
+regs_none
 
 [options]
 system1: mode prove
@@ -25,6 +28,12 @@ queue: mode prove
 queue: depth 1
 compl: mode prove
 compl: depth 1
+regs2: mode prove
+regs2: depth 1
+regs8: mode prove
+regs8: depth 1
+regs_none: mode prove
+regs_none: depth 1
 
 [engines]
 system1: smtbmc bitwuzla
@@ -35,12 +44,15 @@ cover: smtbmc yices
 cover_verify: smtbmc yices
 queue: smtbmc bitwuzla
 compl: smtbmc bitwuzla
+regs2: smtbmc bitwuzla
+regs8: smtbmc bitwuzla
+regs_none: smtbmc bitwuzla
 
 [script]
-system1: read_slang -G CHANNELS=1 --top seq_wrap hdp_pkg.sv hdp_cfg_if.sv hdp_cmd_if.sv hdp_bank_if.sv hdp_job_if.sv hdp_ram_1r1w.sv hdp_fifo.sv hdp_seq_rr.sv hdp_seq_queue.sv hdp_seq_engine.sv hdp_seq_lease.sv hdp_seq_compl.sv hdp_seq_check.sv hdp_seq_slot.sv hdp_seq.sv seq_wrap.sv seq_slot_props.sv
-system2: read_slang --top seq_wrap hdp_pkg.sv hdp_cfg_if.sv hdp_cmd_if.sv hdp_bank_if.sv hdp_job_if.sv hdp_ram_1r1w.sv hdp_fifo.sv hdp_seq_rr.sv hdp_seq_queue.sv hdp_seq_engine.sv hdp_seq_lease.sv hdp_seq_compl.sv hdp_seq_check.sv hdp_seq_slot.sv hdp_seq.sv seq_wrap.sv seq_slot_props.sv
-system4: read_slang -G CHANNELS=4 --top seq_wrap hdp_pkg.sv hdp_cfg_if.sv hdp_cmd_if.sv hdp_bank_if.sv hdp_job_if.sv hdp_ram_1r1w.sv hdp_fifo.sv hdp_seq_rr.sv hdp_seq_queue.sv hdp_seq_engine.sv hdp_seq_lease.sv hdp_seq_compl.sv hdp_seq_check.sv hdp_seq_slot.sv hdp_seq.sv seq_wrap.sv seq_slot_props.sv
-system8: read_slang -G CHANNELS=8 --top seq_wrap hdp_pkg.sv hdp_cfg_if.sv hdp_cmd_if.sv hdp_bank_if.sv hdp_job_if.sv hdp_ram_1r1w.sv hdp_fifo.sv hdp_seq_rr.sv hdp_seq_queue.sv hdp_seq_engine.sv hdp_seq_lease.sv hdp_seq_compl.sv hdp_seq_check.sv hdp_seq_slot.sv hdp_seq.sv seq_wrap.sv seq_slot_props.sv
+system1: read_slang -G CHANNELS=1 --top seq_wrap hdp_pkg.sv hdp_cfg_if.sv hdp_cmd_if.sv hdp_bank_if.sv hdp_job_if.sv hdp_ram_1r1w.sv hdp_fifo.sv hdp_seq_rr.sv hdp_seq_queue.sv hdp_seq_engine.sv hdp_seq_lease.sv hdp_seq_compl.sv hdp_seq_check.sv hdp_seq_slot.sv hdp_seq.sv seq_wrap.sv seq_slot_props.sv seq_pairing.sv
+system2: read_slang --top seq_wrap hdp_pkg.sv hdp_cfg_if.sv hdp_cmd_if.sv hdp_bank_if.sv hdp_job_if.sv hdp_ram_1r1w.sv hdp_fifo.sv hdp_seq_rr.sv hdp_seq_queue.sv hdp_seq_engine.sv hdp_seq_lease.sv hdp_seq_compl.sv hdp_seq_check.sv hdp_seq_slot.sv hdp_seq.sv seq_wrap.sv seq_slot_props.sv seq_pairing.sv
+system4: read_slang -G CHANNELS=4 --top seq_wrap hdp_pkg.sv hdp_cfg_if.sv hdp_cmd_if.sv hdp_bank_if.sv hdp_job_if.sv hdp_ram_1r1w.sv hdp_fifo.sv hdp_seq_rr.sv hdp_seq_queue.sv hdp_seq_engine.sv hdp_seq_lease.sv hdp_seq_compl.sv hdp_seq_check.sv hdp_seq_slot.sv hdp_seq.sv seq_wrap.sv seq_slot_props.sv seq_pairing.sv
+system8: read_slang -G CHANNELS=8 --top seq_wrap hdp_pkg.sv hdp_cfg_if.sv hdp_cmd_if.sv hdp_bank_if.sv hdp_job_if.sv hdp_ram_1r1w.sv hdp_fifo.sv hdp_seq_rr.sv hdp_seq_queue.sv hdp_seq_engine.sv hdp_seq_lease.sv hdp_seq_compl.sv hdp_seq_check.sv hdp_seq_slot.sv hdp_seq.sv seq_wrap.sv seq_slot_props.sv seq_pairing.sv
 cover: read_slang --top seq_wrap hdp_pkg.sv hdp_cfg_if.sv hdp_cmd_if.sv hdp_bank_if.sv hdp_job_if.sv hdp_ram_1r1w.sv hdp_fifo.sv hdp_seq_rr.sv hdp_seq_queue.sv hdp_seq_engine.sv hdp_seq_lease.sv hdp_seq_compl.sv hdp_seq_check.sv hdp_seq_slot.sv hdp_seq.sv seq_wrap.sv seq_slot_props.sv seq_cover.sv
 cover_verify: read_slang --top seq_wrap hdp_pkg.sv hdp_cfg_if.sv hdp_cmd_if.sv hdp_bank_if.sv hdp_job_if.sv hdp_ram_1r1w.sv hdp_fifo.sv hdp_seq_rr.sv hdp_seq_queue.sv hdp_seq_engine.sv hdp_seq_lease.sv hdp_seq_compl.sv hdp_seq_check.sv hdp_seq_slot.sv hdp_seq.sv seq_wrap.sv seq_slot_props.sv seq_cover_bank.sv
 system1: prep -top seq_wrap
@@ -57,6 +69,12 @@ queue: memory_map
 queue: opt_clean
 compl: memory_map
 compl: opt_clean
+regs2: read_slang --top seq_regs_pairing_wrap hdp_pkg.sv hdp_regs_file.sv seq_regs_pairing.sv
+regs8: read_slang -G CHANNELS=8 -G CROSS_TERMS=4 --top seq_regs_pairing_wrap hdp_pkg.sv hdp_regs_file.sv seq_regs_pairing.sv
+regs_none: read_slang -G CROSS_TERMS=0 --top seq_regs_pairing_wrap hdp_pkg.sv hdp_regs_file.sv seq_regs_pairing.sv
+regs2: prep -top seq_regs_pairing_wrap
+regs8: prep -top seq_regs_pairing_wrap
+regs_none: prep -top seq_regs_pairing_wrap
 
 [files]
 rtl/hdp_pkg.sv
@@ -79,3 +97,6 @@ formal/seq_slot_props.sv
 formal/seq_cover.sv
 formal/seq_cover_bank.sv
 formal/seq_parts.sv
+formal/seq_pairing.sv
+rtl/hdp_regs_file.sv
+formal/seq_regs_pairing.sv

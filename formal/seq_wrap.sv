@@ -33,7 +33,11 @@ module seq_wrap
     input logic [CHANNELS-1:0]                     tag_issued,
     input logic [CHANNELS-1:0][SAMPLE_INDEX_W-1:0] sample_index,
     input logic [CHANNELS-1:0]                     lut_swapped,
-    input logic [CHANNELS-1:0]                     poly_swapped
+    input logic [CHANNELS-1:0]                     poly_swapped,
+
+    // PAIRING writes, refused while a SOLVE of the channel is pending as the registers do
+    input logic         [CHANNELS-1:0] pairing_write,
+    input hdp_pairing_t [CHANNELS-1:0] pairing_data
 );
 
   hdp_cfg_if #(.NUM_CHANNELS(CHANNELS)) cfg ();
@@ -98,7 +102,25 @@ module seq_wrap
           lease_timeout: lease_timeout_q,
           align_corr_len: '0
       };
-  assign cfg.chan = '0;
+  hdp_pairing_t [CHANNELS-1:0] pairing_q;
+
+  always_ff @(posedge clk) begin
+    for (int c = 0; c < CHANNELS; c++) begin
+      if (!rst_n) pairing_q[c] <= PAIRING_NONE;
+      else if (pairing_write[c] && !cmd.solve_pending[c]) pairing_q[c] <= pairing_data[c];
+    end
+  end
+
+  // The registers hand a push on in the access phase of the CMD_WORD1 write, in which no other
+  // transfer can start, so a PAIRING write never meets a push.
+  always_comb begin
+    if (push) assume (pairing_write == '0);
+  end
+
+  always_comb begin
+    cfg.chan = '0;
+    for (int c = 0; c < CHANNELS; c++) cfg.chan[c].pairing = pairing_q[c];
+  end
 
   assign bank.armed = '0;
   assign bank.tag_issued = tag_issued;
