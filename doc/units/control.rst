@@ -136,6 +136,29 @@ there. An LMS in POLY that measures an unverified polynomial commit therefore te
 polynomial history. The table register starts invalid after reset and CLEAR, so table version 0 never
 has an EP and the first test compares the second kept table version with the first.
 
+Cross-term pairing
+~~~~~~~~~~~~~~~~~~
+
+A slot takes the channel's PAIRING register when it is loaded, which is the dispatch cycle, and the
+dispatch checks and the SOLVE job use only that copy. Terms at or above ``CROSS_TERMS`` are cleared
+in the copy, so the job carries zero bytes for them. Disabled terms are copied as written. The
+pairing checks belong to the field checks of SOLVE, so a bad pairing completes with BAD_COMMAND ahead
+of FAULT, STATE and the capture checks. Every term below ``CROSS_TERMS`` that is enabled must have d
+below ``MEMORY_DEPTH``, an l of −1, +1, +2 or +3, and a (d, l) that no other enabled term has.
+
+``solve_pending[c]`` is the OR of two terms:
+
+* a SOLVE of channel ``c`` sits in the queue,
+* slot ``c`` holds a SOLVE, from its load up to and including the cycle its record is written.
+
+The registers decode a write in its address phase and hand the CMD_WORD1 push on in the access phase
+that follows, so the SOLVE is already in the queue when the next transfer starts. A PAIRING write can
+therefore never fall between the push and the queue, and the registers need no copy of the push in
+flight.
+
+COMMIT, rollback and CLEAR move the pairing together with the polynomial tables in the actuator, so
+they are unchanged here. The job's copy reaches the solver in ``hdp_job_t.pairing``.
+
 Completions
 ~~~~~~~~~~~
 
@@ -164,6 +187,12 @@ Bit    Set when
 2      the state of any channel becomes FAULT
 3      the completion count becomes 16
 =====  ========================================================================================
+
+The PAIRING registers sit at 0x080 + 4c for the eight channel fields. A channel that is not built,
+and every field in a build without cross terms, reads zero and ignores writes without PSLVERR. A write
+to a built channel is refused with PSLVERR while ``solve_pending`` of that channel is high in the
+address phase, and the register keeps its value. Only the bytes of terms below ``CROSS_TERMS`` are
+stored, and bit 8j+7 is not stored at all. BUILD[22:20] reads ``CROSS_TERMS``.
 
 Decisions where the specification is silent
 -------------------------------------------
@@ -204,6 +233,13 @@ We made these choices and ask for them to be folded into the interface specifica
   times out every COMMIT.
 * STATUS bit 20 (commit armed) is set from the arm cycle until the last flip, for COMMIT and rollback.
 * The capture number of the buffer tag is kept by ``hdp_cap``. The sequencer does not use it.
+* ALIGN_CORR_LEN is clamped to the longest capture of the build (3956 with cross terms, 3960
+  without), so a correlation length never exceeds what a capture can hold.
+* The SOLVE's pairing copy holds disabled terms as they were written. Terms at or above
+  ``CROSS_TERMS`` are zero in the copy.
+* A SOLVE locks PAIRING from its push to its record whatever its status, so one refused with
+  BAD_COMMAND, STATE or NO_CAPTURE releases the register in the cycle after its record is written.
+* Reads of PAIRING are never refused.
 
 Verification
 ------------
@@ -229,8 +265,13 @@ The bound checkers ``hdp_seq_chk`` and ``hdp_regs_chk`` run in every simulation.
   TABLE or in TRACKING with no polynomial candidate staged, and a SOLVE job only in IDLE or POLY with
   no table candidate staged (either may also start after the channel entered FAULT),
 * no ``clear`` goes out in the cycle a trip of its channel rises,
+* ``solve_pending`` of a channel is high exactly while a SOLVE of it has been pushed and has no
+  record, the channel's PAIRING does not change while it is high, and a SOLVE job carries the pairing
+  of its push with the missing terms cleared,
 * the APB rules (ready and error only in the access phase and never in reset, stable address and data
-  while waiting), the window request handshake and the interrupt level.
+  while waiting), the window request handshake and the interrupt level,
+* a PAIRING write completes with PSLVERR exactly when ``solve_pending`` of its channel was high in its
+  address phase, and only an accepted write changes the register.
 
 Unit bench
 ~~~~~~~~~~
@@ -242,54 +283,65 @@ solver model returns the status and EP that the test gives it and decides ``ep_r
 ``ep_close`` as the solver does, from the job's baseline and history and from VERIFY_MARGIN,
 VERIFY_FLOOR and CONV_THRESHOLD (softfloat arithmetic). A test can force either flag. The TDD flag of
 the ingress model is low for the first 64 of every 256 samples. The channel count is set with
-``CONTROL_CHANNELS`` (default 4) and each count builds in its own folder.
+``CONTROL_CHANNELS`` (default 4) and the cross-term count with ``CONTROL_CROSS_TERMS`` (default 2).
+Each pair builds in its own folder. The bench keeps ``MEMORY_DEPTH`` at 3.
 
 .. code-block:: sh
 
    make test BENCHES=dv/unit/control
    make test BENCHES=dv/unit/control SIM=verilator CONTROL_CHANNELS=8
+   make test BENCHES=dv/unit/control CONTROL_CHANNELS=1 CONTROL_CROSS_TERMS=0
 
-============================  ========================================================================
-Test                          Checks
-============================  ========================================================================
-test_registers                reset values, read-only and unmapped addresses, clamps, VERIFY_FLOOR,
-                              pulse port
-test_windows                  wait states, window writes and refused accesses with PSLVERR
-test_bringup_and_rollback     lease, check order, VERIFY steps and baseline, rollback, STALE_CAPTURE
-test_convergence              three rounds, EP of the previous kept version, LMS job fields, CLEAR
-test_solve_outcomes           SINGULAR, rollback by SOLVE to IDLE, CAPTURE_ABORT, ALIGN_RANGE
-test_errors_and_queue         BAD_CHANNEL, every BAD_COMMAND field, LATE, TIMEOUT, overflow, full FIFO
-test_fault                    trip in a capture and in a commit, FAULT refusals, CLEAR
-test_lease_interleave         every channel interleaved, lease timeout, queued command keeps the lease
-test_same_cycle_records       two commits flipping in one cycle, lower channel first (two or more
-                              channels)
-test_reset_midway             reset with commands queued and running, nothing comes back
-test_reset_in_access          reset in the completion cycle of a read
-test_table_flow               LMS, table commits at next_tdd, sample and now, POLY to TABLE, rollback
-                              to POLY, table rounds to TRACKING and back, a table commit measured by
-                              LMS, LMS rollback, SOLVE refused in TABLE, TRACKING and with a table
-                              candidate, CLEAR in TRACKING
-test_lms_refusals             every LMS refusal in check order, STATE with a polynomial candidate,
-                              refusals keep the lease and verify nothing, table TIMEOUT, a failed LMS
-                              drops the table candidate
-test_lms_verifies_polynomial  LMS that measures an unverified polynomial commit: converged flag,
-                              rollback; a trip in TABLE
-test_lms_fault                trip during LMS, lease held until the solver's ``done``, waiting channel
-                              served after it
-test_verify_floor             VERIFY_FLOOR in the rise test of VERIFY and SOLVE, EP exactly at the
-                              limit kept
-test_lms_mu_range             mu exponents 0 to 3 refused ahead of NOT_CONVERGED and FAULT, 4 accepted
-test_verify_align_range       ALIGN_RANGE in VERIFY rolls back an unverified polynomial commit (to
-                              IDLE) and table commit (to POLY and to TRACKING), and is returned as
-                              such after the commit is verified
-test_lms_singular             SINGULAR LMS in POLY and TABLE: nothing staged, previous shadow kept,
-                              lease ended, the commit verified with its EP but no table test, a staged
-                              candidate dropped
-============================  ========================================================================
+===============================  ========================================================================
+Test                             Checks
+===============================  ========================================================================
+test_registers                   reset values, read-only and unmapped addresses, clamps, VERIFY_FLOOR,
+                                 pulse port
+test_windows                     wait states, window writes and refused accesses with PSLVERR
+test_bringup_and_rollback        lease, check order, VERIFY steps and baseline, rollback, STALE_CAPTURE
+test_convergence                 three rounds, EP of the previous kept version, LMS job fields, CLEAR
+test_solve_outcomes              SINGULAR, rollback by SOLVE to IDLE, CAPTURE_ABORT, ALIGN_RANGE
+test_errors_and_queue            BAD_CHANNEL, every BAD_COMMAND field, LATE, TIMEOUT, overflow, full FIFO
+test_fault                       trip in a capture and in a commit, FAULT refusals, CLEAR
+test_lease_interleave            every channel interleaved, lease timeout, queued command keeps the lease
+test_same_cycle_records          two commits flipping in one cycle, lower channel first (two or more
+                                 channels)
+test_reset_midway                reset with commands queued and running, nothing comes back
+test_reset_in_access             reset in the completion cycle of a read
+test_table_flow                  LMS, table commits at next_tdd, sample and now, POLY to TABLE, rollback
+                                 to POLY, table rounds to TRACKING and back, a table commit measured by
+                                 LMS, LMS rollback, SOLVE refused in TABLE, TRACKING and with a table
+                                 candidate, CLEAR in TRACKING
+test_lms_refusals                every LMS refusal in check order, STATE with a polynomial candidate,
+                                 refusals keep the lease and verify nothing, table TIMEOUT, a failed LMS
+                                 drops the table candidate
+test_lms_verifies_polynomial     LMS that measures an unverified polynomial commit: converged flag,
+                                 rollback; a trip in TABLE
+test_lms_fault                   trip during LMS, lease held until the solver's ``done``, waiting channel
+                                 served after it
+test_verify_floor                VERIFY_FLOOR in the rise test of VERIFY and SOLVE, EP exactly at the
+                                 limit kept
+test_lms_mu_range                mu exponents 0 to 3 refused ahead of NOT_CONVERGED and FAULT, 4 accepted
+test_verify_align_range          ALIGN_RANGE in VERIFY rolls back an unverified polynomial commit (to
+                                 IDLE) and table commit (to POLY and to TRACKING), and is returned as
+                                 such after the commit is verified
+test_lms_singular                SINGULAR LMS in POLY and TABLE: nothing staged, previous shadow kept,
+                                 lease ended, the commit verified with its EP but no table test, a staged
+                                 candidate dropped
+test_pairing_registers           PAIRING reset, readback of every field, missing terms and channels
+                                 read zero, BUILD[22:20], the bank pairings forwarded to the window
+test_pairing_locked_by_solve     PSLVERR with the SOLVE queued and while it runs, the register unchanged,
+                                 writes to another channel accepted, the job's copy, and the first
+                                 accepted write exactly one cycle after the record is written
+test_pairing_copied_at_dispatch  three rounds with different pairings, each job carrying its own
+test_pairing_checks              every d and l of every term, enabled and disabled, equal terms and
+                                 terms beyond the build: BAD_COMMAND or the next check (NO_CAPTURE)
+===============================  ========================================================================
 
 With ``CONTROL_CHANNELS=1`` test_same_cycle_records is reported as skipped, because it needs two
-channel slots. The table shadow state and the version numbers have no register, so test_lms_singular
-and test_verify_align_range read them from the slot by hierarchical reference.
+channel slots, and with ``CONTROL_CROSS_TERMS=0`` so are test_pairing_locked_by_solve and
+test_pairing_copied_at_dispatch. The table shadow state and the version numbers have no register, so
+test_lms_singular and test_verify_align_range read them from the slot by hierarchical reference.
 
 Proofs
 ~~~~~~
@@ -300,12 +352,16 @@ timing of ``ready``, ``done``, status, ``tag_issued`` and the swaps is included,
 units never produce. The queue and the completion FIFO keep their 16 entries, because both depths are
 package constants. Argument B, the sample indices, the EP and both timeouts take any 32-bit value.
 WAIT_TIMEOUT and LEASE_TIMEOUT are taken in reset and then held, as firmware sets them before it
-pushes commands. Every command's tag is its push number among the commands of its slot (the slot
+pushes commands. The wrapper holds the PAIRING registers (``CROSS_TERMS`` = 2, ``MEMORY_DEPTH`` = 3)
+and takes a free write of any value unless ``solve_pending`` of the channel is high. A write never
+falls in a push cycle, because the registers pass the push on in the access phase of the CMD_WORD1
+write. Every command's tag is its push number among the commands of its slot (the slot
 follows from the channel field), so a lost, repeated or reordered command shows in the tags. Eight
 bits are enough for the 17 commands a slot can have in flight.
 
 The properties are immediate assertions in ``formal/seq_wrap.sv`` (bound into ``hdp_seq``) and
-``formal/seq_slot_props.sv`` (bound into each slot). The same rules are concurrent assertions in
+``formal/seq_slot_props.sv`` (bound into each slot), and those of the pairing in
+``formal/seq_pairing.sv``. The same rules are concurrent assertions in
 ``hdp_seq_chk``, where the lease timeout is left unchecked for a run of quiet cycles in which
 LEASE_TIMEOUT was written.
 
@@ -330,6 +386,10 @@ Banks         Per channel and stage the shadow is empty, staged or previous, wit
               one higher. A rollback (VERIFY, SOLVE or LMS) starts only with a commit since the last
               measurement, swaps back exactly that commit's stage, and leaves the shadow empty, no commit
               unverified and the versions as before the commit.
+Pairing       ``solve_pending`` of a channel is high exactly while it has a SOLVE that was pushed and has
+              no record. A SOLVE job carries the PAIRING value of its push with the terms at or above
+              ``CROSS_TERMS`` cleared, and it never has two equal enabled terms or an enabled field out
+              of range.
 ============  ============================================================================================
 
 The proof is 1-inductive once these invariants are added (all asserted, none assumed):
@@ -347,6 +407,13 @@ The proof is 1-inductive once these invariants are added (all asserted, none ass
   matches its opcode (a SOLVE never with a table candidate staged, an LMS never with a polynomial one),
 * an armed commit comes from COMMIT and an armed rollback from VERIFY, SOLVE or LMS, each stage waits
   for a flip only when it swaps, and the commit timer never exceeds WAIT_TIMEOUT.
+* the count of a channel's pending SOLVEs equals its queued SOLVEs plus one while its slot holds a
+  SOLVE, and a slot that holds a SOLVE keeps a copy equal to the register.
+
+The register side of the pairing lock is proved on ``hdp_regs_file`` alone, with the access, address,
+data and ``solve_pending`` free. A PAIRING write completes with an error exactly when the channel is
+built and its ``solve_pending`` is high, an accepted write stores the bytes of the built terms, nothing
+else changes the register, the bytes of missing terms stay zero, and a read returns the register.
 
 Two cover tasks at two channels show that the states the properties are about are reached under the
 same environment. ``cover_verify`` adds two assumptions (commands for channel 0 only, no trip) so
@@ -357,7 +424,7 @@ assumptions is reached without them as well.
 Task              Method            Engine         Result
 ================  ================  =============  =============================================================
 ``system1`` to    k-induction,      smtbmc         every property above proved, at one, two, four and eight
-``system8``       depth 1           bitwuzla       channels
+``system8``       depth 1           bitwuzla       channels, the pairing at two cross terms
 ``cover``         BMC, 28 cycles    smtbmc yices   reached: BAD_CHANNEL record (cycle 3), lease handed over and
                                                    lease kept in FAULT while an engine runs (7), lease timeout
                                                    (10), queue full (18), FIFO full with a finished slot
@@ -368,6 +435,9 @@ Task              Method            Engine         Result
                   depth 1           bitwuzla       tasks
 ``compl``         k-induction,      smtbmc         completion path alone with slots that hold their records
                   depth 1           bitwuzla
+``regs2``,        k-induction,      smtbmc         PAIRING lock of the register file at two channels with two
+``regs8``,        depth 1           bitwuzla       cross terms, eight channels with four, and two channels
+``regs_none``                                      without cross terms
 ================  ================  =============  =============================================================
 
 What is not proved:
