@@ -4,9 +4,9 @@ import cocotb
 import pytest
 from cocotb.triggers import ReadOnly, RisingEdge
 
-from test_control import (BUILD, COEF_WINDOW, CROSS_TERMS, IRQ_COMPLETION, IRQ_ENABLE, IRQ_STATUS,
-                          JOBS, LAMBDA, MEMORY_DEPTH, PAIRING, SOLVE_ENGINE, ALIGN_ENGINE, as_int,
-                          bench)
+from test_control import (ALIGN_ENGINE, BUILD, CMD_WORD0, CMD_WORD1, COEF_WINDOW, CROSS_TERMS,
+                          IRQ_COMPLETION, IRQ_ENABLE, IRQ_STATUS, JOBS, LAMBDA, MEMORY_DEPTH,
+                          PAIRING, SOLVE_ENGINE, as_int, bench)
 
 OFFSETS = (-1, 1, 2, 3)
 
@@ -79,6 +79,31 @@ async def timed_write(env, cycles, addr, data):
     return setup, error
 
 
+async def back_to_back(env, writes):
+    """APB writes with no idle cycle between them; returns PSLVERR of each."""
+    d = env.dut
+    errors = []
+    await RisingEdge(d.clk)
+    for addr, data in writes:
+        d.paddr.value = addr
+        d.pwrite.value = 1
+        d.pwdata.value = data
+        d.psel.value = 1
+        d.penable.value = 0
+        await RisingEdge(d.clk)
+        d.penable.value = 1
+        while True:
+            await ReadOnly()
+            if as_int(d.pready):
+                errors.append(as_int(d.pslverr))
+                break
+            await RisingEdge(d.clk)
+        await RisingEdge(d.clk)
+    d.psel.value = 0
+    d.penable.value = 0
+    return errors
+
+
 async def aligned(env, ch, align_cycles=10):
     await env.run("CAPTURE", ch, 1, 256, 0, expect="OK")
     env.engines.queue(ALIGN_ENGINE, cycles=align_cycles)
@@ -133,12 +158,14 @@ async def test_pairing_locked_by_solve(dut):
     assert await env.write(address(ch), first) == 0
     await aligned(env, ch)
 
-    # SOLVE waits in the queue behind a long ALIGN of its own channel
+    # SOLVE waits in the queue behind a long ALIGN of its own channel. The PAIRING write follows
+    # the push with no idle cycle.
     engines.queue(ALIGN_ENGINE, cycles=300)
     engines.queue(SOLVE_ENGINE, ep=0.5, cycles=300)
     assert await env.push(2, ch, 3, 4) == 0
-    assert await env.push(3, ch, 4, LAMBDA) == 0
-    assert await env.write(address(ch), second) == 1
+    word0 = 3 | ch << 4 | 4 << 8 | LAMBDA << 16
+    errors = await back_to_back(env, [(CMD_WORD0, word0), (CMD_WORD1, 0), (address(ch), second)])
+    assert errors == [0, 0, 1], errors
     assert await env.read(address(ch)) == readable(first)
     assert not any(job["kind"] == JOBS["SOLVE"] for job in engines.jobs)
     if other != ch:
