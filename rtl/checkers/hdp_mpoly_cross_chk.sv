@@ -14,7 +14,6 @@ module hdp_mpoly_cross_chk
     input logic set_identity,
     input logic rd_bank,
     input logic rd_identity,
-    input hdp_pairing_t read_pairing,
     input hdp_pairing_t pairing_0,
     input hdp_pairing_t pairing_1,
     /* verilator lint_off UNUSEDSIGNAL */
@@ -59,7 +58,7 @@ module hdp_mpoly_cross_chk
     past_bank_q <= rd_bank;
     past_identity_q <= rd_identity;
     past_set_identity_q <= set_identity;
-    past_read_pairing_q <= read_pairing;
+    past_read_pairing_q <= rd_bank ? pairing_1 : pairing_0;
     past_pairing_q[0] <= pairing_0;
     past_pairing_q[1] <= pairing_1;
     enable_history_q[0] <= enable_q;
@@ -166,7 +165,6 @@ bind hdp_mpoly_cross hdp_mpoly_cross_chk #(
     .set_identity(set_identity),
     .rd_bank(rd_bank),
     .rd_identity(rd_identity),
-    .read_pairing(read_pairing),
     .pairing_0(pairing_q[0]),
     .pairing_1(pairing_q[1]),
     .pairing_write_q(pairing_write_q),
