@@ -24,7 +24,6 @@ module hdp_replica
   logic core_active;
   logic core_swapped;
 
-
   if (CROSS_TERMS > 0) begin : g_cross_decode
     assign tap_in_range = tbl_wr.cross_term ? 32'(tbl_wr.tap) < CROSS_TERMS :
         32'(tbl_wr.tap) < MEMORY_DEPTH;
