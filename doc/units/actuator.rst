@@ -34,8 +34,9 @@ Unit                   Constant                     L
 hdp_ingress            ``LAT_INGRESS``              1
 hdp_mag                ``LAT_MAG``                  9
 hdp_lut                ``LAT_LUT``, with hdp_mag    15
-hdp_mpoly              ``LAT_MPOLY``, with hdp_mag  17
-hdp_replica            ``LAT_MPOLY``                17
+hdp_mpoly              ``lat_mpoly(C)``, with       17 without cross terms,
+                       hdp_mag                      18 with them
+hdp_replica            ``lat_mpoly(C)``             as hdp_mpoly
 hdp_prot               ``LAT_PROT + LAT_EGRESS``    5
 =====================  ===========================  =======
 
@@ -167,13 +168,67 @@ The pipeline after hdp_mag is: node read, difference, interpolation, partial pro
 sums of tap pairs, total with the rounding constant, saturation (8 registers, 17 with hdp_mag).
 
 The datapath is the module hdp_mpoly_core, with a parameter for one or two banks, so that the replica
-computes the same numbers.
+computes the same numbers. The cross taps are the module hdp_mpoly_cross inside it.
+
+Cross taps
+~~~~~~~~~~
+
+A build with C = ``CROSS_TERMS`` > 0 adds C cross taps. Cross tap j has its own 64-node table X_j in
+each bank and a pairing (enable, d_j, l_j) in each bank. The output becomes
+
+``u(n) = sum over m of v(n-m) * G_m(|v(n-m)|) + sum over enabled j of v(n-d_j) * X_j(|v(n-d_j-l_j)|)``
+
+with the same interpolation, exact products and sums, and one ``sat16(round_15(.))`` of the whole
+sum. A tap whose pairing is disabled contributes zero whatever its table holds, and a bank whose
+identity flag is set reads every cross table as zero.
+
+We treat a pairing field outside the legal ranges (d_j of M or more, or l_j not one of -1, +1, +2,
++3) as a disabled term. SOLVE refuses such a pairing before it reaches the stage, so this only
+decides what a hand-made shadow write does, and it keeps the selects within the delay lines.
+
+The lead l_j = -1 needs the envelope of v(n+1) before u(n) is formed. We do not delay the memory
+taps for it. They read as in a build without cross terms, and the cross taps read one cycle later,
+when hdp_mag already shows v(n+1). At that cycle the envelope line holds v(n+1) to v(n-M-2), so tap j
+takes its index and fraction at position 1 + d_j + l_j of the line (0 to M+3). The data line holds
+v(n) to v(n-M+1) three cycles later, when tap j takes v(n-d_j), or a zero sample when the term is
+disabled, into a register ahead of its complex multiply. Both selects come from registered pairing
+bits, so they are static while a bank is in use.
+
+The cross products reach the sum one cycle after the memory products. Memory taps are summed as
+before, to one total with the rounding constant, which then meets the sums of cross tap pairs in one
+added stage:
+
+========  ================================================================
+Register  Cross taps (the memory taps of the output read one cycle earlier)
+========  ================================================================
+1         bank, identity flag and decoded pairing of the memory read
+2         node words at position 1 + d_j + l_j of the envelope line
+3         difference
+4         interpolated gain, and v(n-d_j) or a zero sample
+5         partial products
+6         tap products
+7         sums of cross tap pairs, beside the memory total with rounding
+8         memory total plus cross pairs
+9         saturated output
+========  ================================================================
+
+This makes 9 registers after hdp_mag, 18 in all, for every C from 1 to 4. Every stage holds at most
+one multiply of 16 by 9 bits or a sum of three operands, as in the release-1.0 pipeline.
+
+=====================  =========  ============================
+Build                  hdp_mpoly  Port to port (``lat_total``)
+=====================  =========  ============================
+``CROSS_TERMS`` = 0    17         126
+``CROSS_TERMS`` = 1-4  18         127
+=====================  =========  ============================
+
+The largest tested build (K = 7, M = 4, C = 4, an 8-term sum) has the same 127 cycles.
 
 Table storage
 -------------
 
-Every interpolated table (the gain table, each polynomial tap and each replica tap) is one
-hdp_lut_table. Its nodes are held in two 1R1W arrays of 36-bit entries (I and Q of 18 bits), one for
+Every interpolated table (the gain table, each polynomial memory or cross tap and each replica tap)
+is one hdp_lut_table. Its nodes are held in two 1R1W arrays of 36-bit entries (I and Q of 18 bits), one for
 the even and one for the odd nodes, so that both nodes of an interpolation are read in the same
 cycle. For left node n the even array is read at (n+1)/2 and the odd array at n/2, and the two words
 are swapped when n is odd. The bank is the top address bit, so each array holds BANKS x NODES/2
@@ -209,10 +264,12 @@ gain table, 16 nodes, two banks (16)        2 x fakeregfile_32x46     419       
 gain table, 32 nodes, two banks (32)        2 x fakeregfile_32x46     419             1,037
 gain table, 64 nodes, two banks (64)        2 x fakeregfile_64x64     791             2,074
 polynomial tap, 64 nodes, two banks (64)    2 x fakeregfile_64x64     791             2,074
+cross tap, 64 nodes, two banks (64)         2 x fakeregfile_64x64     791             2,074
 replica tap, 64 nodes, one bank (32)        2 x fakeregfile_32x46     419             1,037
 ==========================================  ========================  ==============  ==============
 
-The polynomial stage has one table per tap (1 to 4) and the replica the same number.
+The polynomial stage has one table per memory tap (1 to 4) and per cross tap (0 to 4), and the
+replica the same number.
 
 Banks, swaps and identity
 -------------------------
@@ -231,11 +288,11 @@ share one select and one pair of flags.
 * A bank whose identity flag is set reads as identity: every node equals ``COEF_ONE`` in the gain table
   and polynomial tap 0, and zero in taps 1 .. M-1. An identity stage passes every sample unchanged.
 * The tables are not reset. Each bank therefore keeps a record of the nodes written into it (every
-  node of every tap, for the polynomial stage), and its identity flag is cleared by the write that
-  completes the record. A bank leaves identity only once every node has been written since the last
-  reset or clear, by one job or by several.
-* ``bank.clear[CHANNEL]`` sets both identity flags of both stages, empties their records and leaves
-  the select alone.
+  node of every memory tap and every cross tap, for the polynomial stage), and its identity flag is
+  cleared by the write that completes the record. A bank leaves identity only once every node has been
+  written since the last reset or clear, by one job or by several.
+* ``bank.clear[CHANNEL]`` sets both identity flags of both stages, empties their records, disables
+  every cross term of both polynomial pairings and leaves the select alone.
 
 Table writes come from ``tbl_wr``. The gain table of channel c takes a write with ``valid`` high,
 ``replica`` low, ``channel = c``, ``stage = STAGE_LUT`` and ``node < LUT_NODES``. The polynomial stage
@@ -246,18 +303,33 @@ cycle w+2 or later sees it. In a swap cycle the write goes to the bank that was 
 which no sample reads again. A clear in the same cycle as a landing write wins, so the flags are set
 and the records are empty.
 
+In a build with cross terms, a write with ``cross_term`` high goes to cross tap ``tap`` and needs
+``tap < CROSS_TERMS``. A pairing write is ``pairing_wr`` high with ``replica`` low and ``channel = c``.
+``valid`` and ``stage`` are not looked at, so the pairing may come with a node write or alone. It is
+registered like a node write, lands at the end of cycle w+1 in the shadow bank and is seen by samples
+reading in cycle w+2 or later. A clear in the landing cycle wins here too.
+
+The cross taps run one cycle behind the memory taps of the same output, and everything they read is
+taken from that earlier cycle: the bank, its identity flag and its pairing. A cross table write lands
+one cycle after the memory tables' write (end of cycle w+2), in the same bank, so the cross taps never
+read a bank while it is written. We rely on this for every swap, clear and write in flight, because u(s)
+must be the first output of the new bank for COMMIT, rollback and CLEAR alike.
+
 Replica (hdp_replica)
 ---------------------
 
-The replica is hdp_mpoly_core with one bank and the same M. It takes writes with ``valid`` and
-``replica`` high, ``stage = STAGE_POLY`` and ``tap < MEMORY_DEPTH``, whatever the channel field, with
-the same one-cycle delay. Its identity flag is cleared once every node of every tap has been written
-since reset or ``set_identity``, which sets the flag and empties the record. The solver's replica load
-writes all 64 nodes of every tap. Because there is only one bank, a write lands in the table that samples read, so the loader must
+The replica is hdp_mpoly_core with one bank and the same M and C. It takes writes with ``valid`` and
+``replica`` high, ``stage = STAGE_POLY`` and ``tap < MEMORY_DEPTH`` (``tap < CROSS_TERMS`` with
+``cross_term`` high), whatever the channel field, with the same one-cycle delay. It keeps its own
+pairing, written by ``pairing_wr`` with ``replica`` high, so a two_pass job can give it the job's
+pairing while the channel's banks keep theirs. Its identity flag is cleared once every node of every
+memory and cross tap has been written since reset or ``set_identity``, which sets the flag, empties
+the record and disables every cross term. The solver's replica load writes all 64 nodes of every
+tap and the pairing. Because there is only one bank, a write lands in the table that samples read, so the loader must
 finish before the samples that should use the new table reach the read (LAT_MAG cycles after
 ``in_valid``). ``in_data`` is used as it is whatever ``in_valid`` is, and ``out_valid`` is ``in_valid``
-delayed by 17 cycles. Fed with the same samples as a channel's polynomial stage (gaps as zero) and the
-same table contents, the replica gives the same output.
+delayed by ``lat_mpoly(C)`` cycles. Fed with the same samples as a channel's polynomial stage (gaps as
+zero), the same table contents and the same pairing, the replica gives the same output.
 
 Protection (hdp_prot)
 ---------------------
@@ -323,6 +395,13 @@ and assert that no sample reads a node outside that record from a bank that is n
 bank is identity until its record is full, and that every array access carries the bank of its sample
 or write on the top address bit.
 
+``hdp_mpoly_cross_chk.sv`` adds the cross taps. It asserts that they read with the bank, the identity
+flag and the decoded pairing that the memory taps of the same output read one cycle earlier, that the
+product of a disabled term and every product of an identity bank are zero, that reset and clear leave
+both pairings disabled, that the pairing of the bank in use changes only by a clear, that pairing and
+cross table writes land in the bank that is not read, and that no enabled term reads a node outside
+its own record from a bank that is not identity.
+
 ``formal/bank_swap.sby`` proves the swap rules by k-induction on the polynomial stage at depth 1 and
 3 and on the gain table, with the table arrays in the register-file models: the select changes exactly
 on a tagged sample, every tagged and later sample reads the new bank, the swap pulse marks the change,
@@ -330,3 +409,9 @@ a shadow write never lands in the bank being read, the identity flag of the bank
 by a clear, a bank leaves identity only once every node has been written, and every array read and
 write carries its bank on the top address bit. All taps of one output read in the same cycle with one
 bank, so every output sample is computed from one bank.
+
+The task ``mpoly_cross`` proves the same rules at M = 2 and C = 2, and with them the cross-tap rules
+of the checker above as immediate assertions, at depth 8: the cross read of each output uses the bank,
+identity flag and pairing of its memory read, this holds stage by stage up to the output register,
+and the pairing rules. The product rules are checked in simulation only, because the prover drops the
+datapath.
