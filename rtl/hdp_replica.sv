@@ -28,7 +28,7 @@ module hdp_replica
     assign tap_in_range = tbl_wr.cross_term ? 32'(tbl_wr.tap) < CROSS_TERMS :
         32'(tbl_wr.tap) < MEMORY_DEPTH;
   end else begin : g_memory_decode
-    assign tap_in_range = !tbl_wr.cross_term && 32'(tbl_wr.tap) < MEMORY_DEPTH;
+    assign tap_in_range = 32'(tbl_wr.tap) < MEMORY_DEPTH;
   end
 
   assign write = tbl_wr.valid && tbl_wr.replica && tbl_wr.stage == STAGE_POLY && tap_in_range;

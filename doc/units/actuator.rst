@@ -304,7 +304,8 @@ which no sample reads again. A clear in the same cycle as a landing write wins, 
 and the records are empty.
 
 In a build with cross terms, a write with ``cross_term`` high goes to cross tap ``tap`` and needs
-``tap < CROSS_TERMS``. A pairing write is ``pairing_wr`` high with ``replica`` low and ``channel = c``.
+``tap < CROSS_TERMS``. A build without them ignores ``cross_term`` and ``pairing_wr``, as release 1.0
+did. A pairing write is ``pairing_wr`` high with ``replica`` low and ``channel = c``.
 ``valid`` and ``stage`` are not looked at, so the pairing may come with a node write or alone. It is
 registered like a node write, lands at the end of cycle w+1 in the shadow bank and is seen by samples
 reading in cycle w+2 or later. A clear in the landing cycle wins here too.
