@@ -155,6 +155,21 @@ module hdp_mpoly_cross
   for (genvar term = 0; term < CROSS_TERMS; term++) begin : g_term
     logic [1:0] select_enable_q;
     logic [DELAY_W-1:0] select_delay_q[2];
+    logic [NODE_W-1:0] read_index;
+    logic [FRAC_W:0] read_frac;
+    hdp_iq_t sample;
+
+    // envelope select over the positions of the line only
+    always_comb begin
+      read_index = '0;
+      read_frac  = '0;
+      for (int unsigned position = 0; position < INDEX_DEPTH; position++) begin
+        if (32'(position_q[term]) == position) begin
+          read_index = index[position];
+          read_frac  = frac[position];
+        end
+      end
+    end
 
     hdp_lut_table #(
         .NODES(POLY_NODES),
@@ -168,17 +183,24 @@ module hdp_mpoly_cross
         .wr_data(write_data_q),
         .rd_bank(bank_q),
         .rd_identity(identity_q),
-        .rd_index(index[position_q[term]]),
-        .rd_frac(frac[position_q[term]]),
+        .rd_index(read_index),
+        .rd_frac(read_frac),
         .gain(gain[term])
     );
 
     // data select, a zero sample for a disabled term
+    always_comb begin
+      sample = '0;
+      for (int unsigned delay = 0; delay < MEMORY_DEPTH; delay++) begin
+        if (select_enable_q[1] && 32'(select_delay_q[1]) == delay) sample = data[delay+LAT_GAIN];
+      end
+    end
+
     always_ff @(posedge clk) begin
       select_enable_q <= {select_enable_q[0], enable_q[term]};
       select_delay_q[0] <= delay_q[term];
       select_delay_q[1] <= select_delay_q[0];
-      sample_q[term] <= select_enable_q[1] ? data[32'(select_delay_q[1])+LAT_GAIN] : '0;
+      sample_q[term] <= sample;
     end
 
     hdp_lut_cmul u_cmul (
