@@ -49,8 +49,7 @@ module hdp_mpoly_cross
   end
 
   // TERM DECODE
-  // A term whose delay or offset is out of range is read as disabled, so the selects below never
-  // reach past the lines.
+  // A term whose delay or offset is out of range is read as disabled.
   typedef struct packed {
     logic enable;
     logic [DELAY_W-1:0] delay;
