@@ -330,9 +330,9 @@ test_lms_singular                SINGULAR LMS in POLY and TABLE: nothing staged,
                                  candidate dropped
 test_pairing_registers           PAIRING reset, readback of every field, missing terms and channels
                                  read zero, BUILD[22:20], the bank pairings forwarded to the window
-test_pairing_locked_by_solve     PSLVERR with the SOLVE queued and while it runs, the register unchanged,
-                                 writes to another channel accepted, the job's copy, and the first
-                                 accepted write exactly one cycle after the record is written
+test_pairing_locked_by_solve     PSLVERR in the cycle after the push, with the SOLVE queued and while it
+                                 runs, the register unchanged, writes to another channel accepted, the
+                                 job's copy, the first accepted write one cycle after the record
 test_pairing_copied_at_dispatch  three rounds with different pairings, each job carrying its own
 test_pairing_checks              every d and l of every term, enabled and disabled, equal terms and
                                  terms beyond the build: BAD_COMMAND or the next check (NO_CAPTURE)

@@ -95,12 +95,24 @@ module hdp_regs_chk
       for (int term = 0; term < TERMS; term++) written[term] = word[term];
     end
 
+    // The previous cycle is kept in registers here, because $past inside this generate loop gave
+    // false failures under Verilator.
+    logic hit_q;
+    logic locked_q;
+    logic checked_q;
+    hdp_pairing_t expected_q;
+
+    always_ff @(posedge clk) begin
+      hit_q <= hit && rst_n;
+      locked_q <= solve_pending[c];
+      checked_q <= rst_n;
+      expected_q <= accepted ? written : pairing;
+    end
+
     a_pairing_refused :
-    assert property (disable iff (!rst_n) hit |=> pready && pslverr == $past(solve_pending[c]));
-    a_pairing_written :
-    assert property (disable iff (!rst_n) accepted |=> pairing == $past(written));
-    a_pairing_kept :
-    assert property (disable iff (!rst_n) !accepted |=> pairing == $past(pairing));
+    assert property (disable iff (!rst_n) hit_q |-> pready && pslverr == locked_q);
+    a_pairing_register :
+    assert property (disable iff (!rst_n) checked_q |-> pairing == expected_q);
   end
 
 endmodule

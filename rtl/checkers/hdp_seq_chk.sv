@@ -336,10 +336,15 @@ module hdp_seq_chk
         push_channel == CMD_CHANNEL_W'(c);
     assign solve_written = record_taken[c] && record[c].opcode == OP_SOLVE;
 
+    logic pending_q;  // no $past in a generate loop, as in the register checker
+    hdp_pairing_t pairing_q;
+
     always_ff @(posedge clk) begin
       if (!rst_n) solves_q <= '0;
       else solves_q <= solves_q + 5'(solve_pushed) - 5'(solve_written);
       if (solve_pushed) pushed_q <= pairing[c];
+      pending_q <= solve_pending[c] && rst_n;
+      pairing_q <= pairing[c];
     end
 
     always_comb begin
@@ -350,7 +355,7 @@ module hdp_seq_chk
     a_solve_pending :
     assert property (solve_pending[c] == (solves_q != '0));
     a_pairing_locked :
-    assert property (solve_pending[c] |=> $stable(pairing[c]));
+    assert property (pending_q |-> pairing[c] == pairing_q);
     a_solve_pairing :
     assert property (job_req[ENGINE_SOLVE] && job[ENGINE_SOLVE].kind == JOB_SOLVE &&
                      job[ENGINE_SOLVE].channel == CHANNEL_W'(c) |->
