@@ -5,9 +5,7 @@ module hdp_corr
     parameter int unsigned POLY_ORDER   = 5,
     parameter int unsigned MEMORY_DEPTH = 3,
     parameter int unsigned LUT_NODES    = 32,
-    /* verilator lint_off UNUSEDPARAM */  // the basis has no cross columns yet
     parameter int unsigned CROSS_TERMS  = 2
-    /* verilator lint_on UNUSEDPARAM */
 ) (
     input logic clk,
     input logic rst_n,
@@ -17,11 +15,16 @@ module hdp_corr
     hdp_pass_if.slave    pass
 );
 
-  localparam int unsigned BASIS = POLY_ORDER * MEMORY_DEPTH;
+  localparam int unsigned MEMORY_COLUMNS = POLY_ORDER * MEMORY_DEPTH;
+  localparam int unsigned BASIS = MEMORY_COLUMNS + (POLY_ORDER - 1) * CROSS_TERMS;
   localparam int unsigned VALUE_W = 18;
   localparam int unsigned FLAGS_W = 5;
-  localparam int unsigned STREAM_LEAD = MEMORY_DEPTH_MAX - 1;  // stream index of n = 0
-  localparam int unsigned WARM = MEMORY_DEPTH - 1;
+  localparam int unsigned LEAD = CROSS_TERMS > 0 ? XTERM_LEAD : 0;  // samples after n = count - 1
+  localparam int unsigned BACK = CROSS_TERMS > 0 ? XTERM_LAG_MAX : 0;
+  localparam int unsigned STREAM_LEAD = MEMORY_DEPTH_MAX - 1 + BACK;  // stream index of n = 0
+  localparam int unsigned WARM = MEMORY_DEPTH - 1 + BACK;
+  localparam int unsigned SCALE_W = 4;
+  localparam logic [1:0] OP_R = 2'd1;  // LANE_R of the pass interface
   localparam int unsigned LMS_LATENCY = 1 + LAT_MAG;  // stream sample to push
   localparam int signed SAMPLE_MAX = 32767;
   localparam int signed SAMPLE_MIN = -32768;
@@ -42,6 +45,8 @@ module hdp_corr
   logic [CORR_LANES-1:0][1:0][1:0] slot_op_q;
   logic [CORR_LANES-1:0][1:0][COEF_INDEX_W-1:0] slot_a_q;
   logic [CORR_LANES-1:0][1:0][COEF_INDEX_W-1:0] slot_b_q;
+  logic [CORR_LANES-1:0][1:0][SCALE_W-1:0] slot_scale_q;  // shift of the cross columns a and b
+  hdp_pairing_t [1:0] slot_terms_q;
   logic write_slot_q;
   logic read_slot_q;
   logic stream_slot_q;
@@ -71,6 +76,8 @@ module hdp_corr
   logic signed [CORR_LANES-1:0][ACC_W-1:0] sum_re;
   logic signed [CORR_LANES-1:0][ACC_W-1:0] sum_im;
   logic [CORR_LANES-1:0][1:0] sum_shift_re;
+  logic [CORR_LANES-1:0][SCALE_W-1:0] float_shift_re;
+  logic [CORR_LANES-1:0][SCALE_W-1:0] float_shift_im;
   logic [CORR_LANES-1:0] float_valid_re;
   logic [CORR_LANES-1:0] float_valid_im;
   hdp_cfloat_t [CORR_LANES-1:0] float_result;
@@ -123,6 +130,37 @@ module hdp_corr
   lms_value_t lms_value_q[LMS_LATENCY-1];
   logic lms_done_q;
 
+  // CROSS COLUMN ORDER AND SCALE
+  // Column MEMORY_COLUMNS + e (K - 1) + k - 2 holds order k of the e-th enabled term. Its values
+  // were shifted down by order_shift(k), so every sum that reads it is scaled back up in the float
+  // conversion, which is exact.
+  function automatic int unsigned order_shift(input int unsigned order);
+    int unsigned shift = 0;
+    while ((1 << shift) < order * (order + 1) / 2) shift++;
+    return shift;
+  endfunction
+
+  function automatic logic [SCALE_W-1:0] column_shift(input logic [COEF_INDEX_W-1:0] column);
+    column_shift = '0;
+    for (int index = MEMORY_COLUMNS; index < BASIS; index++) begin
+      if (32'(column) == index) begin
+        column_shift = SCALE_W'(order_shift((index - MEMORY_COLUMNS) % (POLY_ORDER - 1) + 2));
+      end
+    end
+  endfunction
+
+  function automatic hdp_pairing_t pack_terms(input hdp_pairing_t pairing);
+    int unsigned next;
+    pack_terms = PAIRING_NONE;
+    next = 0;
+    for (int term = 0; term < CROSS_TERMS_MAX; term++) begin
+      if (term < int'(CROSS_TERMS) && pairing[term].enable) begin
+        pack_terms[next] = pairing[term];
+        next++;
+      end
+    end
+  endfunction
+
   // ACCEPT AND REQUEST
   assign pass.ready = !slot_busy_q[write_slot_q] && !streaming_q;
   assign accept = pass.req && pass.ready;
@@ -151,7 +189,7 @@ module hdp_corr
         stream_slot_q <= write_slot_q;
         streaming_q <= 1'b1;
         stream_lms_q <= pass.lms;
-        remaining_q <= pass.lms ? pass.count : pass.count + CAP_LEN_W'(WARM);
+        remaining_q <= pass.lms ? pass.count : pass.count + CAP_LEN_W'(WARM + LEAD);
         stream.req <= 1'b1;
       end else if (stream.req && stream.ready) begin
         stream.req <= 1'b0;
@@ -176,17 +214,20 @@ module hdp_corr
   always_ff @(posedge clk) begin
     if (accept) begin
       slot_basis_on_x_q[write_slot_q] <= pass.basis_on_x;
+      slot_terms_q[write_slot_q] <= pack_terms(pass.pairing);
       for (int lane = 0; lane < CORR_LANES; lane++) begin
         slot_op_q[lane][write_slot_q] <= pass.lane[lane].op;
         slot_a_q[lane][write_slot_q]  <= pass.lane[lane].a;
         slot_b_q[lane][write_slot_q]  <= pass.lane[lane].b;
+        slot_scale_q[lane][write_slot_q] <= column_shift(pass.lane[lane].a) +
+            ((pass.lane[lane].op == OP_R) ? column_shift(pass.lane[lane].b) : '0);
       end
       if (pass.lms) begin
         stream.start <= CAP_ADDR_W'(pass.first + CAP_LEN_W'(STREAM_LEAD));
         stream.count <= pass.count;
       end else begin
         stream.start <= CAP_ADDR_W'(STREAM_LEAD - WARM);
-        stream.count <= pass.count + CAP_LEN_W'(WARM);
+        stream.count <= pass.count + CAP_LEN_W'(WARM + LEAD);
       end
     end
   end
@@ -208,11 +249,13 @@ module hdp_corr
       if (corr_sample) begin
         index_q <= index_q + 1'b1;
         flags_q[F_VALID] <= 1'b1;
+        // The lead sample after n = count - 1 only feeds the envelope of the cross columns.
         /* verilator lint_off UNSIGNED */  // always true at MEMORY_DEPTH 1, where no sample warms up
-        flags_q[F_ACCUMULATE] <= (index_q >= CAP_LEN_W'(WARM));
+        flags_q[F_ACCUMULATE] <= (index_q >= CAP_LEN_W'(WARM)) && (remaining_q > CAP_LEN_W'(LEAD));
         /* verilator lint_on UNSIGNED */
         flags_q[F_FIRST] <= (index_q == CAP_LEN_W'(WARM));
-        flags_q[F_LAST] <= stream_end;
+        flags_q[F_LAST] <= (remaining_q == CAP_LEN_W'(LEAD + 1)) ||
+            (stream.last && (remaining_q > CAP_LEN_W'(LEAD)));
         flags_q[F_SLOT] <= stream_slot_q;
       end
     end
@@ -259,9 +302,11 @@ module hdp_corr
   hdp_corr_basis #(
       .POLY_ORDER(POLY_ORDER),
       .MEMORY_DEPTH(MEMORY_DEPTH),
+      .CROSS_TERMS(CROSS_TERMS),
       .VALUE_W(VALUE_W),
       .FLAGS_W(FLAGS_W),
-      .DROP_DELAY(DROP_DELAY)
+      .DROP_DELAY(DROP_DELAY),
+      .SLOT_FLAG(F_SLOT)
   ) u_basis (
       .clk(clk),
       .rst_n(rst_n),
@@ -271,6 +316,7 @@ module hdp_corr
       .in_y(y_q),
       .in_flags(flags_q),
       .in_drop(drop_q),
+      .slot_terms(slot_terms_q),
       .psi(psi),
       .out_x(basis_x),
       .out_r(basis_r),
@@ -280,6 +326,14 @@ module hdp_corr
   );
 
   // LANES AND FLOAT CONVERSION
+  // Sums leave in the order of their passes, so the slot being read names their scale.
+  always_comb begin
+    for (int lane = 0; lane < CORR_LANES; lane++) begin
+      float_shift_im[lane] = slot_scale_q[lane][read_slot_q];
+      float_shift_re[lane] = slot_scale_q[lane][read_slot_q] + SCALE_W'(sum_shift_re[lane]);
+    end
+  end
+
   for (genvar lane = 0; lane < CORR_LANES; lane++) begin : g_lane
     hdp_corr_lane #(
         .BASIS  (BASIS),
@@ -311,7 +365,7 @@ module hdp_corr
         .rst_n(rst_n),
         .in_valid(sum_valid[lane]),
         .in_value(sum_re[lane]),
-        .in_shift(sum_shift_re[lane]),
+        .in_shift(float_shift_re[lane]),
         .out_valid(float_valid_re[lane]),
         .out_value(float_result[lane].re)
     );
@@ -321,7 +375,7 @@ module hdp_corr
         .rst_n(rst_n),
         .in_valid(sum_valid[lane]),
         .in_value(sum_im[lane]),
-        .in_shift(2'd0),
+        .in_shift(float_shift_im[lane]),
         .out_valid(float_valid_im[lane]),
         .out_value(float_result[lane].im)
     );

@@ -4,9 +4,11 @@ module hdp_corr_basis
 #(
     parameter int unsigned POLY_ORDER = 5,
     parameter int unsigned MEMORY_DEPTH = 3,
+    parameter int unsigned CROSS_TERMS = 2,
     parameter int unsigned VALUE_W = 18,
     parameter int unsigned FLAGS_W = 5,
-    parameter int unsigned DROP_DELAY = 6  // in_drop of a sample trails its in_flags
+    parameter int unsigned DROP_DELAY = 6,  // in_drop of a sample trails its in_flags
+    parameter int unsigned SLOT_FLAG = 4  // flag bit naming the pass slot of a sample
 ) (
     input logic clk,
     input logic rst_n,
@@ -17,8 +19,11 @@ module hdp_corr_basis
     input logic [2*VALUE_W-1:0] in_y,
     input logic [  FLAGS_W-1:0] in_flags,
     input logic                 in_drop,
+    /* verilator lint_off UNUSEDSIGNAL */  // read only in a build with cross terms
+    input hdp_pairing_t [1:0]   slot_terms,     // enabled terms of each pass slot, packed from 0
+    /* verilator lint_on UNUSEDSIGNAL */
 
-    output logic [POLY_ORDER*MEMORY_DEPTH-1:0][2*VALUE_W-1:0] psi,
+    output logic [POLY_ORDER*MEMORY_DEPTH+(POLY_ORDER-1)*CROSS_TERMS-1:0][2*VALUE_W-1:0] psi,
     output logic [              2*VALUE_W-1:0]                out_x,
     output logic [              2*VALUE_W-1:0]                out_r,
     output logic [              2*VALUE_W-1:0]                out_y,
@@ -41,7 +46,14 @@ module hdp_corr_basis
   localparam int unsigned LAT_HORNER = 2 * HORNER_STEPS;
   localparam int unsigned LAT_PSI = 2;
   localparam int unsigned LAT_SIDE = LAT_FRONT + LAT_HORNER + LAT_PSI;
-  localparam int unsigned LAT_DROP = LAT_SIDE - DROP_DELAY;
+
+  // With cross terms the basis of sample n is formed when n + 1 has been enveloped, so the samples
+  // and flags that leave with it wait one cycle more. Samples of a pass arrive back to back.
+  localparam int unsigned LEAD = CROSS_TERMS > 0 ? XTERM_LEAD : 0;
+  localparam int unsigned LAT_OUT = LAT_SIDE + LEAD;
+  localparam int unsigned LAT_DROP = LAT_OUT - DROP_DELAY;
+  localparam int unsigned S_DEPTH = M + LEAD;  // s(t - a), a = 0 .. M with the lead
+  localparam int unsigned Q_DEPTH = M - 1 + XTERM_LAG_MAX + LEAD;  // q(t - b), b = 0 .. M + 3
 
   typedef logic signed [H_W-1:0] poly_t;
   typedef struct packed {
@@ -88,11 +100,11 @@ module hdp_corr_basis
   hdp_env_if mag_out ();
 
   cvalue_t s_q;
-  cvalue_t side_x[LAT_SIDE+1];
-  cvalue_t side_r[LAT_SIDE+1];
-  cvalue_t side_y[LAT_SIDE+1];
-  cvalue_t side_s[LAT_SIDE+1];
-  logic [FLAGS_W-1:0] side_flags[LAT_SIDE+1];
+  cvalue_t side_x[LAT_OUT+1];
+  cvalue_t side_r[LAT_OUT+1];
+  cvalue_t side_y[LAT_OUT+1];
+  cvalue_t side_s[LAT_OUT+1];
+  logic [FLAGS_W-1:0] side_flags[LAT_OUT+1];
   logic side_drop[LAT_DROP+1];
   logic [POS_W-1:0] position;
   logic [R_W-1:0] r_q[LAT_HORNER+1];
@@ -101,7 +113,7 @@ module hdp_corr_basis
   product_t psi_product_i[K];
   product_t psi_product_q[K];
   cvalue_t psi_now[K];
-  cvalue_t psi_delay[M][K];
+  cvalue_t psi_delay[M+LEAD][K];
 
   // BASIS SIGNAL
   always_ff @(posedge clk) begin
@@ -127,7 +139,7 @@ module hdp_corr_basis
   assign side_s[0] = in_basis_on_x ? cvalue_t'(in_x) : cvalue_t'(in_y);
   assign side_flags[0] = in_flags;
 
-  for (genvar stage = 1; stage <= LAT_SIDE; stage++) begin : g_side
+  for (genvar stage = 1; stage <= LAT_OUT; stage++) begin : g_side
     always_ff @(posedge clk) begin
       side_x[stage] <= side_x[stage-1];
       side_r[stage] <= side_r[stage-1];
@@ -141,7 +153,7 @@ module hdp_corr_basis
   end
 
   // DROP FLAG
-  if (DROP_DELAY > LAT_SIDE) begin : g_drop_late
+  if (DROP_DELAY > LAT_OUT) begin : g_drop_late
     $error("DROP_DELAY exceeds the basis latency");
   end
 
@@ -200,20 +212,99 @@ module hdp_corr_basis
   // MEMORY TAPS
   for (genvar k = 0; k < K; k++) begin : g_tap_order
     assign psi_delay[0][k] = psi_now[k];
-    for (genvar m = 1; m < M; m++) begin : g_tap
+    for (genvar m = 1; m < M + LEAD; m++) begin : g_tap
       always_ff @(posedge clk) begin
         if (side_flags[LAT_SIDE][0]) psi_delay[m][k] <= psi_delay[m-1][k];
       end
     end
     for (genvar m = 0; m < M; m++) begin : g_out
-      assign psi[k*M+m] = psi_delay[m][k];
+      assign psi[k*M+m] = psi_delay[m+LEAD][k];
     end
   end
 
-  assign out_x = side_x[LAT_SIDE];
-  assign out_r = side_r[LAT_SIDE];
-  assign out_y = side_y[LAT_SIDE];
-  assign out_flags = side_flags[LAT_SIDE];
+  // CROSS COLUMNS
+  // Each order k gets its own shift, the smallest with 2^shift >= k (k + 1) / 2 = |q_k(0)|.
+  function automatic int unsigned order_shift(input int unsigned order);
+    int unsigned shift = 0;
+    while ((1 << shift) < order * (order + 1) / 2) shift++;
+    return shift;
+  endfunction
+
+  if (CROSS_TERMS > 0) begin : g_cross
+    localparam int unsigned P = LAT_FRONT + LAT_HORNER;  // stage of s(t) and q(t)
+
+    typedef logic [$clog2(Q_DEPTH+1)-1:0] q_select_t;
+    typedef logic [$clog2(S_DEPTH+1)-1:0] s_select_t;
+
+    hdp_xterm_t terms[CROSS_TERMS];
+    cvalue_t s_history[S_DEPTH+1];
+    poly_t q_history[Q_DEPTH+1][K];
+    s_select_t s_select[CROSS_TERMS];
+    q_select_t q_select[CROSS_TERMS];
+    product_t cross_product_i[CROSS_TERMS][K-1];
+    product_t cross_product_q[CROSS_TERMS][K-1];
+    cvalue_t cross_now[CROSS_TERMS][K-1];
+
+    for (genvar e = 0; e < CROSS_TERMS; e++) begin : g_terms
+      assign terms[e] = slot_terms[side_flags[P][SLOT_FLAG]][e];
+    end
+
+    // history of s and q, sample t at index 0
+    assign s_history[0] = side_s[P];
+    for (genvar k = 0; k < K; k++) begin : g_q_now
+      assign q_history[0][k] = horner_q[LAT_HORNER][k];
+    end
+
+    for (genvar a = 1; a <= S_DEPTH; a++) begin : g_s_history
+      always_ff @(posedge clk) begin
+        if (side_flags[P][0]) s_history[a] <= s_history[a-1];
+      end
+    end
+
+    for (genvar b = 1; b <= Q_DEPTH; b++) begin : g_q_history
+      for (genvar k = 0; k < K; k++) begin : g_order
+        always_ff @(posedge clk) begin
+          if (side_flags[P][0]) q_history[b][k] <= q_history[b-1][k];
+        end
+      end
+    end
+
+    // Term e of the output sample t - 1 reads s(t - 1 - d) and q(t - 1 - d - l).
+    for (genvar e = 0; e < CROSS_TERMS; e++) begin : g_term
+      always_comb begin
+        s_select[e] = s_select_t'(terms[e].delay) + s_select_t'(LEAD);
+        q_select[e] = q_select_t'(signed'({1'b0, terms[e].delay}) +
+                                  terms[e].offset + signed'(4'(LEAD)));
+      end
+
+      for (genvar k = 2; k <= K; k++) begin : g_order
+        localparam int unsigned SHIFT = H_FRAC + order_shift(k);
+        localparam product_t HALF = product_t'(1) <<< (SHIFT - 1);
+
+        always_ff @(posedge clk) begin
+          if (!terms[e].enable) begin
+            cross_product_i[e][k-2] <= '0;
+            cross_product_q[e][k-2] <= '0;
+          end else begin
+            cross_product_i[e][k-2] <= s_history[s_select[e]].i * q_history[q_select[e]][k-1];
+            cross_product_q[e][k-2] <= s_history[s_select[e]].q * q_history[q_select[e]][k-1];
+          end
+        end
+
+        always_ff @(posedge clk) begin
+          cross_now[e][k-2].i <= saturate((cross_product_i[e][k-2] + HALF) >>> SHIFT);
+          cross_now[e][k-2].q <= saturate((cross_product_q[e][k-2] + HALF) >>> SHIFT);
+        end
+
+        assign psi[K*M+e*(K-1)+k-2] = cross_now[e][k-2];
+      end
+    end
+  end
+
+  assign out_x = side_x[LAT_OUT];
+  assign out_r = side_r[LAT_OUT];
+  assign out_y = side_y[LAT_OUT];
+  assign out_flags = side_flags[LAT_OUT];
   assign out_drop = side_drop[LAT_DROP];
 
 endmodule

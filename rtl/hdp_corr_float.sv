@@ -7,7 +7,7 @@ module hdp_corr_float
 
     input logic                    in_valid,
     input logic signed [ACC_W-1:0] in_value,
-    input logic        [      1:0] in_shift,  // value is in_value * 2^(in_shift - 30)
+    input logic        [      3:0] in_shift,  // value is in_value * 2^(in_shift - 30)
 
     output logic            out_valid,
     output logic [FP_W-1:0] out_value
@@ -23,7 +23,7 @@ module hdp_corr_float
   logic sign_q[3];
   logic zero_q[3];
   logic [ACC_W-1:0] magnitude_q;
-  logic [1:0] shift_q[2];
+  logic [3:0] shift_q[2];
   logic [ACC_W-1:0] normal_q;
   logic [LZ_W-1:0] lead_q;
   logic [EXP_W-1:0] exponent_q;

@@ -15,7 +15,8 @@ half. Samples use full scale 1.0 = 2^15 (reference, stream) or 2^13 (observation
 Capture
 -------
 
-A CAPTURE job of channel ``ch`` with length L (64 to 3960) runs in four steps.
+A CAPTURE job of channel ``ch`` with length L (64 to 3956, or 3960 in a build without cross terms)
+runs in four steps.
 
 1. Switch. When ``orx_en`` is high and ``orx_sel`` equals ``ch``, nothing is switched and the capture
    goes straight to the trigger. Otherwise ``orx_sel`` becomes ``ch`` and ``orx_en`` becomes 1 in the
@@ -27,7 +28,8 @@ A CAPTURE job of channel ``ch`` with length L (64 to 3960) runs in four steps.
    ``trig = tdd_on`` it starts in the first cycle whose reference tap sample carries ``tdd = 1``. When no
    such sample is seen within WAIT_TIMEOUT cycles the job ends with TIMEOUT. The first cycle of the
    window is called c0.
-3. Recording. The window holds W = L + 136 words. With D the channel's LOOP_DELAY,
+3. Recording. The window holds W = L + 140 words (L + 136 in a build without cross terms). With D
+   the channel's LOOP_DELAY,
 
    * ``ref[a]`` is the reference tap sample ``{q, i}`` of cycle c0 + a, for a = 0 .. W-1. A gap in
      the transmit input is recorded as the zero sample it became.
@@ -61,6 +63,11 @@ taps in front). Analysis index n refers to address A0 + n in both memories, so n
 sample the fit uses. Reading ``obs`` at lag d means address A0 + n + d, so a loop delay of exactly
 LOOP_DELAY cycles appears as d = 0. The margins give every lag of -65 .. +65, three samples before
 n = 0 and two after n = L - 1 a word inside the window.
+
+A build with cross terms needs three more samples in front, for the largest lag of a cross term
+(l = +3 on top of memory tap M - 1), and one more after n = L - 1, for the lead (l = -1). Its
+analysis region therefore starts at A0 = 71, and the window of L + 140 words leaves the same 65 lags
+on each side.
 
 Register window
 ~~~~~~~~~~~~~~~
@@ -187,10 +194,13 @@ invalidates them, and the stream still runs but carries no meaning.
 Stream
 ------
 
-The stream carries stream index i = n + 3, so a request with ``start`` s and ``count`` c returns the
-samples n = s - 3 .. s - 3 + c - 1 in order, one per cycle, with ``last`` on the final one. Each
+The stream carries stream index i = n + 3 (n + 6 with cross terms), so a request with ``start`` s
+and ``count`` c returns the samples n = s - 3 .. s - 3 + c - 1 (n = s - 6 .. s - 6 + c - 1) in order,
+one per cycle, with ``last`` on the final one. Each
 sample carries x_al(n), r_al(n) and y~(n), 18-bit signed, Q15. The replica is fed with the unshifted
-reference from eight samples before the first one needed, so its memory taps hold real samples. A new
+reference from eight samples before the first one needed, so its memory taps hold real samples. The
+replica has the latency of the actuator's polynomial stage, 18 cycles with cross terms and 17
+without, and the observation is read that much later. A new
 request is accepted (``ready``) once the reads of the previous one have finished, and the samples of
 both follow one another. The replica runs with the tables the solver wrote through ``tbl_wr`` with
 ``replica = 1``.
@@ -209,6 +219,12 @@ samples only fill the memory taps and the sums run over n = 0 .. count-1. hdp_co
 samples it receives and ends the pass on the c-th one, or on ``last`` should that come first, so a
 stream that does not mark its end cannot hold the correlator. The basis signal is
 s = x_al when ``basis_on_x`` is set, else y~.
+
+In a build with cross terms the pass asks for c = count + M + 3 samples from the same s, that is
+n = 1 - M - 3 .. count. The first M + 2 samples only fill the taps, and the last one (n = count) is
+the lead, which feeds the envelope of the cross columns and is not summed. The sums still run over
+n = 0 .. count-1, and the last summed sample carries the end of the pass. A ``last`` that comes
+earlier ends the pass on that sample.
 
 Envelope and polynomials
 ~~~~~~~~~~~~~~~~~~~~~~~~
@@ -240,6 +256,37 @@ The basis is ``psi_k(n) = sat18(floor((s(n) q_k + 2^15) / 2^16))`` per component
 every psi_k is bounded by ``|s|``, so the block shift of every order is zero and psi keeps the sample
 format.
 
+Cross columns
+~~~~~~~~~~~~~
+
+A pass carries the pairing of its job. The enabled terms are numbered e = 0, 1, .. in the order of
+their term index j, and order k = 2 .. K of the e-th enabled term (delay d, offset l) is basis column
+j' = K M + e (K - 1) + k - 2. Column j' is
+
+  ``chi_j'(n) = sat18(floor((s(n - d) q_k(n - d - l) + 2^(15 + t_k)) / 2^(16 + t_k)))``
+
+per component, where q_k(n - d - l) is the Q16 Horner value above on the envelope of
+s(n - d - l), the same value that psi uses for that sample. The order k = 1 is left out, because
+s(n - d) is the memory column of tap d. A column above the last enabled term is never asked for.
+
+At r = 0, |q_k| reaches k (k + 1) / 2, which is 28 at order 7, while |s| is at most about one. Each
+order therefore gets its own shift t_k, the least t with 2^t >= k (k + 1) / 2, which keeps the column
+within |s| and in the 18-bit format:
+
+=====  ===  ===  ===  ===  ===  ===
+k      2    3    4    5    6    7
+t_k    2    3    4    4    5    5
+=====  ===  ===  ===  ===  ===  ===
+
+The shift is undone exactly in the float conversion below, so the solver sees the sums of the
+unscaled columns s(n - d) q_k(|s(n - d - l)|) and its coefficients keep the meaning of the interface
+specification.
+
+The lead makes the basis of sample n wait until n + 1 has been enveloped. In a build with cross
+terms the memory columns, x_al, r_al, y~, the flags and the EP verdict of sample n therefore leave
+the basis one cycle later than the envelope of the same sample, which is exact because the samples of
+a pass arrive back to back.
+
 Lanes
 ~~~~~
 
@@ -256,8 +303,9 @@ LANE_OFF   0                                            0
 =========  ===========================================  ===========================================
 
 The terms are added exactly into 48-bit signed accumulators. A term is below 2^35 and count is at most
-3960, so no sum can overflow. The block shift S is 2 for the re part of LANE_EP and 0 for every other
-sum.
+3960, so no sum can overflow. The block shift S is 2 for the re part of LANE_EP. For LANE_R it is
+t_a + t_b, and for LANE_P it is t_a, where t is the shift of a cross column and zero for a memory
+column. Both parts of a sum take the same S except for LANE_EP, whose im part has S = 0.
 
 EP peaks
 ~~~~~~~~
@@ -313,7 +361,9 @@ Throughput
 ~~~~~~~~~~
 
 A pass needs count + M - 1 stream samples. The stream of each pass starts with 25 warm-up reads
-(eight samples of history and the replica latency), so a pass occupies count + M + 32 cycles. A new
+(eight samples of history and the replica latency), so a pass occupies count + M + 32 cycles. With
+cross terms a pass needs count + M + 3 samples and 26 warm-up reads, so it occupies count + M + 37
+cycles. A new
 pass is accepted as soon as the last stream sample of the previous one has arrived, while that pass is
 still in the basis and lane pipeline, so only the stream start-up lies between passes.
 
@@ -334,7 +384,8 @@ After an abort, ALIGN is not ready again until the reads of the aborted job have
 Measured cycle counts
 ~~~~~~~~~~~~~~~~~~~~~
 
-The unit bench measures these figures, from acceptance to ``done``, at the default build.
+The unit bench measures these figures, from acceptance to ``done``, at order 5 and depth 3 without
+cross terms.
 
 ==========================================================  ==============  ==========
 Job                                                         Measured        Budget

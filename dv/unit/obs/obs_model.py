@@ -2,6 +2,7 @@
 stream, basis, lanes and the binary32 results."""
 
 import math
+import os
 import struct
 
 import numpy as np
@@ -9,9 +10,13 @@ import numpy as np
 from model.mag import envelope
 from model.lut import interpolate, round_saturate
 
-A0 = 68
-STREAM_LEAD = 3
-CAP_MARGIN = 136
+# A build with cross terms keeps three more samples ahead of n = 0 and one after the last
+CROSS_TERMS = int(os.environ.get("OBS_CROSS_TERMS", "0"))
+BACK = 3 if CROSS_TERMS else 0
+LEAD = 1 if CROSS_TERMS else 0
+A0 = 68 + BACK
+STREAM_LEAD = 3 + BACK
+CAP_MARGIN = 136 + BACK + LEAD
 POLY_NODES = 64
 RECIP_63 = 266305
 THIRD_Q16 = 10923
@@ -375,25 +380,64 @@ def ep_left_out(xs, ep_peak):
     return [any(peaks[max(0, n - PEAK_REACH):n + PEAK_REACH + 1]) for n in range(len(xs))]
 
 
-def pass_sums(samples, count, depth, order, lanes, basis_on_x, ep_peak=FULL_SCALE):
-    """Exact 48-bit sums of the four lanes over n = 0 .. count-1.
+def enabled_terms(pairing):
+    """(d, l) of every enabled term of a PAIRING word, term 0 first."""
+    terms = []
+    for term in range(CROSS_TERMS):
+        field = (pairing >> (8 * term)) & 0x7F
+        if field & 1:
+            terms.append(((field >> 1) & 7, signed(field >> 4, 3)))
+    return terms
 
-    samples holds n = 1 - depth .. count - 1, each (x_al, r_al, y~)."""
-    left_out = ep_left_out([samples[n + depth - 1][0] for n in range(count)], ep_peak)
-    rows = [basis_row(sample[0] if basis_on_x else sample[2], order) for sample in samples]
+
+def order_shift(k):
+    """Shift of the cross columns of order k, the least s with 2^s >= |q_k(0)| = k (k + 1) / 2."""
+    shift = 0
+    while (1 << shift) < k * (k + 1) // 2:
+        shift += 1
+    return shift
+
+
+def cross_column(order, j, memory_columns):
+    """(e, k) of basis column j >= K M: order k of the e-th enabled term."""
+    e, k = divmod(j - memory_columns, order - 1)
+    return e, k + 2
+
+
+def column_shift(order, depth, j):
+    return 0 if j < order * depth else order_shift(cross_column(order, j, order * depth)[1])
+
+
+def pass_sums(samples, count, depth, order, lanes, basis_on_x, ep_peak=FULL_SCALE, terms=()):
+    """Exact 48-bit sums of the four lanes over n = 0 .. count-1, with the binary32 shift of each part.
+
+    samples holds n = 1 - depth - BACK .. count - 1 + LEAD, each (x_al, r_al, y~). terms lists the
+    (d, l) of the enabled cross terms in term order."""
+    first = depth - 1 + BACK  # list index of n = 0
+    left_out = ep_left_out([samples[n + first][0] for n in range(count)], ep_peak)
+    signal = [sample[0] if basis_on_x else sample[2] for sample in samples]
+    rows = [basis_row(s, order) for s in signal]
+    r15 = [envelope_q15(*s) for s in signal]
+    memory_columns = order * depth
 
     def psi(j, n):
-        k, m = divmod(j, depth)
-        return rows[n - m + depth - 1][k]
+        if j < memory_columns:
+            k, m = divmod(j, depth)
+            return rows[n - m + first][k]
+        e, k = cross_column(order, j, memory_columns)
+        d, l = terms[e]
+        q = horner(k, r15[n - d - l + first])
+        shift = 16 + order_shift(k)
+        return tuple(sat((part * q + (1 << (shift - 1))) >> shift, 18) for part in signal[n - d + first])
 
     sums = []
     for op, a, b in lanes:
         re = im = 0
         if op == LANE_OFF:
-            sums.append((0, 0, 0))
+            sums.append((0, 0, 0, 0))
             continue
         for n in range(count):
-            x, r, y = samples[n + depth - 1]
+            x, r, y = samples[n + first]
             if op == LANE_R:
                 ar, ai = psi(a, n)
                 br, bi = psi(b, n)
@@ -409,7 +453,11 @@ def pass_sums(samples, count, depth, order, lanes, basis_on_x, ep_peak=FULL_SCAL
                 re += (ei * ei + eq * eq) >> 2
                 im += x[0] * x[0] + x[1] * x[1]
         assert abs(re) < 1 << 47 and abs(im) < 1 << 47
-        sums.append((re, im, 2 if op == LANE_EP else 0))
+        if op == LANE_EP:
+            sums.append((re, im, 2, 0))
+        else:
+            scale = column_shift(order, depth, a) + (column_shift(order, depth, b) if op == LANE_R else 0)
+            sums.append((re, im, scale, scale))
     return sums
 
 
@@ -418,9 +466,10 @@ def to_binary32(accumulator, shift):
     return struct.unpack("<I", struct.pack("<f", value))[0]
 
 
-def pass_results(samples, count, depth, order, lanes, basis_on_x, ep_peak=FULL_SCALE):
-    return [(to_binary32(re, s), to_binary32(im, 0))
-            for re, im, s in pass_sums(samples, count, depth, order, lanes, basis_on_x, ep_peak)]
+def pass_results(samples, count, depth, order, lanes, basis_on_x, ep_peak=FULL_SCALE, terms=()):
+    return [(to_binary32(re, shift_re), to_binary32(im, shift_im))
+            for re, im, shift_re, shift_im in pass_sums(samples, count, depth, order, lanes, basis_on_x,
+                                                         ep_peak, terms)]
 
 
 def binary32_value(bits):

@@ -94,23 +94,26 @@ def within(value, expected, tolerance, what):
     assert abs(value - expected) <= tolerance, f"{what}: {value} vs {expected} (+-{tolerance})"
 
 
-async def run_pass(bench, ref, obs, replica, alignment, count, lanes, basis_on_x=False):
-    """One pass: stream and results bit-exact with the model; returns results and samples."""
+async def run_pass(bench, ref, obs, replica, alignment, count, lanes, basis_on_x=False, pairing=0,
+                   check_replica=True):
+    """One pass: stream and results bit-exact with the model; returns results and samples.
+
+    pairing is the job's pairing in the PAIRING register format."""
     depth = bench.depth
     bench.stream_log.clear()
-    request = bench.correlate(count, lanes, basis_on_x)
+    request = bench.correlate(count, lanes, basis_on_x, pairing)
     results = await bench.wait(request)
     start = 4 - depth
-    length = count + depth - 1
+    length = count + depth - 1 + model.BACK + model.LEAD
     expected_stream = model.stream(ref, obs, replica, alignment, start, length)
     got = bench.stream_log[:length]
     assert len(bench.stream_log) == length, f"{len(bench.stream_log)} stream samples, {length} asked"
     for position, ((_, x, r, y, last), (ex, er, ey)) in enumerate(zip(got, expected_stream)):
-        assert (x, r, y) == (ex, er, ey), \
-            f"stream sample {position}: got x{x} r{r} y{y}, model x{ex} r{er} y{ey}"
+        assert (x, y) == (ex, ey), f"stream sample {position}: got x{x} y{y}, model x{ex} y{ey}"
+        assert r == er or not check_replica, f"stream sample {position}: got r{r}, model r{er}"
         assert last == (position == length - 1)
     expected = model.pass_results(expected_stream, count, depth, bench.order, lanes, basis_on_x,
-                                  bench.ep_peak)
+                                  bench.ep_peak, model.enabled_terms(pairing))
     for lane in range(4):
         assert results[lane] == expected[lane], \
             f"lane {lane} {lanes[lane]}: got {results[lane][0]:08x} {results[lane][1]:08x}, " \
@@ -406,8 +409,8 @@ def check_against_float(samples, count, depth, order, lanes, basis_on_x, results
                         ep_peak=1 << 15):
     """The binary32 results against double sums of the same basis, within binary32 rounding."""
     sums = model.pass_sums(samples, count, depth, order, lanes, basis_on_x, ep_peak)
-    for lane, ((re, im, shift), (re_bits, im_bits)) in enumerate(zip(sums, results)):
-        for exact, bits, s in ((re, re_bits, shift), (im, im_bits, 0)):
+    for lane, ((re, im, shift, shift_im), (re_bits, im_bits)) in enumerate(zip(sums, results)):
+        for exact, bits, s in ((re, re_bits, shift), (im, im_bits, shift_im)):
             value = exact * 2.0 ** (s - 30)
             got = model.binary32_value(bits)
             assert abs(got - value) <= abs(value) * 2.0 ** -24, f"lane {lane}: {got} vs {value}"
@@ -514,7 +517,7 @@ async def test_full_scale_pass(dut):
 
     # A sum at or above 2^46 differs from its sign bit in the next bit down
     sums = model.pass_sums(samples, MAX_COUNT, bench.depth, bench.order, lanes, False, bench.ep_peak)
-    largest = max(abs(value) for re, im, _ in sums for value in (re, im))
+    largest = max(abs(value) for re, im, _, _ in sums for value in (re, im))
     dut._log.info(f"largest sum 2^{math.log2(largest):.2f}")
     assert largest >= 2**46, f"largest sum 2^{math.log2(largest):.2f}, the stimulus is too quiet"
 
