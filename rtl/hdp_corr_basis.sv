@@ -241,6 +241,8 @@ module hdp_corr_basis
     poly_t q_history[Q_DEPTH+1][K];
     s_select_t s_select[CROSS_TERMS];
     q_select_t q_select[CROSS_TERMS];
+    cvalue_t s_pick[CROSS_TERMS];
+    poly_t q_pick[CROSS_TERMS][K];
     product_t cross_product_i[CROSS_TERMS][K-1];
     product_t cross_product_q[CROSS_TERMS][K-1];
     cvalue_t cross_now[CROSS_TERMS][K-1];
@@ -277,6 +279,20 @@ module hdp_corr_basis
                                   terms[e].offset + signed'(4'(LEAD)));
       end
 
+      // A pairing outside the ranges never reaches a pass, and it reads zero here.
+      always_comb begin
+        s_pick[e] = '0;
+        for (int a = 0; a <= S_DEPTH; a++) begin
+          if (32'(s_select[e]) == a) s_pick[e] = s_history[a];
+        end
+        for (int k = 0; k < K; k++) begin
+          q_pick[e][k] = '0;
+          for (int b = 0; b <= Q_DEPTH; b++) begin
+            if (32'(q_select[e]) == b) q_pick[e][k] = q_history[b][k];
+          end
+        end
+      end
+
       for (genvar k = 2; k <= K; k++) begin : g_order
         localparam int unsigned SHIFT = H_FRAC + order_shift(k);
         localparam product_t HALF = product_t'(1) <<< (SHIFT - 1);
@@ -286,8 +302,8 @@ module hdp_corr_basis
             cross_product_i[e][k-2] <= '0;
             cross_product_q[e][k-2] <= '0;
           end else begin
-            cross_product_i[e][k-2] <= s_history[s_select[e]].i * q_history[q_select[e]][k-1];
-            cross_product_q[e][k-2] <= s_history[s_select[e]].q * q_history[q_select[e]][k-1];
+            cross_product_i[e][k-2] <= s_pick[e].i * q_pick[e][k-1];
+            cross_product_q[e][k-2] <= s_pick[e].q * q_pick[e][k-1];
           end
         end
 

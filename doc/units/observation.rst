@@ -501,6 +501,14 @@ stream sample and every pass result is compared bit for bit, and the pass result
 with double-precision NumPy sums of the same basis. ``dv/unit/obs_k7m4`` repeats the alignment and
 correlation tests and the EP window edges at order 7 and depth 4.
 
+``dv/unit/obs_xt`` builds the harness with two cross terms and repeats the capture and alignment
+tests on the larger window. ``test_cross_columns`` runs R and EP lanes over cross and memory columns
+for three pairings (d = 0 with l = +1 and -1, d = 2 with l = +3 and d = 1 with l = +2, and one term
+behind a disabled term 0) on both basis signals, bit for bit against the model, and checks the
+squared norm of each cross column against the double-precision basis (2e-3). ``test_cross_target``
+runs P lanes of cross columns against a loaded replica, and ``test_cross_pass_cycles`` times 75
+passes of 1,024 samples, the passes of one ILA round at n = 23.
+
 =============================  ===============================================================
 Test                           Checks
 =============================  ===============================================================
