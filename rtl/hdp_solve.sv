@@ -21,9 +21,13 @@ module hdp_solve
 );
 
   localparam int unsigned NUM_COEFS = POLY_ORDER * MEMORY_DEPTH;
-  localparam int unsigned MATRIX_ROWS = NUM_COEFS > 8 ? NUM_COEFS : 8;  // node values need 8 rows
+  localparam int unsigned CROSS_COEFS = POLY_ORDER - 1;  // per enabled cross term
+  localparam int unsigned SOLVE_MAX = NUM_COEFS + CROSS_COEFS * CROSS_TERMS;  // n with every term on
+  localparam int unsigned MATRIX_ROWS = SOLVE_MAX > 8 ? SOLVE_MAX : 8;  // node values need 8 rows
   localparam int unsigned WS_ROWS = MATRIX_ROWS + VECTOR_ROWS;
-  localparam int unsigned WS_DEPTH = WS_ROWS << WS_COL_W;
+  localparam int unsigned PHYS_COL_W = SOLVE_MAX + 4 > 32 ? 6 : 5;  // n and the scalar columns
+  localparam int unsigned PHYS_COLS = 1 << PHYS_COL_W;
+  localparam int unsigned WS_DEPTH = WS_ROWS << PHYS_COL_W;
   localparam int unsigned WS_PHYS_W = $clog2(WS_DEPTH);
   localparam int unsigned STORE_CH_W = NUM_CHANNELS > 1 ? $clog2(NUM_CHANNELS) : 1;
   localparam int unsigned ITER_W = 9;
@@ -50,6 +54,16 @@ module hdp_solve
   logic [5:0] run_exponent;
   logic [7:0] run_sweeps;
   hdp_pairing_t run_pairing;  // the SOLVE's own copy, fixed for the whole job
+  logic [COEF_INDEX_W-1:0] coefs_dec;  // n - 1, with the enabled cross terms packed after K M
+
+  function automatic logic [COEF_INDEX_W-1:0] job_coefs_dec(input hdp_pairing_t pairing);
+    job_coefs_dec = COEF_INDEX_W'(NUM_COEFS - 1);
+    for (int term = 0; term < CROSS_TERMS_MAX; term++) begin
+      if (term < int'(CROSS_TERMS) && pairing[term].enable) begin
+        job_coefs_dec = job_coefs_dec + COEF_INDEX_W'(CROSS_COEFS);
+      end
+    end
+  endfunction
 
   // LOOP NEST
   /* verilator lint_off UNUSEDSIGNAL */  // the working store takes the low bits
@@ -75,15 +89,79 @@ module hdp_solve
     endcase
   endfunction
 
+  // Node values of the conversion, node * 4 + tap, in even rows of 64 words, so that they fill the
+  // first 256 words of the store whatever its row length.
+  function automatic logic [WS_ADDR_W-1:0] node_tap_addr(input logic [5:0] node_index,
+                                                         input logic [1:0] tap_index);
+    node_tap_addr = {3'd0, node_index[5:4], 1'b0, node_index[3:0], tap_index};
+  endfunction
+
+  // CROSS COEFFICIENT COLUMNS
+  // A fit packs the enabled terms after K M. The store and the active copy loaded from it keep
+  // every term at K M + j (K - 1), with zeros for a disabled one. In a cross conversion, order
+  // k + 1 of term j is read at cross_base[j] + k; a disabled term reads some other column, which
+  // is harmless because its table is written as zero.
+  hdp_pairing_t conv_pairing;  // pairing of the coefficients in ROW_P
+  logic conv_unpacked;  // ROW_P holds the active copy as loaded
+  logic [CROSS_TERMS_MAX-1:0][WS_COL_W-1:0] cross_base;  // column of order 1 of each term
+  logic [CROSS_TERMS_MAX-1:0][WS_COL_W-1:0] packed_base;  // the same in the fit
+
+  function automatic logic [CROSS_TERMS_MAX-1:0][WS_COL_W-1:0] term_bases(
+      input hdp_pairing_t pairing, input logic every_term);
+    logic [WS_COL_W-1:0] next;
+    next = WS_COL_W'(NUM_COEFS);
+    for (int term = 0; term < CROSS_TERMS_MAX; term++) begin
+      term_bases[term] = next - 1'b1;
+      if (every_term || (term < int'(CROSS_TERMS) && pairing[term].enable)) begin
+        next = next + WS_COL_W'(CROSS_COEFS);
+      end
+    end
+  endfunction
+
+  assign cross_base = term_bases(conv_pairing, conv_unpacked);
+  assign packed_base = term_bases(run_pairing, 1'b0);
+
+  // Element e of LOAD and STORE: memory coefficient e below K M, cross coefficient e - K M above.
+  typedef struct packed {
+    logic [1:0] term;
+    logic [2:0] order;  // k - 2
+  } cross_index_t;
+
+  function automatic cross_index_t split_cross(input logic [NODE_W-1:0] element);
+    split_cross = '0;
+    for (int term = 0; term < CROSS_TERMS_MAX; term++) begin
+      for (int order = 0; order < POLY_ORDER - 1; order++) begin
+        if (32'(element) == NUM_COEFS + term * CROSS_COEFS + order) begin
+          split_cross = '{term: 2'(term), order: 3'(order)};
+        end
+      end
+    end
+  endfunction
+
+  function automatic logic [NODE_W-1:0] store_entry(input logic [NODE_W-1:0] element);
+    if (32'(element) < NUM_COEFS) return element;
+    return NODE_W'(32) + element - NODE_W'(NUM_COEFS);
+  endfunction
+
+  cross_index_t store_src;
+  /* verilator lint_off UNUSEDSIGNAL */  // the order does not decide the zero of a disabled term
+  cross_index_t store_dst;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic [WS_COL_W-1:0] store_col;
+
+
   function automatic logic [WS_ADDR_W-1:0] operand_addr(
       input operand_addr_t op, input index_t i, input index_t j, input index_t k,
-      input logic [5:0] node_index, input logic [1:0] tap_index, input logic [NODE_W-1:0] lut_node);
+      input logic [5:0] node_index, input logic [1:0] tap_index, input logic [NODE_W-1:0] lut_node,
+      input logic xterm, input logic [CROSS_TERMS_MAX-1:0][WS_COL_W-1:0] base);
     logic [WS_COL_W-1:0] coef_col;
-    coef_col = WS_COL_W'(k[2:0] * 3'(MEMORY_DEPTH)) + WS_COL_W'(tap_index);
+    if (!xterm) coef_col = WS_COL_W'(k[2:0] * 3'(MEMORY_DEPTH)) + WS_COL_W'(tap_index);
+    else if (op.row == ROW_P) coef_col = base[tap_index] + WS_COL_W'(k[2:0]);
+    else coef_col = WS_COL_W'(k[2:0] * 3'(CROSS_TERMS)) + WS_COL_W'(tap_index);
     unique case (op.mode)
-      AM_NODE_TAP: operand_addr = WS_ADDR_W'({node_index, tap_index});
+      AM_NODE_TAP: operand_addr = node_tap_addr(node_index, tap_index);
       AM_KM: operand_addr = {op.row, coef_col};
-      AM_NODE: operand_addr = {op.row[WS_ROW_W-1:1], lut_node};
+      AM_NODE: operand_addr = {op.row, lut_node};
       default:
       operand_addr = {
         index_value(op.row_sel, op.row, i, j, k), index_value(op.col_sel, op.col, i, j, k)
@@ -155,10 +233,14 @@ module hdp_solve
     index_j = loop_j[WS_ROW_W-1:0];
     index_k = loop_k[WS_ROW_W-1:0];
     lut_node = loop_i[NODE_W-1:0];
-    addr_a = operand_addr(ui.a.addr, index_i, index_j, index_k, node, tap, lut_node);
-    addr_b = operand_addr(ui.b.addr, index_i, index_j, index_k, node, tap, lut_node);
-    addr_c = operand_addr(ui.c.addr, index_i, index_j, index_k, node, tap, lut_node);
-    addr_d = operand_addr(ui.d.addr, index_i, index_j, index_k, node, tap, lut_node);
+    addr_a = operand_addr(ui.a.addr, index_i, index_j, index_k, node, tap, lut_node, ui.xterm,
+                          cross_base);
+    addr_b = operand_addr(ui.b.addr, index_i, index_j, index_k, node, tap, lut_node, ui.xterm,
+                          cross_base);
+    addr_c = operand_addr(ui.c.addr, index_i, index_j, index_k, node, tap, lut_node, ui.xterm,
+                          cross_base);
+    addr_d = operand_addr(ui.d.addr, index_i, index_j, index_k, node, tap, lut_node, ui.xterm,
+                          cross_base);
     const_a = const_value(
       ui.a.konst,
       lambda,
@@ -215,12 +297,19 @@ module hdp_solve
   logic [5:0] move_node;
   logic [1:0] move_tap;
 
-  // The vector rows 28 to 31 sit right after the matrix rows that the build needs.
+  // The vector rows sit right after the matrix rows that the build needs, and their scalar columns
+  // take the last four words of a row. A column past the row length of a matrix row runs on into
+  // the next row, which the table nodes use.
   function automatic logic [WS_PHYS_W-1:0] ws_phys(input logic [WS_ADDR_W-1:0] addr);
     logic [WS_ROW_W-1:0] row;
+    logic [WS_COL_W-1:0] col;
     row = addr[WS_ADDR_W-1-:WS_ROW_W];
-    if (row >= ROW_P) row = row - ROW_P + WS_ROW_W'(MATRIX_ROWS);
-    ws_phys = WS_PHYS_W'({row, addr[WS_COL_W-1:0]});
+    col = addr[WS_COL_W-1:0];
+    if (row >= ROW_P) begin
+      row = row - ROW_P + WS_ROW_W'(MATRIX_ROWS);
+      if (col >= COL_SCALAR) col = col - COL_SCALAR + WS_COL_W'(PHYS_COLS - 4);
+    end
+    ws_phys = WS_PHYS_W'((WS_PHYS_W'(row) << PHYS_COL_W) + WS_PHYS_W'(col));
   endfunction
 
   // LMS UPDATE LOOP ISSUE
@@ -254,12 +343,10 @@ module hdp_solve
     ws_addr_a = addr_a;
     if (state == SS_TABLE) begin
       ws_read_a = 1'b1;
-      ws_addr_a = ui.lut ? {ROW_LMS_F[WS_ROW_W-1:1], move_lut_node} :
-          WS_ADDR_W'({move_node, move_tap});
+      ws_addr_a = ui.lut ? {ROW_LMS_F, move_lut_node} : node_tap_addr(move_node, move_tap);
     end else if (state == SS_STORE) begin
       ws_read_a = 1'b1;
-      ws_addr_a = ui.lut ? {ROW_LMS_F[WS_ROW_W-1:1], move_lut_node} :
-          {ROW_P, move_index[WS_COL_W-1:0]};
+      ws_addr_a = ui.lut ? {ROW_LMS_F, move_lut_node} : {ROW_P, store_col};
     end
   end
 
@@ -426,10 +513,19 @@ module hdp_solve
   // COEFFICIENT STORE
   logic store_wr_en;
   logic [NODE_W-1:0] store_index;
+  hdp_pairing_t active_pairing;
+
+  always_comb begin
+    store_src = split_cross(move_index[NODE_W-1:0]);
+    store_dst = split_cross(store_index);
+    if (32'(move_index) < NUM_COEFS) store_col = move_index[WS_COL_W-1:0];
+    else store_col = packed_base[store_src.term] + 1'b1 + WS_COL_W'(store_src.order);
+  end
 
   hdp_solve_store #(
       .NUM_CHANNELS(NUM_CHANNELS),
       .NUM_COEFS(NUM_COEFS),
+      .CROSS_COEFS(CROSS_COEFS * CROSS_TERMS),
       .LUT_NODES(LUT_NODES)
   ) u_store (
       .clk(clk),
@@ -441,14 +537,17 @@ module hdp_solve
       .rd_en(store_rd_en),
       .rd_lut(ui.lut),
       .rd_channel(run_channel[STORE_CH_W-1:0]),
-      .rd_index(move_index[NODE_W-1:0]),
+      .rd_index(ui.lut ? move_index[NODE_W-1:0] : store_entry(move_index[NODE_W-1:0])),
       .rd_data(store_rd_data),
       .rd_identity(store_rd_identity),
       .wr_en(store_wr_en),
       .wr_lut(ui.lut),
       .wr_channel(run_channel[STORE_CH_W-1:0]),
-      .wr_index(store_index),
+      .wr_index(ui.lut ? store_index : store_entry(store_index)),
       .wr_data(ws_data_a),
+      .wr_zero(!ui.lut && (32'(store_index) >= NUM_COEFS) && !run_pairing[store_dst.term].enable),
+      .wr_pairing(run_pairing),
+      .active_pairing(active_pairing),
       .win(win)
   );
 
@@ -464,9 +563,7 @@ module hdp_solve
   logic [CAP_LEN_W-1:0] lms_block_count;
   logic lms_block_busy;
 
-  hdp_solve_pass #(
-      .NUM_COEFS(NUM_COEFS)
-  ) u_pass (
+  hdp_solve_pass u_pass (
       .clk(clk),
       .rst_n(rst_n),
       .start(pass_start),
@@ -475,6 +572,7 @@ module hdp_solve
       .with_ep(ui.flag),
       .ep_only(ui.pad),
       .basis_on_x(ui.basis_on_x),
+      .last(coefs_dec),
       .len(run_len),
       .finished(pass_finished),
       .lms_start(lms_block_start),
@@ -486,6 +584,19 @@ module hdp_solve
       .ws_addr(pass_addr),
       .ws_data(pass_data)
   );
+
+  // A LOAD brings the active copy with its own pairing, which the conversion that follows uses.
+  // Every pass changes ROW_P, after which the job's own pairing applies.
+  always_ff @(posedge clk) begin
+    if (job_start || pass_start) begin
+      conv_pairing <= job.job.pairing;
+      conv_unpacked <= 1'b0;
+      if (pass_start) conv_pairing <= run_pairing;
+    end else if (state == SS_LOAD && !ui.lut) begin
+      conv_pairing <= active_pairing;
+      conv_unpacked <= 1'b1;
+    end
+  end
 
   // WORKING STORE WRITE PORT
   // The port is registered because it fans out to every register-file tile of the three copies.
@@ -504,8 +615,17 @@ module hdp_solve
   // TABLE WRITES
   logic table_replica;
   logic table_lut;
+  logic table_cross;
+  logic table_last;
+  logic [CROSS_TERMS_MAX-1:0] term_enabled;
 
-  hdp_solve_table u_table (
+  always_comb begin
+    for (int term = 0; term < CROSS_TERMS_MAX; term++) term_enabled[term] = conv_pairing[term].enable;
+  end
+
+  hdp_solve_table #(
+      .CROSS_TERMS(CROSS_TERMS)
+  ) u_table (
       .clk(clk),
       .rst_n(rst_n),
       .read(state == SS_TABLE),
@@ -517,6 +637,10 @@ module hdp_solve
       .value(ws_data_a),
       .replica(table_replica),
       .stage_lut(table_lut),
+      .xterm(table_cross),
+      .last(table_last),
+      .term_enabled(term_enabled),
+      .pairing(conv_pairing),
       .channel(run_channel),
       .tbl_wr(tbl_wr)
   );
@@ -526,6 +650,7 @@ module hdp_solve
       .POLY_ORDER(POLY_ORDER),
       .MEMORY_DEPTH(MEMORY_DEPTH),
       .LUT_NODES(LUT_NODES),
+      .CROSS_TERMS(CROSS_TERMS),
       .ITER_W(ITER_W)
   ) u_seq (
       .clk(clk),
@@ -533,6 +658,7 @@ module hdp_solve
       .job_req(job.req),
       .job_kind(job.job.kind),
       .job_abort(job.abort),
+      .coefs_dec(coefs_dec),
       .job_start(job_start),
       .cancel(cancel),
       .done(job.done),
@@ -546,6 +672,7 @@ module hdp_solve
       .flag_rose(flag_rose),
       .run_verify(run_verify),
       .run_mode(run_mode),
+      .run_no_terms(coefs_dec == COEF_INDEX_W'(NUM_COEFS - 1)),
       .loop_i(loop_i),
       .loop_j(loop_j),
       .loop_k(loop_k),
@@ -560,6 +687,8 @@ module hdp_solve
       .store_index(store_index),
       .table_replica(table_replica),
       .table_lut(table_lut),
+      .table_cross(table_cross),
+      .table_last(table_last),
       .pass_start(pass_start),
       .load_pending(load_pending),
       .store_rd_en(store_rd_en),
@@ -617,6 +746,7 @@ module hdp_solve
       run_exponent <= job.job.exponent;
       run_sweeps <= job.job.sweeps;
       run_pairing <= CROSS_TERMS > 0 ? job.job.pairing : PAIRING_NONE;
+      coefs_dec <= job_coefs_dec(job.job.pairing);
       lambda <= {1'b0, 8'd127 - {2'b00, job.job.exponent}, 23'd0};
     end
   end

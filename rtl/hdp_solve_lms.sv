@@ -54,11 +54,11 @@ module hdp_solve_lms
   localparam logic [SLOT_W-1:0] SLOT_END = SLOT_W'(7);  // slot after the last issue of a frame
   localparam logic [7:0] BIAS_Q15 = 8'd112;  // exponent field of 2^-15 before the leading one
   localparam logic [7:0] BIAS_Q12 = 8'd115;
-  localparam logic [WS_COL_W-1:0] RING_T0 = 5'd0;
-  localparam logic [WS_COL_W-1:0] RING_T1 = 5'd4;
-  localparam logic [WS_COL_W-1:0] RING_E1 = 5'd8;
-  localparam logic [WS_COL_W-1:0] RING_E = 5'd12;
-  localparam logic [WS_COL_W-1:0] RING_G = 5'd16;
+  localparam logic [WS_COL_W-1:0] RING_T0 = 6'd0;
+  localparam logic [WS_COL_W-1:0] RING_T1 = 6'd4;
+  localparam logic [WS_COL_W-1:0] RING_E1 = 6'd8;
+  localparam logic [WS_COL_W-1:0] RING_E = 6'd12;
+  localparam logic [WS_COL_W-1:0] RING_G = 6'd16;
 
   typedef enum logic [1:0] {
     LP_IDLE,
@@ -328,7 +328,7 @@ module hdp_solve_lms
 
   function automatic logic [WS_ADDR_W-1:0] table_node(input logic [NODE_W-1:0] index,
                                                       input logic right);
-    table_node = WS_ADDR_W'({ROW_LMS_D[WS_ROW_W-1:1], index}) + WS_ADDR_W'(right);
+    table_node = {ROW_LMS_D, index} + WS_ADDR_W'(right);
   endfunction
 
   function automatic hdp_cfloat_t real_value(input logic [FP_W-1:0] value);

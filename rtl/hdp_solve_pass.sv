@@ -2,9 +2,7 @@
 module hdp_solve_pass
   import hdp_pkg::*;
   import hdp_solve_pkg::*;
-#(
-    parameter int unsigned NUM_COEFS = 15
-) (
+(
     input logic clk,
     input logic rst_n,
 
@@ -14,6 +12,7 @@ module hdp_solve_pass
     input  logic                 with_ep,
     input  logic                 ep_only,
     input  logic                 basis_on_x,
+    input  logic [COEF_INDEX_W-1:0] last,  // n - 1 of the job
     input  logic [CAP_LEN_W-1:0] len,
     output logic                 finished,    // pulse
 
@@ -57,7 +56,6 @@ module hdp_solve_pass
   localparam logic [1:0] LANE_P = 2'd2;
   localparam logic [1:0] LANE_EP = 2'd3;
   localparam int unsigned LANE_W = $clog2(CORR_LANES);
-  localparam logic [COEF_INDEX_W-1:0] LAST = COEF_INDEX_W'(NUM_COEFS - 1);
 
   state_e state;
   entry_e entry;
@@ -85,9 +83,9 @@ module hdp_solve_pass
     next_b = index_b;
     unique case (entry)
       EN_R: begin
-        if (index_b != LAST) begin
+        if (index_b != last) begin
           next_b = index_b + 1'b1;
-        end else if (index_a != LAST) begin
+        end else if (index_a != last) begin
           next_a = index_a + 1'b1;
           next_b = index_a + 1'b1;
         end else begin
@@ -97,7 +95,7 @@ module hdp_solve_pass
         end
       end
       EN_P: begin
-        if (index_a != LAST) next_a = index_a + 1'b1;
+        if (index_a != last) next_a = index_a + 1'b1;
         else next_entry = run_with_ep ? EN_EP : EN_END;
       end
       default: next_entry = EN_END;

@@ -2,20 +2,23 @@
 package hdp_solve_pkg;
 
   // WORKING STORE
-  localparam int unsigned WS_ROW_W = 5;
-  localparam int unsigned WS_COL_W = 5;
+  // The microcode sees rows and columns of 64 words. The vector rows and their four scalar columns
+  // are at the top, and the datapath maps them onto the rows and columns that the build holds.
+  localparam int unsigned WS_ROW_W = 6;
+  localparam int unsigned WS_COL_W = 6;
   localparam int unsigned WS_ADDR_W = WS_ROW_W + WS_COL_W;
-  localparam logic [WS_ROW_W-1:0] ROW_P = 5'd28;  // first vector row, p, then y, z and the coefficients
+  localparam logic [WS_ROW_W-1:0] ROW_P = 6'd60;  // first vector row, p, then y, z and the coefficients
+  localparam logic [WS_COL_W-1:0] COL_SCALAR = 6'd60;  // first scalar column of the vector rows
   localparam int unsigned VECTOR_ROWS = 4;
-  localparam logic [WS_ADDR_W-1:0] ADDR_EP = {ROW_P, 5'd31};
-  localparam logic [WS_ADDR_W-1:0] ADDR_EP_NUM = {ROW_P, 5'd28};
-  localparam logic [WS_ADDR_W-1:0] ADDR_EP_DEN = {ROW_P, 5'd29};
+  localparam logic [WS_ADDR_W-1:0] ADDR_EP = {ROW_P, 6'd63};
+  localparam logic [WS_ADDR_W-1:0] ADDR_EP_NUM = {ROW_P, 6'd60};
+  localparam logic [WS_ADDR_W-1:0] ADDR_EP_DEN = {ROW_P, 6'd61};
 
   // Table adaptation reuses the matrix rows: D in rows 0 and 1, F0 and then F in rows 2 and 3, and
   // the per-sample rings of the update loop in row 6.
-  localparam logic [WS_ROW_W-1:0] ROW_LMS_D = 5'd0;
-  localparam logic [WS_ROW_W-1:0] ROW_LMS_F = 5'd2;
-  localparam logic [WS_ROW_W-1:0] ROW_LMS_RING = 5'd6;
+  localparam logic [WS_ROW_W-1:0] ROW_LMS_D = 6'd0;
+  localparam logic [WS_ROW_W-1:0] ROW_LMS_F = 6'd2;
+  localparam logic [WS_ROW_W-1:0] ROW_LMS_RING = 6'd6;
   localparam int unsigned LMS_RING_W = 2;  // four entries per ring, indexed by sample
 
   // An operation issued in cycle t has its result in the working store from cycle t + WRITE_AFTER_ISSUE + 1
@@ -78,11 +81,13 @@ package hdp_solve_pkg;
     BD_J_INC   = 4'd2,
     BD_J_DEC   = 4'd3,
     BD_K_INC   = 4'd4,
-    BD_N_DEC   = 4'd5,  // K M - 1
+    BD_N_DEC   = 4'd5,  // n - 1 of the job
     BD_KO_DEC  = 4'd6,  // K - 1
     BD_KO_SUB2 = 4'd7,  // K - 2
-    BD_NODES   = 4'd8,  // 64 M - 1
-    BD_LUT_DEC = 4'd9   // LUT_NODES - 1
+    BD_NODES   = 4'd8,  // 64 M - 1; 64 C - 1 in a cross conversion
+    BD_LUT_DEC = 4'd9,  // LUT_NODES - 1
+    BD_KM_DEC  = 4'd10,  // K M - 1, the memory coefficients; K C - 1 in a cross conversion
+    BD_ONE     = 4'd11
   } bound_e;
 
   typedef enum logic [1:0] {
@@ -105,7 +110,8 @@ package hdp_solve_pkg;
     BR_SINGULAR   = 3'd1,
     BR_ROSE       = 3'd2,
     BR_NOT_VERIFY = 3'd3,
-    BR_ILA        = 3'd4
+    BR_ILA        = 3'd4,
+    BR_NO_TERMS   = 3'd5  // the job enables no cross term
   } branch_e;
 
 
@@ -148,6 +154,7 @@ package hdp_solve_pkg;
     logic flag;  // JSET and JNEXT: count down; PASS: EP lane; TABLE: replica
     logic basis_on_x;
     logic lut;  // LOAD, TABLE and STORE: gain-table copy and stage
+    logic xterm;  // VEC and TABLE: the taps are the cross terms
   } uinstr_t;
 
   typedef enum logic [3:0] {

@@ -6,6 +6,7 @@ module hdp_solve_seq
     parameter int unsigned POLY_ORDER = 5,
     parameter int unsigned MEMORY_DEPTH = 3,
     parameter int unsigned LUT_NODES = 32,
+    parameter int unsigned CROSS_TERMS = 2,
     parameter int unsigned ITER_W = 9
 ) (
     input logic clk,
@@ -14,6 +15,7 @@ module hdp_solve_seq
     input  logic         job_req,
     input  hdp_job_e     job_kind,
     input  logic         job_abort,
+    input  logic  [COEF_INDEX_W-1:0] coefs_dec,  // n - 1 of the running job
     output logic         job_start,
     output logic         cancel,
     output logic         done,
@@ -28,6 +30,7 @@ module hdp_solve_seq
     input logic            flag_rose,
     input logic            run_verify,
     input hdp_solve_mode_e run_mode,
+    input logic            run_no_terms,
 
     output logic signed [BOUND_W-1:0] loop_i,
     output logic signed [BOUND_W-1:0] loop_j,
@@ -44,6 +47,8 @@ module hdp_solve_seq
     output logic [NODE_W-1:0] store_index,
     output logic              table_replica,
     output logic              table_lut,
+    output logic              table_cross,
+    output logic              table_last,  // last read of a TABLE instruction
     output logic              pass_start,
     output logic              load_pending,
     output logic              store_rd_en,
@@ -53,6 +58,8 @@ module hdp_solve_seq
 );
 
   localparam int unsigned NUM_COEFS = POLY_ORDER * MEMORY_DEPTH;
+  localparam int unsigned CROSS_POWERS = POLY_ORDER * CROSS_TERMS;  // cx(l, j) of the conversion
+  localparam int unsigned STORED_COEFS = NUM_COEFS + (POLY_ORDER - 1) * CROSS_TERMS;
   localparam int unsigned PAD_CYCLES = WRITE_AFTER_ISSUE + 1;  // a read then sees the last write
 
   typedef logic signed [BOUND_W-1:0] bound_t;
@@ -63,7 +70,9 @@ module hdp_solve_seq
   logic [UPC_W-1:0] upc_lms;
   uinstr_t rom_instr;
 
-  hdp_solve_ucode u_ucode (
+  hdp_solve_ucode #(
+      .CROSS(CROSS_TERMS > 0)
+  ) u_ucode (
       .upc(upc),
       .instr(rom_instr),
       .upc_solve(upc_solve),
@@ -80,10 +89,13 @@ module hdp_solve_seq
       BD_J_INC: bound_value = j + 1'b1;
       BD_J_DEC: bound_value = j - 1'b1;
       BD_K_INC: bound_value = k + 1'b1;
-      BD_N_DEC: bound_value = bound_t'(NUM_COEFS - 1);
+      BD_N_DEC: bound_value = bound_t'(coefs_dec);
+      BD_KM_DEC: bound_value = ui.xterm ? bound_t'(CROSS_POWERS - 1) : bound_t'(NUM_COEFS - 1);
       BD_KO_DEC: bound_value = bound_t'(POLY_ORDER - 1);
       BD_KO_SUB2: bound_value = bound_t'(POLY_ORDER - 2);
-      BD_NODES: bound_value = bound_t'(POLY_NODES * MEMORY_DEPTH - 1);
+      BD_NODES:
+      bound_value = bound_t'(POLY_NODES * (ui.xterm ? CROSS_TERMS : MEMORY_DEPTH) - 1);
+      BD_ONE: bound_value = bound_t'(1);
       BD_LUT_DEC: bound_value = bound_t'(LUT_NODES - 1);
       default: bound_value = '0;
     endcase
@@ -117,17 +129,20 @@ module hdp_solve_seq
 
   assign cancel = job_abort && !(state inside {SS_IDLE, SS_ABORT});
   assign store_rd_en = (state == SS_LOAD) && !cancel;
+  assign table_last = (state == SS_TABLE) && move_last;
   assign job_start = job_req && (state == SS_IDLE);
 
   always_comb begin
     if (ui.lut) move_last = move_index == ITER_W'(LUT_NODES - 1);
-    else if (state inside {SS_LOAD, SS_STORE}) move_last = move_index == ITER_W'(NUM_COEFS - 1);
+    else if (state inside {SS_LOAD, SS_STORE}) move_last = move_index == ITER_W'(STORED_COEFS - 1);
+    else if (ui.xterm) move_last = move_index == ITER_W'(POLY_NODES * CROSS_TERMS - 1);
     else move_last = move_index == ITER_W'(POLY_NODES * MEMORY_DEPTH - 1);
     unique case (ui.branch)
       BR_SINGULAR: branch_taken = flag_singular;
       BR_ROSE: branch_taken = flag_rose;
       BR_NOT_VERIFY: branch_taken = !run_verify;
       BR_ILA: branch_taken = run_mode == MODE_ILA;
+      BR_NO_TERMS: branch_taken = run_no_terms;
       default: branch_taken = 1'b1;
     endcase
   end
@@ -215,7 +230,7 @@ module hdp_solve_seq
               state <= SS_DECODE;
               if (ui.kind == UK_BRANCH && branch_taken) upc <= ui.target;
               else if (ui.kind == UK_JNEXT && ui.flag && (loop_j != 0)) upc <= ui.target;
-              else if (ui.kind == UK_JNEXT && !ui.flag && (loop_j != bound_t'(NUM_COEFS - 1)))
+              else if (ui.kind == UK_JNEXT && !ui.flag && (loop_j != bound_t'(coefs_dec)))
                 upc <= ui.target;
               else upc <= upc + 1'b1;
             end
@@ -259,18 +274,24 @@ module hdp_solve_seq
     if (state == SS_DECODE && rom_instr.kind == UK_TABLE) begin
       table_replica <= rom_instr.flag;
       table_lut <= rom_instr.lut;
+      table_cross <= rom_instr.xterm;
     end
     load_index  <= move_index[NODE_W-1:0];
     store_index <= move_index[NODE_W-1:0];
   end
 
   // LOOP AND ELEMENT COUNTERS
+  // A cross conversion steps its taps over the cross terms.
+  logic [1:0] tap_last;
+
+  assign tap_last = ui.xterm ? 2'(CROSS_TERMS - 1) : 2'(MEMORY_DEPTH - 1);
+
   always_ff @(posedge clk) begin
     if (state == SS_DECODE && rom_instr.kind == UK_JSET) begin
-      loop_j <= rom_instr.flag ? bound_t'(NUM_COEFS - 1) : '0;
+      loop_j <= rom_instr.flag ? bound_t'(coefs_dec) : '0;
     end else if (state == SS_DRAIN && outstanding_zero && ui.kind == UK_JNEXT) begin
       if (ui.flag && (loop_j != 0)) loop_j <= loop_j - 1'b1;
-      else if (!ui.flag && (loop_j != bound_t'(NUM_COEFS - 1))) loop_j <= loop_j + 1'b1;
+      else if (!ui.flag && (loop_j != bound_t'(coefs_dec))) loop_j <= loop_j + 1'b1;
     end
 
     if (state == SS_LOOP_START) begin
@@ -290,7 +311,7 @@ module hdp_solve_seq
         slot <= slot + 1'b1;
         if (i_active) begin
           loop_i <= loop_i + 1'b1;
-          if (tap == 2'(MEMORY_DEPTH - 1)) begin
+          if (tap == tap_last) begin
             tap  <= '0;
             node <= node + 1'b1;
           end else begin
@@ -306,7 +327,7 @@ module hdp_solve_seq
       move_tap   <= '0;
     end else if (state == SS_LOAD || state == SS_TABLE || state == SS_STORE) begin
       move_index <= move_index + 1'b1;
-      if (move_tap == 2'(MEMORY_DEPTH - 1)) begin
+      if (move_tap == tap_last) begin
         move_tap  <= '0;
         move_node <= move_node + 1'b1;
       end else begin

@@ -112,7 +112,7 @@ module hdp_solve_writeback
       ws_wr_data = pass_data;
     end else if (load_pending) begin
       ws_we = 1'b1;
-      ws_wr_addr = load_lut ? {ROW_LMS_F[WS_ROW_W-1:1], load_index} :
+      ws_wr_addr = load_lut ? {ROW_LMS_F, load_index} :
           {ROW_P, load_index[WS_COL_W-1:0]};
       if (!store_rd_identity) ws_wr_data = store_rd_data;
       else if (load_lut || (load_index == '0)) ws_wr_data = '{im: FLOAT_ZERO, re: FLOAT_ONE};

@@ -9,14 +9,14 @@ from pathlib import Path
 ROOT = Path(__file__).resolve().parent.parent
 
 # INSTRUCTION FIELDS, MSB FIRST, AS IN hdp_solve_pkg
-OPERAND_FIELDS = [("from_const", 1), ("konst", 4), ("mode", 2), ("row_sel", 2), ("row", 5),
-                  ("col_sel", 2), ("col", 5)]
+OPERAND_FIELDS = [("from_const", 1), ("konst", 4), ("mode", 2), ("row_sel", 2), ("row", 6),
+                  ("col_sel", 2), ("col", 6)]
 OPERAND_W = sum(width for _, width in OPERAND_FIELDS)
 INSTR_FIELDS = [("kind", 4), ("a", OPERAND_W), ("a_conj", 1), ("a_real", 1), ("b", OPERAND_W),
                 ("b_neg", 1), ("b_real", 1), ("c", OPERAND_W), ("c_first_zero", 1),
                 ("d", OPERAND_W), ("write", 1), ("wb", 2), ("cmp", 3), ("k_lo", 4), ("k_hi", 4),
                 ("k_down", 1), ("i_lo", 4), ("i_hi", 4), ("pad", 1), ("branch", 3),
-                ("target", 8), ("flag", 1), ("basis_on_x", 1), ("lut", 1)]
+                ("target", 8), ("flag", 1), ("basis_on_x", 1), ("lut", 1), ("xterm", 1)]
 INSTR_W = sum(width for _, width in INSTR_FIELDS)
 
 KIND = dict(VEC=0, JSET=1, JNEXT=2, BRANCH=3, PASS=4, LOAD=5, TABLE=6, STORE=7, DONE_OK=8,
@@ -26,12 +26,15 @@ MODE = dict(RC=0, NODE_TAP=1, KM=2, NODE=3)
 CONST = dict(ZERO=0, ONE=1, HALF=2, NEG_ONE=3, LAMBDA=4, SINGULAR=5, MIN_NORM=6, EP_BASE=7,
              MARGIN=8, EP_PREV=9, CONV=10, QCOEF=11, NODE=12, FLOOR=13, RANGE=14)
 BOUND = dict(ZERO=0, J=1, J_INC=2, J_DEC=3, K_INC=4, N_DEC=5, KO_DEC=6, KO_SUB2=7, NODES=8,
-             LUT_DEC=9)
+             LUT_DEC=9, KM_DEC=10, ONE=11)
 WB = dict(NONE=0, RSQRT=1, RECIP=2)
 CMP = dict(NONE=0, SING_GE=1, DEN=2, ROSE=3, CLOSE=4, RANGE=5)
-BRANCH = dict(ALWAYS=0, SINGULAR=1, ROSE=2, NOT_VERIFY=3, ILA=4)
+BRANCH = dict(ALWAYS=0, SINGULAR=1, ROSE=2, NOT_VERIFY=3, ILA=4, NO_TERMS=5)
 
-ROW_P, ROW_INV, ROW_D, ROW_T = 28, 29, 30, 31
+# The vector rows and their scalar columns sit at the top of the six-bit row and column space,
+# above the largest n of 52.
+ROW_P, ROW_INV, ROW_D, ROW_T = 60, 61, 62, 63
+COL_S0, COL_S1, COL_S2, COL_S3 = 60, 61, 62, 63
 ROW_LMS_D, ROW_LMS_F = 0, 2
 
 
@@ -124,8 +127,8 @@ def newton_rsqrt(prog, x, y, t, i):
 
 
 def error_power(prog):
-    num, den = (ROW_P, 28), (ROW_P, 29)
-    recip, step, ep = (ROW_P, 30), (ROW_INV, 28), (ROW_P, 31)
+    num, den = (ROW_P, COL_S0), (ROW_P, COL_S1)
+    recip, step, ep = (ROW_P, COL_S2), (ROW_INV, COL_S0), (ROW_P, COL_S3)
     scalar = ("ZERO", "ZERO")
     prog.vec("den usable when den > 0", a=ws(*den), b=const("ZERO"), c=const("ZERO"), i=scalar,
              cmp="DEN")
@@ -140,20 +143,20 @@ def error_power(prog):
 
 
 def rose_check(prog):
-    limit = (ROW_INV, 29)
+    limit = (ROW_INV, COL_S1)
     scalar = ("ZERO", "ZERO")
     prog.vec("limit = base * margin + base", a=const("EP_BASE"), b=const("MARGIN"),
              c=const("EP_BASE"), d=ws(*limit), i=scalar)
     prog.vec("limit = limit + floor", a=ws(*limit), b=const("ONE"), c=const("FLOOR"),
              d=ws(*limit), i=scalar)
-    prog.vec("rose when ep > limit", a=ws(ROW_P, 31), b=ws(*limit), c=const("ZERO"), i=scalar,
+    prog.vec("rose when ep > limit", a=ws(ROW_P, COL_S3), b=ws(*limit), c=const("ZERO"), i=scalar,
              cmp="ROSE")
 
 
 def close_check(prog):
-    diff = (ROW_INV, 30)
+    diff = (ROW_INV, COL_S2)
     scalar = ("ZERO", "ZERO")
-    prog.vec("diff = ep - ep_prev", a=const("EP_PREV"), b=const("NEG_ONE"), c=ws(ROW_P, 31),
+    prog.vec("diff = ep - ep_prev", a=const("EP_PREV"), b=const("NEG_ONE"), c=ws(ROW_P, COL_S3),
              d=ws(*diff), i=scalar)
     prog.vec("close when |diff| < conv", a=ws(*diff), b=const("CONV"), c=const("ZERO"),
              i=scalar, cmp="CLOSE")
@@ -162,13 +165,35 @@ def close_check(prog):
 def convert(prog, replica):
     """Coefficients in ROW_P to node values in rows 0-7, then table writes."""
     prog.vec("c(l,m) = sum_k Q(k,l) a(k,m)", a=const("QCOEF"), b=km(ROW_P), c=ws(ROW_INV, "I"),
-             d=ws(ROW_INV, "I"), i=("ZERO", "N_DEC"), k=("ZERO", "KO_DEC"), c_first_zero=1,
+             d=ws(ROW_INV, "I"), i=("ZERO", "KM_DEC"), k=("ZERO", "KO_DEC"), c_first_zero=1,
              pad=1)
     prog.vec("g = c(K,m)", a=km(ROW_INV), b=const("ONE"), c=const("ZERO"), d=NODE_TAP,
              i=("ZERO", "NODES"), k=("KO_DEC", "KO_DEC"))
     prog.vec("g = g * r + c(l,m)", a=NODE_TAP, b=const("NODE"), c=km(ROW_INV), d=NODE_TAP,
              i=("ZERO", "NODES"), k=("ZERO", "KO_SUB2"), k_down=1, pad=1)
     prog.emit(f"table writes, replica {replica}", kind=KIND["TABLE"], flag=replica)
+
+
+def convert_cross(prog, replica, tag):
+    """Cross coefficients in ROW_P, orders 2 to K of the packed enabled terms, to the node values of
+    every cross table; the tables of disabled terms are written as zero, then the pairing."""
+    prog.branch("NO_TERMS", f"cross_tables_{tag}")
+    prog.vec("cx(l,j) = sum_k Q(k,l) ax(k,j), k from 2", a=const("QCOEF"), b=km(ROW_P),
+             c=ws(ROW_INV, "I"), d=ws(ROW_INV, "I"), i=("ZERO", "KM_DEC"), k=("ONE", "KO_DEC"),
+             c_first_zero=1, pad=1, xterm=1)
+    prog.vec("x = cx(K,j)", a=km(ROW_INV), b=const("ONE"), c=const("ZERO"), d=NODE_TAP,
+             i=("ZERO", "NODES"), k=("KO_DEC", "KO_DEC"), xterm=1)
+    prog.vec("x = x * r + cx(l,j)", a=NODE_TAP, b=const("NODE"), c=km(ROW_INV), d=NODE_TAP,
+             i=("ZERO", "NODES"), k=("ZERO", "KO_SUB2"), k_down=1, pad=1, xterm=1)
+    prog.label(f"cross_tables_{tag}")
+    prog.emit(f"cross table and pairing writes, replica {replica}", kind=KIND["TABLE"],
+              flag=replica, xterm=1)
+
+
+def conversion(prog, replica, cross, tag):
+    convert(prog, replica)
+    if cross:
+        convert_cross(prog, replica, tag)
 
 
 def solve_core(prog, tag):
@@ -201,7 +226,7 @@ def solve_core(prog, tag):
     prog.branch("SINGULAR", "singular")
     prog.vec("inv(j) = seed(pivot)", a=ws("J", "J"), b=const("ONE"), c=const("ZERO"),
              d=ws(ROW_INV, "J"), i=pivot, a_real=1, wb="RSQRT")
-    newton_rsqrt(prog, x=("J", "J"), y=(ROW_INV, "J"), t=(ROW_T, 28), i=pivot)
+    newton_rsqrt(prog, x=("J", "J"), y=(ROW_INV, "J"), t=(ROW_T, COL_S0), i=pivot)
     prog.vec("L(i,j) = A(i,j) inv(j)", a=ws("I", "J"), b=ws(ROW_INV, "J"), c=const("ZERO"),
              d=ws("I", "J"), i=("J_INC", "N_DEC"), b_real=1)
     prog.emit("j += 1", kind=KIND["JNEXT"], target=f"column_{tag}")
@@ -228,7 +253,8 @@ def solve_core(prog, tag):
              d=ws(ROW_P, "I"), i=every, b_real=1)
 
 
-def build():
+def build(cross):
+    """The program of a build without cross terms, or with them."""
     prog = Program()
 
     # JOB_EP starts at 0
@@ -250,18 +276,18 @@ def build():
 
     prog.label("fit")
     prog.emit("load active coefficients", kind=KIND["LOAD"])
-    convert(prog, replica=1)
+    conversion(prog, replica=1, cross=cross, tag="active")
     prog.emit("passes: R, p, EP", kind=KIND["PASS"], flag=1)
     error_power(prog)
     solve_core(prog, "first")
     prog.branch("ILA", "finish")
-    convert(prog, replica=1)
+    conversion(prog, replica=1, cross=cross, tag="first")
     prog.emit("passes: R, p on x", kind=KIND["PASS"], basis_on_x=1)
     solve_core(prog, "second")
 
     prog.label("finish")
     close_check(prog)
-    convert(prog, replica=0)
+    conversion(prog, replica=0, cross=cross, tag="shadow")
     prog.emit("store coefficients", kind=KIND["STORE"])
     prog.emit("done ok", kind=KIND["DONE_OK"])
 
@@ -320,34 +346,43 @@ def qcoef(order, power):
         math.factorial(power - 1) * math.factorial(power + 1) * math.factorial(order - power))
 
 
-def write_ucode(prog, path):
+def program_lines(prog, indent):
     words = prog.resolve()
     assert len(words) <= 256
+    width_hex = (INSTR_W + 3) // 4
+    lines = [f"{indent}assign upc_solve = {UPC_BITS}'d{prog.labels['solve']};",
+             f"{indent}assign upc_lms = {UPC_BITS}'d{prog.labels['lms']};",
+             "",
+             f"{indent}always_comb begin",
+             f"{indent}  unique case (upc)"]
+    for address, (text, word) in enumerate(words):
+        lines.append(f"{indent}    {UPC_BITS}'d{address}: instr = {INSTR_W}'h{word:0{width_hex}x};  // {text}")
+    lines += [f"{indent}    default: instr = '0;",
+              f"{indent}  endcase",
+              f"{indent}end"]
+    return lines
+
+
+def write_ucode(plain, cross, path):
+    """One module with both programs; a build with cross terms converts their tables as well."""
     lines = ["// Microcode of the least-squares engine, generated by scripts/gen_solve_roms.py.",
              "module hdp_solve_ucode",
              "  import hdp_solve_pkg::*;",
-             "(",
+             "#(",
+             "    parameter bit CROSS = 1'b0",
+             ") (",
              "    input  logic [UPC_W-1:0] upc,",
              "    output uinstr_t          instr,",
              "    output logic [UPC_W-1:0] upc_solve,  // entry of JOB_SOLVE, JOB_EP starts at 0",
              "    output logic [UPC_W-1:0] upc_lms  // entry of JOB_LMS",
              ");",
              "",
-             f"  assign upc_solve = {UPC_BITS}'d{prog.labels['solve']};",
-             f"  assign upc_lms = {UPC_BITS}'d{prog.labels['lms']};",
-             "",
-             "  // PROGRAM",
-             "  always_comb begin",
-             "    unique case (upc)"]
-    width_hex = (INSTR_W + 3) // 4
-    for address, (text, word) in enumerate(words):
-        lines.append(f"      {UPC_BITS}'d{address}: instr = {INSTR_W}'h{word:0{width_hex}x};  // {text}")
-    lines += ["      default: instr = '0;",
-              "    endcase",
-              "  end",
-              "",
-              "endmodule",
-              ""]
+             "  // PROGRAM WITH CROSS TERMS",
+             "  if (CROSS) begin : g_cross"]
+    lines += program_lines(cross, "    ")
+    lines += ["", "    // PROGRAM WITHOUT CROSS TERMS", "  end else begin : g_plain"]
+    lines += program_lines(plain, "    ")
+    lines += ["  end", "", "endmodule", ""]
     path.write_text("\n".join(lines))
 
 
@@ -397,11 +432,12 @@ def write_rom(path):
 
 
 def main():
-    prog = build()
-    write_ucode(prog, ROOT / "rtl" / "hdp_solve_ucode.sv")
+    plain, cross = build(cross=False), build(cross=True)
+    write_ucode(plain, cross, ROOT / "rtl" / "hdp_solve_ucode.sv")
     write_rom(ROOT / "rtl" / "hdp_solve_rom.sv")
-    print(f"{len(prog.code)} microinstructions of {INSTR_W} bits, solve at {prog.labels['solve']}, "
-          f"lms at {prog.labels['lms']}")
+    for name, prog in (("without", plain), ("with", cross)):
+        print(f"{len(prog.code)} microinstructions of {INSTR_W} bits {name} cross terms, solve at "
+              f"{prog.labels['solve']}, lms at {prog.labels['lms']}")
     return 0
 
 

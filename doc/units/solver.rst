@@ -80,7 +80,10 @@ The solver is split into these modules:
      - seed, basis and node constants
 
 ``scripts/gen_solve_roms.py`` assembles the programs into ``rtl/hdp_solve_ucode.sv`` and writes the
-seed, basis and node constants into ``rtl/hdp_solve_rom.sv``. Both files are committed. A ``VEC``
+seed, basis and node constants into ``rtl/hdp_solve_rom.sv``. Both files are committed. The ROM holds
+two programs, and the build selects one. The program of a build with cross terms adds the cross
+conversion after every conversion of the memory taps, so a build without cross terms runs the
+release program unchanged, cycle for cycle. A ``VEC``
 instruction names three operands, a destination, two loop ranges (``k`` outer, ``i`` inner) and
 optional modifiers:
 
@@ -89,13 +92,16 @@ optional modifiers:
   CONV_THRESHOLD, a basis coefficient or a node envelope),
 * working-store addresses are built from ``i``, ``j``, ``k`` or a fixed row and column, from
   ``node * 4 + tap``, from ``k * M + tap`` or from a table node ``i`` in a pair of rows,
+* with the ``xterm`` modifier the taps are the cross terms: ``tap`` counts to C_x instead of M,
+  ``k * M + tap`` becomes ``k * C_x + tap`` in the conversion rows and the column of order k + 1 of
+  term ``tap`` in the fitted coefficients, and the bounds K M and 64 M become K C_x and 64 C_x,
 * ``a`` can be conjugated, ``b`` negated, and either can drop its imaginary part,
 * the write-back can replace the result by a reciprocal or reciprocal-square-root seed,
 * a compare on ``a`` and ``b`` can set the singular, EP-denominator, rise or close flag, and the
   range compare sets the singular flag when either part of ``a`` is not below ``b`` in magnitude.
 
-Other instructions set or step the column counter ``j``, branch on a flag, the job mode or
-``job.verify``, run correlation passes, run the LMS update loop, load the active coefficients, write
+Other instructions set or step the column counter ``j``, branch on a flag, the job mode,
+``job.verify`` or a job that enables no cross term, run correlation passes, run the LMS update loop, load the active coefficients, write
 tables, store the coefficients and finish the job. LOAD, TABLE and STORE carry a flag that makes them
 work on the gain-table copy and stage, node by node. The three finishing kinds give OK, SINGULAR and
 ROLLED_BACK.
@@ -104,32 +110,44 @@ Working store
 -------------
 
 The working store is three copies of ``hdp_ram_1r1w``, one per operand, written together, so that
-every cycle reads three operands. The microcode addresses it as ``{row, column}`` with five bits
-each. Only the matrix rows that the build needs are built: rows 0 to ``max(K M, 8) - 1`` (the node
-values of the conversion need 8), followed by the four vector rows 28 to 31, which the write and
-read ports move down to sit right after them. The default build (K M = 15) has 19 rows of 32 words,
-608 words of 64 bits in five 128-word register-file tiles per copy, and the largest build (K M = 28)
-has 1,024 words in eight.
+every cycle reads three operands. The microcode addresses it as ``{row, column}`` with six bits
+each. Only the matrix rows that the build needs are built: rows 0 to ``max(n_max, 8) - 1``, where
+n_max = K M + (K - 1) C_x is the largest n of the build (the node values of the conversion need 8),
+followed by the four vector rows 60 to 63, which the write and read ports move down to sit right
+after them. A built row holds 32 words when n_max + 4 fits, else 64, and the four scalar columns 60
+to 63 of the vector rows take its last four words. A column beyond the row length of a matrix row
+runs on into the next row, which the node values and the LMS tables use.
+
+==========================  =========  =============  =====================
+Build                       n_max      Built rows     Words per copy
+==========================  =========  =============  =====================
+K M = 15, no cross terms    15         19 of 32       608
+K M = 15, C_x = 2           23         27 of 32       864
+K M = 28, C_x = 2           40         44 of 64       2,816
+K M = 28, C_x = 4           52         56 of 64       3,584
+==========================  =========  =============  =====================
+
+A build without cross terms keeps the release layout word for word.
 
 .. list-table::
    :header-rows: 1
 
    * - Rows
      - Contents
-   * - 0 to 27
+   * - 0 to 51
      - R (conjugated into the lower triangle), then L in place; node values during conversion
-   * - 28
-     - p, then y, z and the coefficients; columns 28 to 31 hold the EP numerator, denominator,
+   * - 60
+     - p, then y, z and the coefficients; columns 60 to 63 hold the EP numerator, denominator,
        reciprocal and EP
-   * - 29
-     - pivot reciprocals, then the coefficients in powers of r; columns 28 to 30 hold EP scratch
-   * - 30
+   * - 61
+     - pivot reciprocals, then the coefficients in powers of r; columns 60 to 62 hold EP scratch
+   * - 62
      - equilibration factors d
-   * - 31
-     - scratch vector; column 28 is the pivot scratch
+   * - 63
+     - scratch vector; column 60 is the pivot scratch
 
 An LMS job uses no matrix, so its table change D, the table F and the rings of the update loop take
-rows 0 to 6 (``units/lms.rst``), and its EP uses the columns of rows 28 and 29 as above.
+rows 0 to 6 (``units/lms.rst``), and its EP uses the columns of rows 60 and 61 as above.
 
 Hazards
 -------
@@ -153,14 +171,17 @@ in flight, except the table reads of the LMS loop, which are meant to miss the l
 Programs
 --------
 
-``JOB_SOLVE`` runs as follows.
+``JOB_SOLVE`` runs as follows. Its size is n = K M + (K - 1) E, where E counts the terms that the
+job's pairing enables. The columns K M and up hold the enabled terms one after the other, in the
+order of their term index, each with its orders 2 to K (``units/observation.rst``). The pairing is
+the copy that the job brought from dispatch, and every pass carries it to the correlator.
 
 1. With ``job.verify``, one EP-only pass, the EP program and the rise test. The job ends with
    ROLLED_BACK and writes nothing when EP exceeds the limit below.
 2. The active polynomial copy of the channel (identity when its flag is set) is converted into the
-   replica tables.
+   replica tables, its cross tables and its pairing.
 3. Correlation passes fill the lower triangle of R with ``conj(R(a, b))``, p and the EP sums. Four
-   lanes per pass give 34 passes for 15 coefficients.
+   lanes per pass give 34 passes for 15 coefficients and 75 for 23.
 4. Error power is ``sum |x - y|^2 / sum |x|^2`` by a seeded reciprocal and two Newton steps. A zero
    denominator gives EP = 0.
 5. ``d(i) = 1 / sqrt(R(i, i))`` by a seeded reciprocal square root and two Newton steps, then
@@ -170,7 +191,8 @@ Programs
 7. For two_pass, the fitted coefficients are loaded into the replica and steps 3, 5 and 6 run again
    with the basis on x and without the EP lane.
 8. The close test, conversion into the shadow bank and the store of the coefficients in the shadow
-   copy.
+   copy. The conversion of the shadow bank writes every memory tap, then every cross table and then
+   the job's pairing.
 
 ``JOB_EP`` runs step 4 on one EP-only pass, then the rise test when ``job.verify`` is set and the
 close test.
@@ -202,6 +224,17 @@ constant basis matrix from the ROM. Horner then gives ``G_m(r_j)`` at the 64 nod
 of every tap, with 64 M independent values per step. Each real and imaginary part is multiplied by
 2^15, rounded to nearest even and saturated to 18 bits. Infinity saturates and NaN gives zero.
 
+In a build with cross terms the conversion continues with the cross tables. The coefficients of each
+term are moved to powers of r with the same matrix, the sum over k starting at order 2, and Horner
+gives ``X_j(r_j) = sum_k c(j, k) q_k(r_j)`` at the 64 nodes of every term j of the build. The
+tables are written in the order of j, with ``tbl_wr.cross_term`` set and the term on ``tap``. The
+table of a term that the pairing leaves disabled is written as zero, and when no term is enabled
+the polynomial steps are skipped and only the zero tables are written. The cycle after the last
+table write carries ``pairing_wr`` with the pairing, terms at or above C_x cleared, to the same bank
+or to the replica.
+
+The pairing of a conversion is the job's, except for the replica load of step 2, which takes the
+pairing of the active copy together with its coefficients.
 Coefficient store and window
 ----------------------------
 
@@ -224,17 +257,32 @@ gives the identity, and so does a window read.
      - active table copy, node i
    * - 0x100 + 2i, + 1
      - shadow table copy, node i
+   * - 0x180 + 2i, + 1
+     - active polynomial copy, cross coefficient i = j (K - 1) + k - 2
+   * - 0x1C0 + 2i, + 1
+     - shadow polynomial copy, cross coefficient i
+   * - 0x200
+     - pairing of the active polynomial copy, in the PAIRING format
+   * - 0x201
+     - pairing of the shadow polynomial copy
 
 The word address is ``channel * 1024 + offset``. Identity reads as ``a(1, 0) = 1`` with other
 coefficients 0, and as 1.0 for table nodes. Unmapped words, coefficients at or above K M and nodes
 at or above LUT_NODES read 0. While a job runs the window answers with ``err`` and zero.
+
+A polynomial copy keeps its cross coefficients by term, in entries 32 and up of the copy, and a
+register beside the RAM keeps its pairing. The store step writes every term of the build, with zeros
+for a term the job left disabled, so a cross coefficient of a disabled term reads zero. An identity
+copy reads every cross coefficient and its pairing as zero. A build without cross terms maps none of
+these words.
 
 Cycle counts
 ------------
 
 Measured in the unit bench, from the job request to ``done``, with lambda = 2^-20 and 1,024
 samples. The bench correlator answers each pass ``count + 30`` cycles after accepting it. The cost of
-LMS jobs is given in ``units/lms.rst``.
+LMS jobs is given in ``units/lms.rst``. The first three rows were measured on the build without cross
+terms, the last two on the default build with two.
 
 .. list-table::
    :header-rows: 1
@@ -259,10 +307,29 @@ LMS jobs is given in ``units/lms.rst``.
      - 114,995
      - 25,000
      - 139,995
+   * - ILA, K M = 15, no term enabled
+     - 34
+     - 35,870
+     - 11,324
+     - 47,194
+   * - ILA, n = 23, two terms enabled
+     - 75
+     - 79,125
+     - 19,590
+     - 98,715
 
 The cycles outside passes hold the replica conversion, EP, equilibration, Cholesky, both solves,
 the final conversion and the store. The budget for an ILA job at K M = 15 is 48,000 cycles (replica
 load and 34 passes 37,000, solving 8,000, conversion 3,000), and the bench holds the job to it.
+
+With no term enabled, a build with cross terms adds 280 cycles, the zero cross tables of the replica
+and of the shadow bank (128 writes each) and their pairing. With two terms, the 75 passes take 79,125
+cycles. Of the 8,266 cycles that the work outside the passes grows by, the cross conversions of the
+replica and of the shadow bank take about 700 each and the store 8, and the rest is the larger
+equilibration, Cholesky and solves. The budget for this job is 112,000 cycles, which leaves about 8,000 for CAPTURE and
+ALIGN within the 120,000 of one round. In the block a pass of 1,024 samples with cross terms takes
+about 1,064 cycles (``units/observation.rst``), so the passes of the round take about 700 cycles more
+than in the bench.
 
 Synthesis
 ---------
@@ -357,3 +424,19 @@ LMS tests at order 7, depth 4 and 64 table nodes, and adds ``two_pass_well_condi
 case on a milder amplifier whose equilibrated second-fit matrix has a condition number of about 520.
 The older ``two_pass_matches_numpy`` case gives about 4,300 there and stays a known failure of the
 1e-3 check. ``dv/unit/solve_lut16`` runs the LMS tests with 16 table nodes.
+
+The solve bench builds ``hdp_solve`` with two cross terms, as the default build does. Its correlator
+adds the cross columns of the job's pairing to the basis, over the samples that every column can
+form (n from M + 2 to L - 2). The cross-term tests are these:
+
+* ``ila_cross_matches_lstsq`` enables every term of the build (d = 0 with l = +1 and l = -1 at two
+  terms), compares the memory and cross coefficients of the shadow copy with lstsq on the same basis
+  (1e-3), the cross tables with the coefficients (2 LSB), the pairing written after the tables and
+  the staged pairing in the window, and counts passes and cycles,
+* ``ila_matches_lstsq`` at this build also checks that a job with no term enabled writes every cross
+  table as zero and a zero pairing, to the replica and to the shadow bank,
+* ``replica_loads_active_cross_bank`` makes the staged copy active and checks that the next SOLVE
+  loads its cross tables and pairing into the replica, while that SOLVE uses another pairing.
+
+``dv/unit/solve_xt_k7m4`` runs ``ila_matches_lstsq`` and ``ila_cross_matches_lstsq`` at order 7,
+depth 4 and four cross terms, where n reaches 52.

@@ -30,7 +30,10 @@ module hdp_solve_chk
     input logic                 sample_valid,
     input logic                 flag_singular,
     input logic                 table_write,
-    input logic                 store_write
+    input logic                 store_write,
+    input logic                 pairing_write,
+    input logic                 cross_table,
+    input hdp_pairing_t         pass_pairing
 );
 
   localparam int unsigned WRITE_DELAY = WRITE_AFTER_ISSUE;
@@ -102,6 +105,22 @@ module hdp_solve_chk
   no_table_write_when_singular :
   assert property (@(posedge clk) disable iff (!rst_n) table_write |-> !flag_singular);
 
+  no_pairing_write_when_singular :
+  assert property (@(posedge clk) disable iff (!rst_n) pairing_write |-> !flag_singular);
+
+  // CROSS TERMS
+  pairing_after_cross_tables :
+  assert property (@(posedge clk) disable iff (!rst_n) pairing_write |-> !table_write && cross_table);
+
+  pairing_written_once :
+  assert property (@(posedge clk) disable iff (!rst_n) pairing_write |=> !pairing_write);
+
+  // A SOLVE uses the pairing it was dispatched with for the whole job.
+  pass_pairing_held_in_job :
+  assert property (@(posedge clk) disable iff (!rst_n) $past(job_busy) && job_busy |-> $stable(
+      pass_pairing
+  ));
+
   no_store_write_when_singular :
   assert property (@(posedge clk) disable iff (!rst_n) store_write |-> !flag_singular);
 
@@ -161,5 +180,8 @@ bind hdp_solve hdp_solve_chk u_solve_chk (
     .sample_valid(pass.sample_valid),
     .flag_singular(flag_singular),
     .table_write(tbl_wr.valid),
-    .store_write(store_wr_en)
+    .store_write(store_wr_en),
+    .pairing_write(tbl_wr.pairing_wr),
+    .cross_table(tbl_wr.cross_term),
+    .pass_pairing(pass.pairing)
 );

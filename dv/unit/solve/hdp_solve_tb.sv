@@ -51,6 +51,9 @@ module hdp_solve_tb
     output logic [          1:0] tbl_tap,
     output logic [   NODE_W-1:0] tbl_node,
     output logic [ 2*COEF_W-1:0] tbl_data,
+    output logic                 tbl_cross,
+    output logic                 tbl_pairing_wr,
+    output logic [         31:0] tbl_pairing,
 
     input logic [NUM_CHANNELS-1:0] bank_clear,
     input logic [NUM_CHANNELS-1:0] bank_poly_active,
@@ -132,6 +135,9 @@ module hdp_solve_tb
   assign tbl_tap = tbl_wr.tap;
   assign tbl_node = tbl_wr.node;
   assign tbl_data = tbl_wr.data;
+  assign tbl_cross = tbl_wr.cross_term;
+  assign tbl_pairing_wr = tbl_wr.pairing_wr;
+  assign tbl_pairing = pairing_to_word(tbl_wr.pairing);
 
   // BANKS
   always_comb begin

@@ -18,7 +18,9 @@ from fp_vectors import ref_fma, same_result  # noqa: E402
 POLY_ORDER = int(os.environ.get("SOLVE_POLY_ORDER", "5"))
 MEMORY_DEPTH = int(os.environ.get("SOLVE_MEMORY_DEPTH", "3"))
 LUT_NODES = int(os.environ.get("SOLVE_LUT_NODES", "32"))
+CROSS_TERMS = int(os.environ.get("SOLVE_CROSS_TERMS", "2"))
 NUM_COEFS = POLY_ORDER * MEMORY_DEPTH
+XTERM_LAG_MAX = 3
 NODES = 64
 CAPTURE_LEN = 1024
 LANES = 4
@@ -38,7 +40,8 @@ COEF_MAX = 2**17 - 1
 JOB_BUDGET_KM15 = 48_000
 # Watchdogs: a job or a wait inside one gets twice the longest documented job of its size, a handshake
 # a quarter of that
-JOB_LIMIT = 200_000 if NUM_COEFS <= 15 else 800_000
+SOLVE_MAX = NUM_COEFS + (POLY_ORDER - 1) * CROSS_TERMS
+JOB_LIMIT = 200_000 if SOLVE_MAX <= 23 else 800_000 if SOLVE_MAX <= 40 else 2_000_000
 WAIT_LIMIT = JOB_LIMIT // 4
 
 
@@ -65,14 +68,33 @@ def qpoly(order, envelope):
     return sum(qcoef(order, power) * envelope ** (power - 1) for power in range(1, order + 1))
 
 
-def basis(signal):
-    """Columns psi_(k,m)(n) = s(n-m) q_k(|s(n-m)|), column (k-1) M + m, rows n >= M - 1."""
-    rows = len(signal) - (MEMORY_DEPTH - 1)
-    columns = np.zeros((rows, NUM_COEFS), dtype=complex)
+def analysis_rows(terms):
+    """Samples n that every column can form: n >= M - 1, and with cross terms three more lags and
+    one lead."""
+    if not terms:
+        return slice(MEMORY_DEPTH - 1, CAPTURE_LEN)
+    return slice(MEMORY_DEPTH - 1 + XTERM_LAG_MAX, CAPTURE_LEN - 1)
+
+
+def pairing_word(terms):
+    """PAIRING word of (j, d, l) terms."""
+    return sum((1 | (d << 1) | ((l & 7) << 4)) << (8 * j) for j, d, l in terms)
+
+
+def basis(signal, terms=()):
+    """Columns psi_(k,m)(n) = s(n-m) q_k(|s(n-m)|) at column (k-1) M + m, then the cross columns
+    s(n-d) q_k(|s(n-d-l)|) of the e-th enabled term at K M + e (K-1) + k - 2, over analysis_rows."""
+    rows = analysis_rows(terms)
+    n = np.arange(len(signal))[rows]
+    columns = np.zeros((len(n), NUM_COEFS + (POLY_ORDER - 1) * len(terms)), dtype=complex)
     for order in range(1, POLY_ORDER + 1):
         for delay in range(MEMORY_DEPTH):
-            delayed = signal[MEMORY_DEPTH - 1 - delay:len(signal) - delay]
+            delayed = signal[n - delay]
             columns[:, (order - 1) * MEMORY_DEPTH + delay] = delayed * qpoly(order, np.abs(delayed))
+    for e, (_, d, l) in enumerate(sorted(terms)):
+        for order in range(2, POLY_ORDER + 1):
+            columns[:, NUM_COEFS + e * (POLY_ORDER - 1) + order - 2] = \
+                signal[n - d] * qpoly(order, np.abs(signal[n - d - l]))
     return columns
 
 
@@ -80,8 +102,9 @@ def equilibrated_lstsq(psi, target, lam):
     gram = psi.conj().T @ psi
     scale = 1 / np.sqrt(np.real(np.diag(gram)))
     scaled = psi * scale
-    augmented = np.vstack([scaled, math.sqrt(lam) * np.eye(NUM_COEFS)])
-    rhs = np.concatenate([target, np.zeros(NUM_COEFS)])
+    size = psi.shape[1]
+    augmented = np.vstack([scaled, math.sqrt(lam) * np.eye(size)])
+    rhs = np.concatenate([target, np.zeros(size)])
     z = np.linalg.lstsq(augmented, rhs, rcond=None)[0]
     equilibrated = scaled.conj().T @ scaled
     return scale * z, np.linalg.cond(equilibrated)
@@ -118,11 +141,14 @@ def replica(signal, tables):
 
 
 # CAPTURES
-def postdistort(y, gain=0.3, turn=0.2, memory=0.05):
-    """A smooth inverse of a compressing amplifier, with a little memory."""
+def postdistort(y, gain=0.3, turn=0.2, memory=0.05, cross=0.0):
+    """A smooth inverse of a compressing amplifier, with a little memory, and with cross terms on the
+    neighbouring envelopes when cross is set."""
     r = np.abs(y)
     x = y * (1 + gain * r**2) * np.exp(-1j * turn * r**2)
     x[1:] -= memory * y[:-1]
+    x[:-1] += cross * y[:-1] * r[1:] ** 2
+    x[1:] -= 0.7j * cross * y[1:] * r[:-1] ** 2
     return x
 
 
@@ -135,7 +161,13 @@ def capture(kind, seed, **amplifier):
     if kind == "tone":
         x = 0.5 * np.exp(1j * 0.01 * n)
         return x, x.copy()
-    # The basis is orthogonal for a uniform envelope, so the observation gets one.
+    # The basis is orthogonal for a uniform envelope, so the observation gets one. The cross columns
+    # pair s(n - d) with q_k of another sample, and their orders are orthogonal only for an envelope
+    # of density r^2, which the cross-term captures take.
+    if kind == "pa_cross":
+        y = 0.95 * rng.uniform(0, 1, CAPTURE_LEN) ** (1 / 3)
+        y = y * np.exp(2j * np.pi * rng.uniform(0, 1, CAPTURE_LEN))
+        return postdistort(y, cross=0.08, **amplifier), y
     y = rng.uniform(0, 0.95, CAPTURE_LEN) * np.exp(2j * np.pi * rng.uniform(0, 1, CAPTURE_LEN))
     return postdistort(y, **amplifier), y
 
@@ -146,10 +178,12 @@ class Correlator:
     The target of p is the replica output from the tables that the solver last loaded.
     """
 
-    def __init__(self, x, y):
+    def __init__(self, x, y, terms=()):
         self.x = x
         self.y = y
-        self.psi = {0: basis(y), 1: basis(x)}
+        self.terms = terms
+        self.rows = analysis_rows(terms)
+        self.psi = {0: basis(y, terms), 1: basis(x, terms)}
         self.gram = {key: psi.conj().T @ psi for key, psi in self.psi.items()}
         self.ep_sums = (np.sum(np.abs(x - y) ** 2), np.sum(np.abs(x) ** 2))
         self.cache = {}
@@ -159,7 +193,8 @@ class Correlator:
     def p_vector(self, basis_on_x, tables):
         key = (basis_on_x, tables.tobytes())
         if key not in self.cache:
-            self.cache[key] = self.psi[basis_on_x].conj().T @ replica(self.x, tables)
+            target = replica(self.x, tables)[self.rows.start - (MEMORY_DEPTH - 1):]
+            self.cache[key] = self.psi[basis_on_x].conj().T @ target[:self.psi[basis_on_x].shape[0]]
         return self.cache[key]
 
     def lane_result(self, op, a, b, basis_on_x, tables):
@@ -185,6 +220,8 @@ class Bench:
         self.abort_at = None  # ("accept" or "done", pass number): abort in that cycle of the pass
         self.pass_done_cycles = []
         self.table_writes = []
+        self.cross_writes = []  # as table_writes, the tap naming the cross term
+        self.pairing_writes = []  # (replica, PAIRING word, cycle)
         self.lut_writes = []  # (channel, node, value, cycle) of gain-table writes
         self.replica_tables = np.zeros((MEMORY_DEPTH, NODES), dtype=complex)
         self.fma_checked = 0
@@ -298,6 +335,10 @@ class Bench:
         dut = self.dut
         while True:
             await FallingEdge(dut.clk)
+            if int(dut.tbl_pairing_wr.value):
+                assert not int(dut.tbl_valid.value), "pairing written with a table node"
+                self.pairing_writes.append((int(dut.tbl_replica.value), int(dut.tbl_pairing.value),
+                                            self.cycle))
             if not int(dut.tbl_valid.value):
                 continue
             data = int(dut.tbl_data.value)
@@ -310,6 +351,10 @@ class Bench:
                 self.lut_writes.append((int(dut.tbl_channel.value), node, value, self.cycle))
                 continue
             assert stage == STAGE_POLY, f"table write to stage {stage}"
+            if int(dut.tbl_cross.value):
+                self.cross_writes.append((replica_write, tap, node, value, self.cycle,
+                                          int(dut.tbl_channel.value)))
+                continue
             self.table_writes.append((replica_write, tap, node, value, self.cycle,
                                       int(dut.tbl_channel.value)))
             if replica_write:
@@ -333,7 +378,7 @@ class Bench:
 
     async def request_job(self, kind, channel=0, mode=MODE_ILA, verify=0, ep_base=0.0,
                           ep_prev=0.0, ep_prev_valid=0, length=CAPTURE_LEN, exponent=LAMBDA_EXP,
-                          sweeps=0):
+                          sweeps=0, pairing=0):
         """Presents a job until it is accepted and returns the cycle of the request."""
         dut = self.dut
         await FallingEdge(dut.clk)
@@ -343,6 +388,7 @@ class Bench:
         dut.job_mode.value = mode
         dut.job_exponent.value = exponent
         dut.job_sweeps.value = sweeps
+        dut.job_pairing.value = pairing
         dut.job_verify.value = verify
         dut.job_ep_base.value = ep_base if isinstance(ep_base, int) else f32_bits(ep_base)
         dut.job_ep_prev.value = f32_bits(ep_prev)
@@ -391,6 +437,17 @@ class Bench:
             values.append(complex(bits_f32(re), bits_f32(im)))
         return np.array(values)
 
+    async def read_cross(self, channel, shadow):
+        """Cross coefficients i = j (K - 1) + k - 2 of every built term, and the pairing word."""
+        base = channel * 1024 + (0x1C0 if shadow else 0x180)
+        values = []
+        for index in range((POLY_ORDER - 1) * CROSS_TERMS):
+            re, _ = await self.window_read(base + 2 * index)
+            im, _ = await self.window_read(base + 2 * index + 1)
+            values.append(complex(bits_f32(re), bits_f32(im)))
+        pairing, _ = await self.window_read(channel * 1024 + (0x201 if shadow else 0x200))
+        return np.array(values), pairing
+
     async def read_table(self, channel, shadow):
         """Bit pairs (re, im) of every node of a table copy, through the window."""
         base = channel * 1024 + (0x100 if shadow else 0x080)
@@ -411,6 +468,31 @@ def written_tables(writes):
     for _, tap, node, value, _, _ in writes:
         tables[tap, node] = value
     return tables
+
+
+def cross_table_model(coefficients, terms):
+    """Node gains of every cross table of the build, unrounded, from the packed coefficients."""
+    nodes = np.arange(NODES) / (NODES - 1)
+    tables = np.zeros((CROSS_TERMS, NODES), dtype=complex)
+    for e, (j, _, _) in enumerate(sorted(terms)):
+        for order in range(2, POLY_ORDER + 1):
+            tables[j] += coefficients[NUM_COEFS + e * (POLY_ORDER - 1) + order - 2] * qpoly(order, nodes)
+    return tables * COEF_ONE
+
+
+def check_cross_writes(bench, replica_write, since, coefficients, terms):
+    """Every cross table written once after since, within 2 LSB of the model, then the pairing."""
+    writes = [w for w in bench.cross_writes if w[0] == replica_write and w[4] >= since]
+    assert len(writes) == NODES * CROSS_TERMS, f"{len(writes)} cross-table writes"
+    tables = np.full((CROSS_TERMS, NODES), np.nan, dtype=complex)
+    for _, tap, node, value, _, _ in writes:
+        tables[tap, node] = value
+    worst = float(np.max(np.abs(tables - cross_table_model(coefficients, terms))))
+    pairings = [p for p in bench.pairing_writes if p[0] == replica_write and p[2] >= since]
+    assert len(pairings) == 1, f"{len(pairings)} pairing writes"
+    assert pairings[0][1] == pairing_word(terms), f"pairing {pairings[0][1]:08x}"
+    assert pairings[0][2] > max(w[4] for w in writes), "pairing written before its tables"
+    return worst
 
 
 def relative_error(got, want):
@@ -468,8 +550,100 @@ async def ila_matches_lstsq(dut):
     dut._log.info(f"largest table difference {worst:.2f} LSB")
     assert worst <= 2, f"table differs by {worst:.2f} LSB"
 
+    if CROSS_TERMS:
+        for replica_write in (0, 1):
+            worst = check_cross_writes(bench, replica_write, 0, got, [])
+            assert worst == 0, "a disabled cross term has a table that is not zero"
+
     if NUM_COEFS == 15:
         assert cycles <= JOB_BUDGET_KM15, f"{cycles} cycles, budget {JOB_BUDGET_KM15}"
+
+
+# Pairings of the cross-term tests, (j, d, l) of the enabled terms
+CROSS_PAIRINGS = {
+    1: [(0, 0, 1)],
+    2: [(0, 0, 1), (1, 0, -1)],
+    4: [(0, 0, 1), (1, 0, -1), (2, 1, 2), (3, MEMORY_DEPTH - 1, 3)],
+}
+# One ILA round with two cross terms, CAPTURE to commit-ready, must stay under 120,000 cycles. The
+# capture and ALIGN take about 8,000 of them, so the solver gets the rest.
+JOB_BUDGET_CROSS2 = 112_000
+
+
+@cocotb.test(skip=CROSS_TERMS == 0)
+async def ila_cross_matches_lstsq(dut):
+    """ILA with every cross term of the build enabled, against lstsq on the same basis."""
+    bench = Bench(dut)
+    await bench.start()
+    terms = CROSS_PAIRINGS[CROSS_TERMS]
+    x, y = capture("pa_cross", seed=5)
+    bench.correlator = Correlator(x, y, terms)
+    size = NUM_COEFS + (POLY_ORDER - 1) * len(terms)
+    status, _, _, _, cycles = await bench.run_job(JOB_SOLVE, channel=2, pairing=pairing_word(terms))
+    assert status == ST_OK, f"status {status}"
+
+    target = x[bench.correlator.rows][:bench.correlator.psi[0].shape[0]]
+    expected, condition = equilibrated_lstsq(bench.correlator.psi[0], target, 2.0**-LAMBDA_EXP)
+    got = await bench.read_coefficients(channel=2, shadow=True)
+    cross, pairing = await bench.read_cross(channel=2, shadow=True)
+    packed = [cross[j * (POLY_ORDER - 1):(j + 1) * (POLY_ORDER - 1)] for j, _, _ in sorted(terms)]
+    error = relative_error(np.concatenate([got] + packed), expected)
+    passes = bench.correlator.passes
+    pass_cycles = bench.correlator.pass_cycles
+    dut._log.info(f"n = {size}: condition {condition:.1f}, relative error {error:.2e}, cross "
+                  f"coefficients up to {np.max(np.abs(expected[NUM_COEFS:])):.3f}")
+    dut._log.info(f"job {cycles} cycles from request to done: {passes} passes in {pass_cycles}, "
+                  f"{cycles - pass_cycles} outside passes")
+    assert condition <= 1e3, f"capture not well conditioned ({condition:.1f})"
+    assert error <= 1e-3, f"relative error {error:.2e} above 1e-3"
+    expected_passes = math.ceil((size * (size + 1) // 2 + size + 1) / LANES)
+    assert passes == expected_passes, f"{passes} passes, expected {expected_passes}"
+    worst = check_cross_writes(bench, 0, 0, expected, terms)
+    dut._log.info(f"largest cross-table difference {worst:.2f} LSB")
+    assert worst <= 2, f"cross table differs by {worst:.2f} LSB"
+
+    # the staged pairing, and zero for every cross coefficient of a term the job left off
+    enabled = {j for j, _, _ in terms}
+    for j in range(CROSS_TERMS):
+        if j not in enabled:
+            assert not np.any(cross[j * (POLY_ORDER - 1):(j + 1) * (POLY_ORDER - 1)]), f"term {j}"
+    assert pairing == pairing_word(terms), f"staged pairing {pairing:08x}"
+    _, active_pairing = await bench.read_cross(channel=2, shadow=False)
+    assert active_pairing == 0, "the identity copy shows a pairing"
+    if len(terms) == 2 and NUM_COEFS == 15:
+        assert cycles <= JOB_BUDGET_CROSS2, f"{cycles} cycles, budget {JOB_BUDGET_CROSS2}"
+
+
+@cocotb.test(skip=CROSS_TERMS == 0)
+async def replica_loads_active_cross_bank(dut):
+    """After the staged copy becomes active, the next SOLVE loads its cross tables and pairing into
+    the replica, whatever pairing that SOLVE uses."""
+    bench = Bench(dut)
+    await bench.start()
+    terms = CROSS_PAIRINGS[CROSS_TERMS]
+    x, y = capture("pa_cross", seed=7)
+    bench.correlator = Correlator(x, y, terms)
+    status, _, _, _, _ = await bench.run_job(JOB_SOLVE, channel=0, pairing=pairing_word(terms))
+    assert status == ST_OK, f"status {status}"
+    staged = list(await bench.read_coefficients(channel=0, shadow=True))
+    cross, _ = await bench.read_cross(channel=0, shadow=True)
+    packed = []
+    for j, _, _ in sorted(terms):
+        packed += list(cross[j * (POLY_ORDER - 1):(j + 1) * (POLY_ORDER - 1)])
+    coefficients = np.array(staged + packed)
+
+    await FallingEdge(dut.clk)
+    dut.bank_poly_active.value = 1  # the staged copy of channel 0 is now the active one
+    other = [terms[0]]
+    bench.correlator = Correlator(x, y, other)
+    since = bench.cycle
+    status, _, _, _, _ = await bench.run_job(JOB_SOLVE, channel=0, pairing=pairing_word(other))
+    assert status == ST_OK, f"status {status}"
+    worst = check_cross_writes(bench, 1, since, coefficients, terms)
+    dut._log.info(f"replica cross tables within {worst:.2f} LSB of the active copy")
+    assert worst <= 2, f"replica cross table differs by {worst:.2f} LSB"
+    _, active_pairing = await bench.read_cross(channel=0, shadow=False)
+    assert active_pairing == pairing_word(terms), f"active pairing {active_pairing:08x}"
 
 
 @cocotb.test()
