@@ -363,7 +363,7 @@ package hdp_pkg;
   localparam logic [11:0] COEF_POLY_SHADOW = 12'h100;
   localparam logic [11:0] COEF_LUT_ACTIVE = 12'h200;
   localparam logic [11:0] COEF_LUT_SHADOW = 12'h400;
-  localparam logic [11:0] COEF_CROSS_ACTIVE = 12'h600;  // 8i, i = j*(K-1) + k-1
+  localparam logic [11:0] COEF_CROSS_ACTIVE = 12'h600;  // 8i, i = j*(K-1) + k-2
   localparam logic [11:0] COEF_CROSS_SHADOW = 12'h700;
   localparam logic [11:0] COEF_PAIRING_ACTIVE = 12'h800;
   localparam logic [11:0] COEF_PAIRING_SHADOW = 12'h804;
