@@ -282,7 +282,7 @@ Cycle counts
 Measured in the unit bench, from the job request to ``done``, with lambda = 2^-20 and 1,024
 samples. The bench correlator answers each pass ``count + 30`` cycles after accepting it. The cost of
 LMS jobs is given in ``units/lms.rst``. The first three rows were measured on the build without cross
-terms, the last two on the default build with two.
+terms, the next two on the default build with two and the last on order 7, depth 4 with four.
 
 .. list-table::
    :header-rows: 1
@@ -317,6 +317,11 @@ terms, the last two on the default build with two.
      - 79,125
      - 19,590
      - 98,715
+   * - ILA, n = 52, K M = 28 and four terms
+     - 358
+     - 377,690
+     - 69,248
+     - 446,938
 
 The cycles outside passes hold the replica conversion, EP, equilibration, Cholesky, both solves,
 the final conversion and the store. The budget for an ILA job at K M = 15 is 48,000 cycles (replica
