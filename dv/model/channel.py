@@ -3,7 +3,7 @@ from dataclasses import dataclass, field
 import numpy as np
 
 from . import cfr as cfr_model
-from .build import CFR_STAGES, LAT_CFR, LAT_INGRESS, LAT_LUT, LAT_MAG, LAT_TOTAL, SAMPLE_ONE, Build
+from .build import CFR_STAGES, LAT_CFR, LAT_INGRESS, LAT_LUT, LAT_MAG, SAMPLE_ONE, XTERM_LEAD, Build
 from .ingress import Ingress
 from .lut import GainTable
 from .mpoly import PolyStage
@@ -14,9 +14,13 @@ CFR_WINDOW_RESET = 4
 
 # Cycles from the presentation of a sample to the cycle in which its stage reads its table. A table
 # write is seen by reads from two cycles after its last word. The cycle in which CLEAR acts is not
-# specified, so tests leave a margin around it.
+# specified, so tests leave a margin around it. With cross terms the polynomial read waits for the
+# envelope of the next sample.
 LUT_READ_OFFSET = LAT_INGRESS + LAT_CFR + LAT_MAG
-POLY_READ_OFFSET = LAT_INGRESS + LAT_CFR + LAT_LUT + LAT_MAG
+
+
+def poly_read_offset(build):
+    return LAT_INGRESS + LAT_CFR + LAT_LUT + LAT_MAG + (XTERM_LEAD if build.cross_terms else 0)
 
 
 @dataclass
@@ -59,7 +63,7 @@ class ChannelModel:
         self.cfg_resets = cfg_resets
         self.ingress = Ingress()
         self.lut = GainTable(build.lut_nodes)
-        self.poly = PolyStage(build.memory_depth)
+        self.poly = PolyStage(build.memory_depth, build.cross_terms)
         self.prot = Protection()
         self.settings = CfrSettings()
         self.pulses = [cfr_model.CfrStageState() for _ in range(CFR_STAGES)]
@@ -108,7 +112,7 @@ class ChannelModel:
         result.prot_valid = np.zeros(n, dtype=np.int64)
         result.prot_tdd = np.zeros(n, dtype=np.int64)
 
-        # A stimulus that starts out of reset follows a reset and at least LAT_TOTAL idle cycles, and
+        # A stimulus that starts out of reset follows a reset and at least the latency in idle cycles, and
         # keeps the settings configured since; otherwise outputs are known from its first reset on.
         resets = np.nonzero(rst_n == 0)[0]
         starts = [k + 1 for k in resets if k + 1 < n and rst_n[k + 1] == 1]
@@ -170,26 +174,29 @@ class ChannelModel:
         # ACTUATOR, WITH TABLE EVENTS AT THE SAMPLE THAT READS AFTER THEM
         lut_ops = []
         poly_ops = []
+        poly_read = poly_read_offset(self.build)
         for c, kind, payload in seg_events:
             if kind == "table":
                 stage, table = payload
                 last = c + sum(len(nodes) for nodes in table) - 1
-                read = POLY_READ_OFFSET if stage == 0 else LUT_READ_OFFSET
+                read = poly_read if stage == 0 else LUT_READ_OFFSET
                 (poly_ops if stage == 0 else lut_ops).append((last + 2 - read - start, "write", table))
             elif kind == "nodes":
                 # a part of a bank, seen as one write at its last word
                 stage, words = payload
-                read = POLY_READ_OFFSET if stage == 0 else LUT_READ_OFFSET
+                read = poly_read if stage == 0 else LUT_READ_OFFSET
                 (poly_ops if stage == 0 else lut_ops).append((c + len(words) + 1 - read - start, "nodes", words))
             elif kind == "rewrite":
                 # first word of a bank that already holds this table, which leaves the bank identity
                 stage, table = payload
-                read = POLY_READ_OFFSET if stage == 0 else LUT_READ_OFFSET
+                read = poly_read if stage == 0 else LUT_READ_OFFSET
                 word = [(0, 0, *table[0][0])]
                 (poly_ops if stage == 0 else lut_ops).append((c + 2 - read - start, "nodes", word))
+            elif kind == "pairing":
+                poly_ops.append((c + 2 - poly_read - start, "pairing", payload))
             elif kind == "clear":
                 lut_ops.append((c + 1 - LUT_READ_OFFSET - start, "clear", None))
-                poly_ops.append((c + 1 - POLY_READ_OFFSET - start, "clear", None))
+                poly_ops.append((c + 1 - poly_read - start, "clear", None))
 
         v_i, v_q, lut_banks, lut_clip = self.lut.run(y_i, y_q, entries.valid, entries.swap_lut, lut_ops)
         u_i, u_q, poly_banks, poly_clip = self.poly.run(
@@ -204,15 +211,16 @@ class ChannelModel:
         result.lut_last_node += self.lut.last_node_hits
         result.poly_last_node += self.poly.last_node_hits
 
-        # PORT TIMING: a sample presented in cycle k leaves in k + LAT_TOTAL unless a reset edge
+        # PORT TIMING: a sample presented in cycle k leaves in k + latency unless a reset edge
         # falls in between, and every register is zero after a reset edge
         n = len(result.valid)
+        latency = self.build.latency
         lost_after = end - 1  # last cycle of the segment is its reset edge, or the stimulus end
         for k in np.nonzero(entries.swap_lut | entries.swap_poly)[0]:
             result.swaps.append((start + int(k), int(entries.swap_lut[k]), int(entries.swap_poly[k])))
         for k in range(m):
             cycle = start + k
-            out = cycle + LAT_TOTAL
+            out = cycle + latency
             if out >= n:
                 break
             if end < n and out > lost_after:

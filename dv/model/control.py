@@ -4,7 +4,8 @@ from enum import IntEnum
 
 import softfloatpy as sf
 
-from .build import EP_PEAK_RESET, STAGE_LUT, STAGE_POLY
+from . import pairing
+from .build import EP_PEAK_RESET, STAGE_LUT, STAGE_POLY, XTERM_LAG_MAX, XTERM_LEAD, simulated_build
 from .lms import adapt, identity_words, lms_samples
 
 # ENCODINGS
@@ -56,9 +57,23 @@ class At(IntEnum):
 
 
 CAP_DEPTH = 4096
-CAP_MARGIN = 136
+CAP_MARGIN_BASE = 136
 CAP_LEN_MIN = 64
-CAP_LEN_MAX = CAP_DEPTH - CAP_MARGIN
+
+
+def cap_margin(cross_terms):
+    """Capture words beyond len: 65 lags each side, the Farrow taps and memory depth, and with cross
+    terms the lead and the largest lag."""
+    return CAP_MARGIN_BASE + (XTERM_LEAD + XTERM_LAG_MAX if cross_terms else 0)
+
+
+def cap_len_max(cross_terms):
+    return CAP_DEPTH - cap_margin(cross_terms)
+
+
+# Capture limits of the build under test
+CAP_MARGIN = cap_margin(simulated_build().cross_terms)
+CAP_LEN_MAX = cap_len_max(simulated_build().cross_terms)
 ALIGN_WIN_MAX = 64
 QUEUE_DEPTH = 16
 COMPL_DEPTH = 16
@@ -128,11 +143,12 @@ def clear(channel, tag=0):
     return Command(Op.CLEAR, channel, tag)
 
 
-def fields_ok(cmd):
+def fields_ok(cmd, cross_terms=None):
     """Range check of the opcode and the fields that the opcode uses."""
     a, b = cmd.arg, cmd.param
     if cmd.op == Op.CAPTURE:
-        return CAP_LEN_MIN <= (a & 0x1FFF) <= CAP_LEN_MAX
+        longest = CAP_LEN_MAX if cross_terms is None else cap_len_max(cross_terms)
+        return CAP_LEN_MIN <= (a & 0x1FFF) <= longest
     if cmd.op == Op.ALIGN:
         return 1 <= (a & 0x7F) <= ALIGN_WIN_MAX
     if cmd.op == Op.SOLVE:
@@ -230,6 +246,7 @@ GLOBAL = {r.name: r for r in GLOBAL_REGS}
 CHANNEL = {r.name: r for r in CHANNEL_REGS}
 CHAN_BASE = 0x100
 CHAN_STRIDE = 0x40
+REG_PAIRING_BASE = 0x080
 CHANNELS_MAX = 8
 WIN_REF = 0x10000
 WIN_OBS = 0x14000
@@ -239,6 +256,10 @@ COEF_POLY_ACTIVE = 0x000
 COEF_POLY_SHADOW = 0x100
 COEF_LUT_ACTIVE = 0x200
 COEF_LUT_SHADOW = 0x400
+COEF_CROSS_ACTIVE = 0x600
+COEF_CROSS_SHADOW = 0x700
+COEF_PAIRING_ACTIVE = 0x800
+COEF_PAIRING_SHADOW = 0x804
 
 IRQ_COMPLETION = 0
 IRQ_OVERFLOW = 1
@@ -250,30 +271,44 @@ def chan_addr(channel, name):
     return CHAN_BASE + CHAN_STRIDE * channel + CHANNEL[name].offset
 
 
-def build_word(channels=4, order=5, depth=3, nodes=32):
-    return channels & 0xF | (order & 0xF) << 4 | (depth & 0xF) << 8 | (nodes & 0x7F) << 12
+def build_word(channels=4, order=5, depth=3, nodes=32, cross_terms=None):
+    if cross_terms is None:
+        cross_terms = simulated_build().cross_terms
+    word = channels & 0xF | (order & 0xF) << 4 | (depth & 0xF) << 8 | (nodes & 0x7F) << 12
+    return word | (cross_terms & 0x7) << 20
 
 
-def mapped_addresses(channels):
+def pairing_addr(channel):
+    return REG_PAIRING_BASE + 4 * channel
+
+
+def mapped_addresses(channels, cross_terms=None):
     """Every word address that decodes to a register, global or channel."""
+    if cross_terms is None:
+        cross_terms = simulated_build().cross_terms
     addrs = {r.offset for r in GLOBAL_REGS}
     for ch in range(channels):
         addrs |= {chan_addr(ch, r.name) for r in CHANNEL_REGS}
+        if cross_terms:
+            addrs.add(pairing_addr(ch))
     return addrs
 
 
-def unmapped_addresses(channels):
+def unmapped_addresses(channels, cross_terms=None):
     """Word addresses of the register page that must read zero."""
-    mapped = mapped_addresses(channels)
+    mapped = mapped_addresses(channels, cross_terms)
     return [a for a in range(0, CHAN_BASE + CHAN_STRIDE * CHANNELS_MAX + 0x100, 4) if a not in mapped]
 
 
 class RegisterFile:
     """Expected contents of the plain registers, as firmware sees them."""
 
-    def __init__(self, channels=4, order=5, depth=3, nodes=32):
+    def __init__(self, channels=4, order=5, depth=3, nodes=32, cross_terms=None):
+        if cross_terms is None:
+            cross_terms = simulated_build().cross_terms
         self.channels = channels
-        self.build = build_word(channels, order, depth, nodes)
+        self.cross_terms = cross_terms
+        self.build = build_word(channels, order, depth, nodes, cross_terms)
         self.reset()
 
     def reset(self):
@@ -284,23 +319,31 @@ class RegisterFile:
         for ch in range(self.channels):
             for r in CHANNEL_REGS:
                 self.values[chan_addr(ch, r.name)] = r.reset
+            if self.cross_terms:
+                self.values[pairing_addr(ch)] = 0
 
     def access_of(self, addr):
         for r in GLOBAL_REGS:
             if r.offset == addr:
                 return r
+        if self.cross_terms and REG_PAIRING_BASE <= addr < REG_PAIRING_BASE + 4 * self.channels and addr % 4 == 0:
+            return Reg("PAIRING", addr, "RW", 0, pairing.register_value(0xFFFFFFFF, self.cross_terms))
         if CHAN_BASE <= addr < CHAN_BASE + CHAN_STRIDE * self.channels:
             offset = (addr - CHAN_BASE) % CHAN_STRIDE
             return next(r for r in CHANNEL_REGS if r.offset == offset)
         return None
 
-    def write(self, addr, data):
+    def write(self, addr, data, solve_pending=False):
+        """Returns True when the write completes with PSLVERR."""
         reg = self.access_of(addr)
         if reg is None or reg.access != "RW":
-            return
+            return False
+        if reg.name == "PAIRING" and solve_pending:
+            return True
         if reg.name == "PULSE_ADDR":
             data &= 0x13F
         self.values[addr] = data & reg.mask
+        return False
 
     def pulse_write(self, channel):
         addr = chan_addr(channel, "PULSE_ADDR")
@@ -384,6 +427,9 @@ class ChannelState:
     kept_table_eps: dict = field(default_factory=dict)
     lut_banks: list = field(default_factory=lambda: [None, None])  # None while the identity flag is set
     lut_select: int = 0
+    pairing: int = 0  # PAIRING register
+    poly_select: int = 0
+    poly_pairing: list = field(default_factory=lambda: [0, 0])  # pairing of each polynomial bank
     last_lms: object = None
     ep: float = 0.0
     snap_status: int = 0
@@ -418,13 +464,17 @@ class ControlModel:
     interleaves channels as it likes because the rules of one channel only meet those of another
     through the capture buffer."""
 
-    def __init__(self, channels=4, verify_margin=None, conv_threshold=None, nodes=32, verify_floor=None):
+    def __init__(self, channels=4, verify_margin=None, conv_threshold=None, nodes=32, verify_floor=None,
+                 depth=None, cross_terms=None):
         reset = {name: bits_f32(GLOBAL[name].reset) for name in ("VERIFY_MARGIN", "VERIFY_FLOOR", "CONV_THRESHOLD")}
         verify_margin = reset["VERIFY_MARGIN"] if verify_margin is None else verify_margin
         verify_floor = reset["VERIFY_FLOOR"] if verify_floor is None else verify_floor
         conv_threshold = reset["CONV_THRESHOLD"] if conv_threshold is None else conv_threshold
+        build = simulated_build()
         self.channels = channels
         self.nodes = nodes
+        self.depth = build.memory_depth if depth is None else depth
+        self.cross_terms = build.cross_terms if cross_terms is None else cross_terms
         self.verify_margin = verify_margin
         self.verify_floor = verify_floor
         self.conv_threshold = conv_threshold
@@ -474,6 +524,28 @@ class ControlModel:
         copy = self.table_copy(ch, active)
         return UNKNOWN if copy == UNKNOWN else [copy]
 
+    # Pairing
+
+    def write_pairing(self, ch, word, solve_pending=False):
+        """PAIRING write of a built channel; returns True when it completes with PSLVERR."""
+        if not self.cross_terms:
+            return False
+        if solve_pending:
+            return True
+        self.chan[ch].pairing = pairing.register_value(word, self.cross_terms)
+        return False
+
+    def read_pairing(self, ch):
+        return self.chan[ch].pairing if self.cross_terms and ch < self.channels else 0
+
+    def bank_pairing(self, ch, active=True):
+        """Pairing of the active or shadow polynomial bank, as the coefficient window reads it."""
+        c = self.chan[ch]
+        return c.poly_pairing[c.poly_select if active else 1 - c.poly_select]
+
+    def pairing_legal(self, ch):
+        return pairing.legal(self.chan[ch].pairing, self.cross_terms, self.depth)
+
     # EP, verification and convergence
 
     def rise_limit(self, baseline):
@@ -518,6 +590,7 @@ class ControlModel:
             c.kept_eps.pop(c.poly_version, None)
             c.poly_version -= 1
             c.round -= 1
+            c.poly_select ^= 1
         c.state = c.unverified_prev_state
         self._end_lease(c.channel)
 
@@ -533,7 +606,9 @@ class ControlModel:
             c.poly_staged = False
         if cmd.op == Op.LMS:
             c.lut_staged = False
-        if not fields_ok(cmd):
+        if not fields_ok(cmd, self.cross_terms):
+            return Status.BAD_COMMAND
+        if cmd.op == Op.SOLVE and not self.pairing_legal(cmd.channel):
             return Status.BAD_COMMAND
         if c.state == State.FAULT and cmd.op not in (Op.STATUS, Op.CLEAR):
             return Status.FAULT
@@ -628,6 +703,7 @@ class ControlModel:
         c.poly_staged = True
         c.shadow_previous = False
         c.staged_baseline = o.ep
+        c.poly_pairing[1 - c.poly_select] = c.pairing
         return Status.OK
 
     def _do_lms(self, c, cmd, o):
@@ -673,6 +749,7 @@ class ControlModel:
             c.poly_staged = False
             c.poly_version += 1
             c.round += 1
+            c.poly_select ^= 1
             c.unverified_stage = STAGE_POLY
             if c.state == State.IDLE:
                 c.state = State.POLY
@@ -721,6 +798,8 @@ class ControlModel:
         self.chan[ch].snap_status = c.snap_status
         self.chan[ch].snap_ep = c.snap_ep
         self.chan[ch].lut_select = c.lut_select
+        self.chan[ch].poly_select = c.poly_select
+        self.chan[ch].pairing = c.pairing
         self._end_lease(ch)
         if self.buffer.channel == ch:
             self.buffer.valid = False

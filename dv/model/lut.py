@@ -30,10 +30,13 @@ class BankedTable:
             written[:] = False
 
     def write_shadow(self, table):
+        """Whole taps from tap 0 on. A write of fewer taps than the bank has (the memory taps of a stage
+        with cross tables) leaves the other taps and the identity record as they were."""
         shadow = 1 - self.select
-        self.banks[shadow] = np.array(table, dtype=np.int64).reshape(self.taps, self.nodes, 2)
-        self.written[shadow][:] = True
-        self.identity[shadow] = False
+        taps = np.array(table, dtype=np.int64).reshape(-1, self.nodes, 2)
+        self.banks[shadow][:len(taps)] = taps
+        self.written[shadow][:len(taps)] = True
+        self.identity[shadow] = self.identity[shadow] and not self.written[shadow].all()
 
     def write_nodes(self, words):
         """Some nodes of the shadow bank, as (tap, node, gain_i, gain_q)."""

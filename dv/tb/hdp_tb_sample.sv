@@ -5,7 +5,8 @@ module hdp_tb_sample
     parameter int unsigned NUM_CHANNELS = 4,
     parameter int unsigned POLY_ORDER = 5,
     parameter int unsigned MEMORY_DEPTH = 3,
-    parameter int unsigned LUT_NODES = 32
+    parameter int unsigned LUT_NODES = 32,
+    parameter int unsigned CROSS_TERMS = 2
 ) (
     input logic clk,
     input logic rst_n,
@@ -49,6 +50,9 @@ module hdp_tb_sample
     input logic [          1:0] tb_tbl_tap,
     input logic [   NODE_W-1:0] tb_tbl_node,
     input logic [ 2*COEF_W-1:0] tb_tbl_data,     // {q, i}
+    input logic                 tb_tbl_cross,    // tap is a cross term
+    input logic                 tb_tbl_pairing_wr,
+    input logic [         31:0] tb_tbl_pairing,  // PAIRING format
 
     // commit arming in place of the sequencer
     input logic [               NUM_CHANNELS-1:0] tb_arm,
@@ -86,7 +90,8 @@ module hdp_tb_sample
       .NUM_CHANNELS(NUM_CHANNELS),
       .POLY_ORDER(POLY_ORDER),
       .MEMORY_DEPTH(MEMORY_DEPTH),
-      .LUT_NODES(LUT_NODES)
+      .LUT_NODES(LUT_NODES),
+      .CROSS_TERMS(CROSS_TERMS)
   ) dut (
       .clk(clk),
       .rst_n(rst_n),
@@ -161,6 +166,9 @@ module hdp_tb_sample
       force dut.tbl_wr.tap = tb_tbl_tap;
       force dut.tbl_wr.node = tb_tbl_node;
       force dut.tbl_wr.data = tb_tbl_data;
+      force dut.tbl_wr.cross = tb_tbl_cross;
+      force dut.tbl_wr.pairing_wr = tb_tbl_pairing_wr;
+      force dut.tbl_wr.pairing = word_to_pairing(tb_tbl_pairing);
 
       force dut.bank.arm = tb_arm;
       force dut.bank.arm_at = arm_at;
@@ -182,6 +190,9 @@ module hdp_tb_sample
       release dut.tbl_wr.tap;
       release dut.tbl_wr.node;
       release dut.tbl_wr.data;
+      release dut.tbl_wr.cross;
+      release dut.tbl_wr.pairing_wr;
+      release dut.tbl_wr.pairing;
 
       release dut.bank.arm;
       release dut.bank.arm_at;

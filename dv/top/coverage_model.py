@@ -7,6 +7,8 @@ from pathlib import Path
 
 from cocotb_coverage.coverage import CoverPoint, coverage_db
 
+from model.build import LAT_TOTAL
+
 OPS = ["CAPTURE", "ALIGN", "SOLVE", "LMS", "COMMIT", "VERIFY", "STATUS", "CLEAR"]
 STATES = ["IDLE", "POLY", "TABLE", "TRACKING", "FAULT"]
 STATUSES = ["OK", "ROLLED_BACK", "BAD_COMMAND", "BAD_CHANNEL", "STATE", "NOT_CONVERGED", "NO_CAPTURE",
@@ -14,7 +16,6 @@ STATUSES = ["OK", "ROLLED_BACK", "BAD_COMMAND", "BAD_CHANNEL", "STATE", "NOT_CON
             "LATE", "TIMEOUT", "FAULT"]
 OPCODE = {name: code for code, name in enumerate(["NOP"] + OPS)}
 GAP_PATTERNS = ["none", "random", "bursts", "alternate", "sparse"]
-LAT_TOTAL = 125
 CLOCK_PERIOD_PS = 2714
 PLUSARG = "hdp_functional_coverage"
 RESULT_FILE = "coverage_control.xml"

@@ -5,7 +5,8 @@ import numpy as np
 from cocotb.clock import Clock
 from cocotb.triggers import FallingEdge, ReadOnly, RisingEdge
 
-from model.build import LAT_CFR, LAT_INGRESS, LAT_LUT, LAT_MAG, LAT_TOTAL, STAGE_LUT, STAGE_POLY, Build
+from model.build import LAT_CFR, LAT_INGRESS, LAT_LUT, LAT_MAG, LAT_TOTAL, STAGE_LUT, STAGE_POLY, Build, simulated_build
+from model.channel import poly_read_offset
 from model.fixed import pack_iq, unpack_iq
 from model.ingress import Arm
 
@@ -34,11 +35,13 @@ def build_of(dut):
         except (AttributeError, TypeError, ValueError):
             return int(os.environ.get(f"HDP_{name}", default))
 
+    default = simulated_build()
     return Build(
         num_channels=len(dut.tx_out_valid),
-        poly_order=parameter("POLY_ORDER", 5),
-        memory_depth=parameter("MEMORY_DEPTH", 3),
-        lut_nodes=parameter("LUT_NODES", 32),
+        poly_order=parameter("POLY_ORDER", default.poly_order),
+        memory_depth=parameter("MEMORY_DEPTH", default.memory_depth),
+        lut_nodes=parameter("LUT_NODES", default.lut_nodes),
+        cross_terms=parameter("CROSS_TERMS", default.cross_terms),
     )
 
 
@@ -51,8 +54,10 @@ class Stimulus:
     """Cycle-indexed stimulus for every channel, with side events by cycle.
 
     Events are tuples (cycle, channel, kind, payload) that the bench drives and the model applies:
-    table (stage, [tap][node] gains), arm (Arm), disarm, clear, cfr (thresholds, windows) and
-    pulse (stage, 63 complex taps). A table or pulse occupies one cycle per word from its cycle.
+    table (stage, [tap][node] gains), arm (Arm), disarm, clear, cfr (thresholds, windows),
+    pulse (stage, 63 complex taps) and pairing (PAIRING word of the polynomial shadow bank). A table
+    or pulse occupies one cycle per word from its cycle, a pairing one cycle. Polynomial taps from
+    MEMORY_DEPTH on are the cross tables.
     """
 
     cycles: int
@@ -86,6 +91,11 @@ class Stimulus:
         """Write some nodes of a bank, as (tap, node, gain_i, gain_q), one per cycle; returns the next free cycle."""
         self.events.append((cycle, channel, "nodes", (stage, [tuple(int(v) for v in word) for word in words])))
         return cycle + len(words)
+
+    def pairing(self, cycle, channel, word):
+        """Pairing of the polynomial shadow bank; returns the next free cycle."""
+        self.events.append((cycle, channel, "pairing", int(word)))
+        return cycle + 1
 
     def arm(self, cycle, channel, at, lut=True, poly=True, sample=0):
         self.events.append((cycle, channel, "arm", Arm(at=at, lut=lut, poly=poly, sample=sample)))
@@ -157,6 +167,9 @@ class SampleBench:
         self.build = build_of(dut)
         self.channels = self.build.num_channels
         self._apb = None
+        if self.build.latency != LAT_TOTAL:
+            raise ValueError(f"bench build {self.build} has latency {self.build.latency}, the tests were "
+                             f"loaded for {LAT_TOTAL}")
 
     # BRING-UP
     async def start(self, seed_cycles=4):
@@ -242,6 +255,10 @@ class SampleBench:
         dut.tb_tbl_tap.value = 0
         dut.tb_tbl_node.value = 0
         dut.tb_tbl_data.value = 0
+        # the gate-level top has no cross-term stand-in
+        for name in ("tb_tbl_cross", "tb_tbl_pairing_wr", "tb_tbl_pairing"):
+            if hasattr(dut, name):
+                getattr(dut, name).value = 0
 
     def idle_arms(self):
         dut = self.dut
@@ -274,6 +291,11 @@ class SampleBench:
                         tables.add(cycle)
                         at(cycle, self._table_word(channel, stage, tap, node, int(gain_i), int(gain_q)))
                         cycle += 1
+            elif kind == "pairing":
+                if cycle in tables:
+                    raise ValueError(f"two table writes in cycle {cycle}")
+                tables.add(cycle)
+                at(cycle, self._pairing_word(channel, payload))
             elif kind == "nodes":
                 stage, words = payload
                 for tap, node, gain_i, gain_q in words:
@@ -368,14 +390,29 @@ class SampleBench:
     # SIDE ACTIONS, EACH RETURNS ITS RELEASE OR NONE
     def _table_word(self, channel, stage, tap, node, gain_i, gain_q):
         dut = self.dut
+        depth = self.build.memory_depth
+        cross = stage == STAGE_POLY and tap >= depth
 
         def apply():
             dut.tb_tbl_valid.value = 1
             dut.tb_tbl_channel.value = channel
             dut.tb_tbl_stage.value = stage
-            dut.tb_tbl_tap.value = tap
+            dut.tb_tbl_tap.value = tap - depth if cross else tap
+            dut.tb_tbl_cross.value = int(cross)
             dut.tb_tbl_node.value = node
             dut.tb_tbl_data.value = ((gain_q & 0x3FFFF) << 18) | (gain_i & 0x3FFFF)
+            return self.idle_tables
+
+        return apply
+
+    def _pairing_word(self, channel, word):
+        dut = self.dut
+
+        def apply():
+            dut.tb_tbl_pairing_wr.value = 1
+            dut.tb_tbl_channel.value = channel
+            dut.tb_tbl_stage.value = STAGE_POLY
+            dut.tb_tbl_pairing.value = word & 0xFFFFFFFF
             return self.idle_tables
 
         return apply
@@ -553,14 +590,19 @@ def index_at(stim, channel, cycle):
 
 
 def write_all_tables(stim, rng, build, start, lut=True, poly=True):
-    from tb_stimulus import random_lut_table, random_poly_table
+    """Random shadow tables for every channel, one write per cycle on the shared port.
 
-    """Random shadow tables for every channel, one write per cycle on the shared port."""
+    The polynomial bank gets its cross tables too, so that it leaves identity, and keeps its pairing."""
+    from tb_stimulus import random_cross_tables, random_lut_table, random_poly_table
+
     cycle = start
     tables = []
     for channel in range(build.num_channels):
         lut_table = random_lut_table(rng, build.lut_nodes) if lut else None
-        poly_table = random_poly_table(rng, build.memory_depth) if poly else None
+        poly_table = None
+        if poly:
+            poly_table = random_poly_table(rng, build.memory_depth)
+            poly_table = list(poly_table) + random_cross_tables(rng, build.cross_terms)
         if lut:
             cycle = stim.table(cycle, channel, STAGE_LUT, lut_table)
         if poly:
@@ -578,11 +620,11 @@ def assert_latency(stim, rec, log):
 
 TAG_ISSUED_DELAY = 1
 LUT_SWAPPED_DELAY = LAT_INGRESS + LAT_CFR + LAT_MAG + 1  # ingress, CFR, envelope, then the first cycle with the new select
-POLY_SWAPPED_DELAY = LAT_INGRESS + LAT_CFR + LAT_LUT + LAT_MAG + 1
+POLY_SWAPPED_DELAY = poly_read_offset(simulated_build()) + 1
 
 
 LUT_READ_DELAY = LAT_INGRESS + LAT_CFR + LAT_MAG
-POLY_READ_DELAY = LAT_INGRESS + LAT_CFR + LAT_LUT + LAT_MAG
+POLY_READ_DELAY = poly_read_offset(simulated_build())
 
 
 def bank_read_check(models, rec, log, stim):

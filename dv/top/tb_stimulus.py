@@ -79,6 +79,17 @@ def random_poly_table(rng, depth, spread=0.2):
     return table
 
 
+def random_cross_tables(rng, count, spread=0.1):
+    """Cross tables, smooth in the envelope and small against tap 0."""
+    r = np.linspace(0.0, 1.0, POLY_NODES)
+    tables = []
+    for _ in range(count):
+        a = complex(*rng.normal(0, spread, 2))
+        b = complex(*rng.normal(0, spread, 2))
+        tables.append(quantize_gain(a * r + b * r * r))
+    return tables
+
+
 def sinc_pulse(cutoff, beta=6.0, centre_gain=1.0):
     """Kaiser-windowed sinc of 63 taps with tap 31 at centre_gain, one = 2^14."""
     k = np.arange(CFR_TAPS) - CFR_TAPS // 2
