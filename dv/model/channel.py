@@ -3,7 +3,7 @@ from dataclasses import dataclass, field
 import numpy as np
 
 from . import cfr as cfr_model
-from .build import CFR_STAGES, LAT_CFR, LAT_INGRESS, LAT_LUT, LAT_MAG, SAMPLE_ONE, XTERM_LEAD, Build
+from .build import CFR_STAGES, LAT_CFR, LAT_INGRESS, LAT_LUT, LAT_MAG, SAMPLE_ONE, XTERM_LEAD, Build, simulated_build
 from .ingress import Ingress
 from .lut import GainTable
 from .mpoly import PolyStage
@@ -21,6 +21,9 @@ LUT_READ_OFFSET = LAT_INGRESS + LAT_CFR + LAT_MAG
 
 def poly_read_offset(build):
     return LAT_INGRESS + LAT_CFR + LAT_LUT + LAT_MAG + (XTERM_LEAD if build.cross_terms else 0)
+
+
+POLY_READ_OFFSET = poly_read_offset(simulated_build())
 
 
 @dataclass

@@ -10,6 +10,7 @@ from cocotbext.apb import ApbBus, ApbMaster
 import coverage_model
 
 from model import control
+from model.build import simulated_build
 from model.control import GLOBAL, At, Command, Op, Record, chan_addr
 
 CLOCK_PERIOD_PS = 2714
@@ -32,7 +33,8 @@ class Bench:
         self.order = parameter(dut, "POLY_ORDER", 5)
         self.depth = parameter(dut, "MEMORY_DEPTH", 3)
         self.nodes = parameter(dut, "LUT_NODES", 32)
-        self.regs = control.RegisterFile(self.channels, self.order, self.depth, self.nodes)
+        self.cross_terms = parameter(dut, "CROSS_TERMS", simulated_build().cross_terms)
+        self.regs = control.RegisterFile(self.channels, self.order, self.depth, self.nodes, self.cross_terms)
         self.apb = None
         self.cycle = 0
         self.next_tag = 1
