@@ -21,6 +21,9 @@ from model import control, lsq, pa  # noqa: E402
 from model.control import ControlModel, Outcome, Status  # noqa: E402
 from tb_control import Bench  # noqa: E402
 from tb_loop import LOOP_DELAY, Loop, Source, as_int, configure_channels  # noqa: E402
+from tb_sample import TAIL, Stimulus, check_channels, prepared, valid_latency  # noqa: E402
+from tb_stimulus import gap_pattern, random_iq  # noqa: E402
+from test_cross_terms import every_pairing_swaps, reset_during_cross_swap  # noqa: E402,F401
 from test_sample_path import full_scale_last_node, random_traffic  # noqa: E402,F401
 from test_sample_swap import swap_at_sample  # noqa: E402,F401
 from test_table_storage import last_node_gaps_and_swaps, reset_during_stage_swap  # noqa: E402,F401
@@ -177,6 +180,32 @@ async def poly_round(bench, model, channel, length=CAPTURE_LEN):
     await step(bench, model, control.solve(channel, LAMBDA_EXP))
     await step(bench, model, control.commit(channel))
     return await step(bench, model, control.verify(channel))
+
+
+# LATENCY OF THE BUILD
+# Port to port as the interface specification gives it: 126 cycles without cross terms (release 1.0),
+# 127 with them, and never more than 128.
+SPECIFIED_LATENCY = {False: 126, True: 127}
+
+
+@cocotb.test()
+async def build_latency(dut):
+    """Identity traffic with gaps leaves every channel at the specified latency of the build."""
+    bench, models = await prepared(dut)
+    build = bench.build
+    want = SPECIFIED_LATENCY[build.cross_terms > 0]
+    assert build.latency == want <= 128, f"model latency {build.latency}, specified {want}"
+    rng = np.random.default_rng(77)
+    n = 600
+    stim = Stimulus(n, bench.channels)
+    for channel in range(bench.channels):
+        stim.valid[: n - TAIL, channel] = gap_pattern(rng, n - TAIL, channel)
+        stim.i[:, channel], stim.q[:, channel] = random_iq(rng, n, unique=True)
+    rec = await bench.run(stim)
+    assert check_channels(models, stim, rec, bench.dut._log) == 0
+    for channel in range(bench.channels):
+        hits = valid_latency(stim, rec, channel, want - 4, want + 4)
+        assert hits == [want], f"ch{channel}: output valid pattern at shifts {hits}, specified {want}"
 
 
 # ONE ILA ROUND

@@ -4,6 +4,7 @@ import sys
 sys.path.insert(0, os.path.join(os.path.dirname(os.path.abspath(__file__)), ".."))
 
 from params_tests import (  # noqa: E402,F401
+    build_latency,
     full_scale_last_node,
     ila_round,
     last_node_gaps_and_swaps,
