@@ -65,6 +65,13 @@ R4-1   a CFR stage in traffic gets its first PULSE_DATA    medium    each stage 
        power-up                                                      reset empties it
 R4-2   the CFR and actuator notes give the 64 x 64         low       the CFR note names both figures: library    see below
        register file two different areas                             area 229.3 um², footprint 234.1 um²
+DR-11  pairing B written while the SOLVE of pairing A    high      the SOLVE copies the pairing at dispatch    open, see below
+       waits or runs: R mixes the columns of both and A's            and uses only the copy; PAIRING writes
+       coefficients are staged under B                               with a SOLVE of the channel queued or
+                                                                     running complete with PSLVERR
+DR-12  with l = −1 the bank flips when the tag reaches     medium    bank and pairing taken at the output        open, see below
+       the look-ahead head, so u(T − 1) already uses the             sample, one behind the look-ahead; u(T)
+       new bank                                                      is the first new output in every build
 =====  ==================================================  ========  ==========================================  ===========================
 
 Covering tests
@@ -100,3 +107,7 @@ README.
   test_table_abort.lms_trip_in_table_writes (trips in the table writes and in the store writes).
 * R4-1: CFR bench test_pulse_written_under_traffic, with the checker assertions on the written-tap record.
 * R4-2: make synth-units area report of hdp_cfr against the macro footprint.
+* DR-11: test_pairing.pairing_held_for_solve, test_pairing.pairing_bad_command.
+* DR-12: test_cross_terms.every_pairing_swaps, pairing_only_swap, clear_with_cross_terms and
+  reset_during_cross_swap, with every_pairing_swaps, reset_during_cross_swap and build_latency in the
+  benches of ``dv/params`` up to (1, 7, 4, 64, 4).

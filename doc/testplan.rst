@@ -128,6 +128,29 @@ Tests
        their tables within about 20 cycles of the clear are not compared, because the cycle in which
        it acts is not specified at the ports.
      - clear with tables active
+   * - ``test_cross_terms.every_pairing_swaps``
+     - Every legal (d, l) of the build, the lead l = −1 included, enabled in some channel and round.
+       Each round writes new memory taps, cross tables and pairing into the shadow bank of every
+       channel and commits them at a sample index under gaps, and a last swap returns the previous
+       bank as a rollback does. Every output is bit-exact, the first output off the old bank is the
+       tagged one (DR-12), and the latency is the build's.
+     - 
+   * - ``test_cross_terms.lead_term_gaps``
+     - Terms at l = −1 looking ahead onto single gaps, a 40-cycle gap and a burst of gaps.
+     - 
+   * - ``test_cross_terms.pairing_only_swap``
+     - The shadow bank gets the tables of the active bank and another pairing, so only the cross
+       terms tell the banks apart, and the first output off the old bank is the tagged one.
+     - 
+   * - ``test_cross_terms.clear_with_cross_terms``
+     - ``clear`` with enabled terms active. Around it every output equals the model with the old
+       bank or the model after the clear, with one change from the first to the second, and a pairing
+       written into the cleared shadow and swapped in leaves the channel passing through.
+     - 
+   * - ``test_cross_terms.reset_during_cross_swap``
+     - Reset with the tag of a bank with enabled terms in the tagged cycle, at the polynomial read,
+       one cycle behind the look-ahead and at the output. Afterwards the output passes through.
+     - 
    * - ``test_table_storage.reset_during_stage_swap``
      - A swap of the gain table alone, then of the polynomial alone, with reset one cycle before the
        stage reads its table, in that cycle, one cycle after the select flipped and with the tag half
@@ -293,10 +316,11 @@ Points the specification leaves open
 Build parameters
 ----------------
 
-Four top-level benches under ``dv/params/`` build ``hdp_top`` at other parameters, so that every value
+Five top-level benches under ``dv/params/`` build ``hdp_top`` at other parameters, so that every value
 of the interface specification is simulated at least once: (NUM_CHANNELS, POLY_ORDER, MEMORY_DEPTH,
-LUT_NODES) = (1, 7, 3, 64), (2, 6, 2, 16), (8, 3, 1, 32) and (1, 4, 4, 16), beside the default
-(4, 5, 3, 32) of ``dv/top``. The closed loop drives every channel with independent samples whose
+LUT_NODES, CROSS_TERMS) = (1, 7, 3, 64, 2), (1, 7, 4, 64, 4), (2, 6, 2, 16, 0), (8, 3, 1, 32, 2) and
+(1, 4, 4, 16, 1), beside the default (4, 5, 3, 32, 2) of ``dv/top``. The build without cross terms
+must behave as release 1.0, so it runs the release tests unchanged at 126 cycles. The closed loop drives every channel with independent samples whose
 envelope is uniform up to 0.97 of full scale, because that keeps the equilibrated basis of every
 order and depth well conditioned.
 
@@ -307,23 +331,34 @@ order and depth well conditioned.
    * - Test
      - What it checks
      - Builds
+   * - ``build_latency``
+     - Identity traffic under gaps leaves every channel at the specified latency of the build: 126
+       cycles without cross terms and 127 with them.
+     - all five
    * - ``random_traffic``
      - The test of the same name on 1,500 random cycles: bit-exact against the model under gaps, both
-       stages committed at a sample index and one swapped back, latency 126 cycles.
-     - all four
+       stages committed at a sample index and one swapped back, at the latency of the build.
+     - all five
+   * - ``every_pairing_swaps``
+     - The test of the same name: every legal (d, l) of the build, bit-exact, with the boundary
+       output of every swap checked.
+     - the four with cross terms
+   * - ``reset_during_cross_swap``
+     - The test of the same name.
+     - the four with cross terms
    * - ``swap_at_sample``
      - The test of the same name: swaps of both stages and of each alone, each on its tagged sample.
-     - all four
+     - all five
    * - ``full_scale_last_node``
      - The test of the same name: envelopes at and above full scale use node N-1 exactly.
-     - all four
+     - all five
    * - ``reset_during_stage_swap``
      - The test of the same name: reset with the swap tag of one stage at that stage, a transfer in
        the first cycle after it, and identity in both banks afterwards.
-     - all four
+     - all five
    * - ``last_node_gaps_and_swaps``
      - The test of the same name: node N-1 of both banks of both stages read under gaps and swaps.
-     - all four
+     - all five
    * - ``ila_round``
      - BUILD reads the build. CAPTURE (512), ALIGN, SOLVE, COMMIT and VERIFY of the highest channel.
        Both capture memories are read through the window and aligned with the observation model, and
@@ -331,12 +366,12 @@ order and depth well conditioned.
        The staged coefficients match within 1e-3 relative error, the equilibrated condition number is
        at most 1e3, EP matches the lane sums within 1e-4, and the active copy after COMMIT is the
        staged one.
-     - all four
+     - all five
    * - ``lms_round``
      - Polynomial rounds until the channel has converged, then CAPTURE (256), ALIGN, LMS (mu 2^-9,
        two sweeps). The staged table equals a softfloat reference of the update loop bit for bit,
        differs from the start table, becomes active on COMMIT and puts the channel in TABLE.
-     - all four
+     - all five
    * - ``all_channels_adapt``
      - A round of all eight channels queued at once, each on a memoryless PA of its own drive. Every
        command completes with OK in channel order, ``orx_sel`` stays below NUM_CHANNELS, every capture
@@ -402,6 +437,19 @@ test_regs: access_in_and_after_reset      no ready and no register change in res
                                           the first cycle after reset complete with no wait state
 test_regs: reset_in_traffic               reset with a capture waiting and commands queued leaves empty
                                           queues, reset registers, the switch off and no late record
+test_pairing: pairing_registers          BUILD[22:20], PAIRING of eight channels (absent channels and
+                                          bytes of absent terms read zero, bit 7 of each byte reads zero),
+                                          pairing and cross coefficients of both copies zero after reset
+test_pairing: pairing_bad_command        SOLVE with two equal enabled terms, d from M to 7, l of 0, −2,
+                                          −3, −4 completes BAD_COMMAND; equal terms with one disabled and
+                                          out-of-range fields of a disabled term pass to NO_CAPTURE
+test_pairing: pairing_held_for_solve     DR-11: a PAIRING write with the SOLVE of its channel queued behind
+                                          another channel's round, and one while it runs, complete with
+                                          PSLVERR and change nothing; a write to another channel completes.
+                                          The staged pairing (0x804) is the pushed one, memory and cross
+                                          coefficients match lstsq on its basis within 1e-3, the lock ends
+                                          with the record, COMMIT makes the pairing active and CLEAR zeroes
+                                          both copies but not the register
 test_commands: dispatch_errors            BAD_COMMAND for every opcode and field range, BAD_CHANNEL with the
                                           low channel bits, STATE, NOT_CONVERGED, NO_CAPTURE,
                                           NOTHING_STAGED, STATUS snapshots, CLEAR
