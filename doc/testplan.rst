@@ -55,7 +55,8 @@ Checks made by every test
   (ready, valid, sample data, gap data) in the log.
 * No output bit is unknown.
 * Where the test has no reset, the output valid pattern equals the accepted input pattern shifted by
-  exactly 126 cycles and by no other shift from 106 to 146.
+  exactly the latency of the build (127 cycles by default, 126 without cross terms) and by no other
+  shift within 20 cycles of it.
 * Where the test swaps, the swap pulses are in the cycles the model gives, the bank that every valid
   sample reads in each stage (the select monitor XOR its tag, in its read cycle) equals the model, and
   the first output that departs from a run of the model without that swap is the tagged sample.
@@ -74,7 +75,7 @@ Tests
      - Cover points
    * - ``test_sample_path.random_traffic_identity``
      - Identity tables and CFR disabled: every accepted sample, each with a unique value, leaves
-       unchanged exactly 126 cycles later on all channels, under five gap patterns.
+       unchanged exactly the latency of the build later on all channels, under five gap patterns.
      - gap patterns none, random 20 %, bursts, alternate, sparse 70 %
    * - ``test_sample_path.random_traffic``
      - Both CFR stages (sinc pulse in stage 1, identity pulse in stage 2), random gain and polynomial
@@ -320,9 +321,10 @@ Five top-level benches under ``dv/params/`` build ``hdp_top`` at other parameter
 of the interface specification is simulated at least once: (NUM_CHANNELS, POLY_ORDER, MEMORY_DEPTH,
 LUT_NODES, CROSS_TERMS) = (1, 7, 3, 64, 2), (1, 7, 4, 64, 4), (2, 6, 2, 16, 0), (8, 3, 1, 32, 2) and
 (1, 4, 4, 16, 1), beside the default (4, 5, 3, 32, 2) of ``dv/top``. The build without cross terms
-must behave as release 1.0, so it runs the release tests unchanged at 126 cycles. The closed loop drives every channel with independent samples whose
-envelope is uniform up to 0.97 of full scale, because that keeps the equilibrated basis of every
-order and depth well conditioned.
+must behave as release 1.0, so it runs the release tests unchanged at 126 cycles.
+
+The closed loop drives every channel with independent samples whose envelope is uniform up to 0.97
+of full scale, because that keeps the equilibrated basis of every order and depth well conditioned.
 
 .. list-table::
    :header-rows: 1
