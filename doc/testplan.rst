@@ -16,7 +16,8 @@ Testbench
 The sample-path tests use the top ``hdp_tb_sample`` (``dv/tb/hdp_tb_sample.sv``). It contains
 ``hdp_top`` unchanged and has the same ports, plus inputs that stand in for three units:
 
-* the solver, whose shadow-table writes on ``tbl_wr`` are forced from the test,
+* the solver, whose shadow-table writes on ``tbl_wr`` are forced from the test, cross tables
+  (``cross``) and the pairing of the polynomial shadow bank (``pairing_wr``, ``pairing``) included,
 * the sequencer, whose commit arming on ``bank`` (``arm``, ``arm_at``, ``arm_sample``, ``arm_lut``,
   ``arm_poly``, ``disarm``, ``clear``) is forced from the test,
 * the registers, whose per-channel configuration ``cfg.chan`` and pulse writes ``pulse_wr`` can be
@@ -46,6 +47,14 @@ lost and the samples after it see zero history, identity banks with bank select 
 sample index and (with the register route) CFR disabled. For every cycle it predicts ``tready``,
 ``tx_out_valid`` and ``tx_out_data`` of every channel, the cycles of ``tag_issued``, ``lut_swapped``
 and ``poly_swapped``, and the saturation and skipped-peak counts.
+
+The polynomial bank of the model holds the M memory taps, then the C cross tables, and a pairing word.
+A table event of M + C taps writes all of them, one of M taps leaves the cross tables and the identity
+record as they were, and a pairing event writes the pairing of the shadow bank. The latency, the read
+cycle of the polynomial tables and the capture limits come from the build (``model.build``), so the
+same tests run at every build. ``python -m model.check_model`` (with ``dv`` on the path) checks the
+cross terms against a sample-by-sample evaluation of the interface formula at every (d, l), the
+pairing fields and rules, the budgets of each build and the pairing per bank of the control model.
 
 Checks made by every test
 ~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -309,6 +318,13 @@ Points the specification leaves open
   the sample registers unreset, so the samples in flight can show on ``tx_out_data`` with
   ``tx_out_valid`` low for a few cycles after a reset edge. The model follows the interface
   specification.
+* Cross terms. Until the actuator note gives the cross taps bit for bit, the model forms each
+  enabled term as a memory tap is formed (interpolation, exact product, one sum with the memory taps
+  and one rounding), reads the polynomial tables one cycle later than a build without cross terms,
+  lands a pairing write of ``tbl_wr`` as a table word lands, and stages the PAIRING word as it was
+  copied, fields of disabled terms included. After a rollback the shadow holds the rejected bank,
+  so its window shows the rejected pairing. Rollbacks are checked in the control model only, because
+  a deliberately worse bank at the top level needs the closed loop.
 * The actuator note lets the polynomial taps of the first M − 1 samples after a reset reach back to
   whatever the pipeline held. Because reset also sets the identity flags and a bank leaves identity
   only once all 64·M of its nodes are written, no polynomial can be in use within M − 1 samples of a
