@@ -323,8 +323,9 @@ Points the specification leaves open
   and one rounding), reads the polynomial tables one cycle later than a build without cross terms,
   lands a pairing write of ``tbl_wr`` as a table word lands, and stages the PAIRING word as it was
   copied, fields of disabled terms included. After a rollback the shadow holds the rejected bank,
-  so its window shows the rejected pairing. Rollbacks are checked in the control model only, because
-  a deliberately worse bank at the top level needs the closed loop.
+  so its window shows the rejected pairing. The window after a rollback is checked in the control
+  model only, because a deliberately worse bank at the top level needs the closed loop. The swap back
+  itself is checked on the sample path.
 * The actuator note lets the polynomial taps of the first M − 1 samples after a reset reach back to
   whatever the pipeline held. Because reset also sets the identity flags and a bank leaves identity
   only once all 64·M of its nodes are written, no polynomial can be in use within M − 1 samples of a
