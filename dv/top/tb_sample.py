@@ -93,7 +93,8 @@ class Stimulus:
         return cycle + len(words)
 
     def pairing(self, cycle, channel, word):
-        """Pairing of the polynomial shadow bank; returns the next free cycle."""
+        """Pairing of the polynomial shadow bank, alone or on a table word of the channel in that cycle;
+        returns the next cycle."""
         self.events.append((cycle, channel, "pairing", int(word)))
         return cycle + 1
 
@@ -277,6 +278,8 @@ class SampleBench:
         arms = {}
         bits = {}
         tables = set()
+        table_channel = {}
+        pairings = {}
 
         def at(cycle, action):
             ops.setdefault(cycle, []).append(action)
@@ -289,19 +292,20 @@ class SampleBench:
                         if cycle in tables:
                             raise ValueError(f"two table writes in cycle {cycle}")
                         tables.add(cycle)
+                        table_channel[cycle] = channel
                         at(cycle, self._table_word(channel, stage, tap, node, int(gain_i), int(gain_q)))
                         cycle += 1
             elif kind == "pairing":
-                if cycle in tables:
-                    raise ValueError(f"two table writes in cycle {cycle}")
-                tables.add(cycle)
-                at(cycle, self._pairing_word(channel, payload))
+                if cycle in pairings:
+                    raise ValueError(f"two pairing writes in cycle {cycle}")
+                pairings[cycle] = (channel, payload)
             elif kind == "nodes":
                 stage, words = payload
                 for tap, node, gain_i, gain_q in words:
                     if cycle in tables:
                         raise ValueError(f"two table writes in cycle {cycle}")
                     tables.add(cycle)
+                    table_channel[cycle] = channel
                     at(cycle, self._table_word(channel, stage, tap, node, gain_i, gain_q))
                     cycle += 1
             elif kind == "arm":
@@ -316,6 +320,11 @@ class SampleBench:
                 for tap, (tap_i, tap_q) in enumerate(taps):
                     at(cycle, self._pulse_word(channel, stage, tap, int(tap_i), int(tap_q)))
                     cycle += 1
+        # A pairing may ride on a table word of its own channel, or take a cycle of its own
+        for cycle, (channel, word) in pairings.items():
+            if cycle in tables and table_channel[cycle] != channel:
+                raise ValueError(f"pairing of ch{channel} on a table word of another channel in cycle {cycle}")
+            at(cycle, self._pairing_word(channel, word))
         for cycle, by_channel in arms.items():
             at(cycle, self._arm(by_channel))
         for (cycle, name), value in bits.items():

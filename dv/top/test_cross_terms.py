@@ -49,7 +49,8 @@ def stage_bank(stim, rng, build, cycle, channel, terms, lut=False):
         cycle = stim.table(cycle, channel, STAGE_LUT, random_lut_table(rng, build.lut_nodes))
     table = list(random_poly_table(rng, build.memory_depth)) + random_cross_tables(rng, build.cross_terms)
     cycle = stim.table(cycle, channel, STAGE_POLY, table)
-    return stim.pairing(cycle, channel, pairing_word(terms))
+    stim.pairing(cycle - 1, channel, pairing_word(terms))
+    return cycle
 
 
 def covered_terms(schedule, build):
@@ -139,14 +140,14 @@ async def pairing_only_swap(dut):
         table = list(random_poly_table(rng, build.memory_depth)) + random_cross_tables(rng, build.cross_terms)
         tables.append(table)
         cycle = stim.table(cycle, channel, STAGE_POLY, table)
-        cycle = stim.pairing(cycle, channel, pairing_word([every[channel % len(every)]]))
+        stim.pairing(cycle - 1, channel, pairing_word([every[channel % len(every)]]))
     for channel in range(bench.channels):
         stim.arm(cycle + 1, channel, AT_SAMPLE, lut=False, poly=True, sample=index_at(stim, channel, cycle + 1) + 5)
     cycle += 300
     for channel in range(bench.channels):
         cycle = stim.table(cycle, channel, STAGE_POLY, tables[channel])
         other = [every[(channel + 5) % len(every)]]
-        cycle = stim.pairing(cycle, channel, pairing_word(other))
+        stim.pairing(cycle - 1, channel, pairing_word(other))
     for channel in range(bench.channels):
         stim.arm(cycle + 1, channel, AT_SAMPLE, lut=False, poly=True, sample=index_at(stim, channel, cycle + 1) + 13)
     await run_and_check(dut, bench, models, stim)
@@ -175,10 +176,11 @@ async def clear_with_cross_terms(dut):
     clear_at = cycle + 400
     for channel in range(bench.channels):
         stim.clear(clear_at, channel)
-    # a pairing alone leaves the cleared shadow identity, so its terms must stay silent after the swap
+    # one node and a pairing leave the cleared shadow identity, so its terms stay silent after the swap
     cycle = clear_at + 200
     for channel in range(bench.channels):
-        cycle = stim.pairing(cycle, channel, pairing_word([(0, -1)]))
+        stim.pairing(cycle, channel, pairing_word([(0, -1)]))
+        cycle = stim.nodes(cycle, channel, STAGE_POLY, [(build.memory_depth, 5, 3000, -2000)])
     for channel in range(bench.channels):
         stim.arm(cycle + 1, channel, AT_NOW, lut=False, poly=True)
 
