@@ -27,6 +27,8 @@ from params_tests import (  # noqa: E402
 from tb_control import Bench  # noqa: E402
 
 CHANNELS_MAX = 8
+# A PA with more memory than the loop's own gives cross coefficients that tell pairings apart
+DR11_TAPS = (1.0, 0.3 - 0.15j, 0.12 + 0.08j)
 
 
 def word(*terms):
@@ -157,6 +159,15 @@ def cross_problem(stream, back, length, order, depth, word_value, cross_terms):
     return psi[:, used], target, used
 
 
+def full_fit(stream, back, order, depth, word_value, cross_terms):
+    """lstsq of one pairing, placed at the memory and cross indices of the window (zero where unused)."""
+    psi, target, used = cross_problem(stream, back, CAPTURE_LEN, order, depth, word_value, cross_terms)
+    solution, condition = equilibrated_lstsq(psi, target, 2.0 ** -LAMBDA_EXP)
+    full = np.zeros(order * depth + (order - 1) * cross_terms, dtype=complex)
+    full[used] = solution
+    return full, used, condition
+
+
 @cocotb.test(timeout_time=3000, timeout_unit="ms")
 async def pairing_held_for_solve(dut):
     """A PAIRING write while a SOLVE of the channel is queued, and another while it runs, complete with
@@ -168,6 +179,7 @@ async def pairing_held_for_solve(dut):
     assert bench.channels >= 3 and cross_terms >= 1
     model = ControlModel(bench.channels, depth=depth, cross_terms=cross_terms)
     busy, channel, other = 0, 2, 1
+    loop.set_pa(channel, taps=DR11_TAPS)
     pushed = word((True, 0, 1), (True, 0, -1))
     later = word((True, depth - 1, 2))
     errors = []
@@ -227,17 +239,20 @@ async def pairing_held_for_solve(dut):
     corr_len = await bench.read_reg("ALIGN_CORR_LEN")
     min_peak = await bench.read_reg("ALIGN_MIN_PEAK")
     stream, back = cross_stream(ref, obs, CAPTURE_LEN, ALIGN_WIN, corr_len, min_peak, depth)
-    psi, target, used = cross_problem(stream, back, CAPTURE_LEN, order, depth, pushed, cross_terms)
-    expected, condition = equilibrated_lstsq(psi, target, 2.0 ** -LAMBDA_EXP)
+    expected, used, condition = full_fit(stream, back, order, depth, pushed, cross_terms)
+    other_fit, _, _ = full_fit(stream, back, order, depth, later, cross_terms)
     memory = await read_coefficients(bench, channel, control.COEF_POLY_SHADOW, order * depth)
     cross = await read_coefficients(bench, channel, control.COEF_CROSS_SHADOW, (order - 1) * cross_terms)
     seen = np.concatenate([as_complex(memory), as_complex(cross)])
-    error = relative_error(seen[used], expected)
+    error = relative_error(seen, expected)
+    apart = relative_error(other_fit, expected)
     unused = [c for c in range(len(seen)) if c not in used and seen[c] != 0]
+    if apart < 2 * LSTSQ_TOLERANCE:
+        errors.append(f"the fits of the two pairings are only {apart:.2e} apart, so the test cannot tell them apart")
     # The condition is logged, not required: the lstsq accuracy of the solver with cross terms is
     # measured elsewhere, and here a fit of any other pairing misses by far more than the tolerance.
     bench.log.info(f"n = {len(used)}: condition {condition:.1f} (well conditioned up to {CONDITION_MAX:.0f}), "
-                   f"relative error {error:.2e}")
+                   f"relative error {error:.2e}, {apart:.2e} between the fits of the two pairings")
     if error > LSTSQ_TOLERANCE:
         errors.append(f"staged coefficients differ from lstsq of the pushed pairing by {error:.2e}")
     if unused:
