@@ -3,7 +3,7 @@ import sys
 import numpy as np
 
 from . import control, pairing
-from .build import COEF_ONE, FRAC_ONE, POLY_NODES, XTERM_OFFSETS, Build, lat_total
+from .build import COEF_ONE, POLY_NODES, XTERM_OFFSETS, Build, lat_total
 from .control import ControlModel, Outcome, Status
 from .mag import envelope
 from .mpoly import PolyStage

@@ -5,7 +5,7 @@ import numpy as np
 from cocotb.clock import Clock
 from cocotb.triggers import FallingEdge, ReadOnly, RisingEdge
 
-from model.build import LAT_CFR, LAT_INGRESS, LAT_LUT, LAT_MAG, LAT_TOTAL, STAGE_LUT, STAGE_POLY, Build, simulated_build
+from model.build import LAT_CFR, LAT_INGRESS, LAT_MAG, LAT_TOTAL, STAGE_LUT, STAGE_POLY, Build, simulated_build
 from model.channel import poly_read_offset
 from model.fixed import pack_iq, unpack_iq
 from model.ingress import Arm
