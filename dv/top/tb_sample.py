@@ -49,6 +49,19 @@ def cfg_forced():
     return os.environ.get("HDP_CFG_ROUTE", "apb") == "force"
 
 
+def poly_words(build):
+    """Words of one whole polynomial bank, memory taps and cross tables."""
+    return 64 * (build.memory_depth + build.cross_terms)
+
+
+def complete_poly_table(table, build=None):
+    build = build or simulated_build()
+    taps = list(table)
+    if len(taps) == build.memory_depth:
+        taps += [np.zeros((64, 2), dtype=np.int64) for _ in range(build.cross_terms)]
+    return taps
+
+
 @dataclass
 class Stimulus:
     """Cycle-indexed stimulus for every channel, with side events by cycle.
@@ -83,7 +96,12 @@ class Stimulus:
             self.tdd = np.ones(shape, dtype=np.int64)
 
     def table(self, cycle, channel, stage, table):
-        """Write a whole bank from the given cycle, one node per cycle; returns the next free cycle."""
+        """Write a whole bank from the given cycle, one node per cycle; returns the next free cycle.
+
+        A polynomial table of the memory taps alone gets zero cross tables, as a SOLVE writes the
+        tables of disabled terms, so that the bank leaves identity in a build with cross terms."""
+        if stage == STAGE_POLY:
+            table = complete_poly_table(table)
         self.events.append((cycle, channel, "table", (stage, table)))
         return cycle + sum(len(nodes) for nodes in table)
 
@@ -168,6 +186,9 @@ class SampleBench:
         self.build = build_of(dut)
         self.channels = self.build.num_channels
         self._apb = None
+        expected = simulated_build()
+        if (self.build.memory_depth, self.build.cross_terms) != (expected.memory_depth, expected.cross_terms):
+            raise ValueError(f"bench build {self.build}, the tests were loaded for {expected}")
         if self.build.latency != LAT_TOTAL:
             raise ValueError(f"bench build {self.build} has latency {self.build.latency}, the tests were "
                              f"loaded for {LAT_TOTAL}")

@@ -19,6 +19,7 @@ from tb_sample import (
     configure_cfr,
     counters,
     index_at,
+    poly_words,
     prepared,
 )
 from tb_stimulus import gaussian_iq, quantize_gain, random_iq, sinc_pulse
@@ -452,7 +453,7 @@ async def meters(dut):
         for channel in range(bench.channels):
             await fw.write_reg("PLIM_CONFIG", plim_config(0, False, meter_log2), channel)
         repeats = 5
-        lead = 2 + bench.channels * 64 * build.memory_depth + 16 if first else 0
+        lead = 2 + bench.channels * poly_words(build) + 16 if first else 0
         n = lead + repeats * window + TAIL
         stim = Stimulus(n, bench.channels)
         if first:

@@ -15,6 +15,7 @@ from tb_sample import (
     counters,
     index_at,
     latency_of,
+    poly_words,
     prepared,
     swap_monitor_check,
     write_all_tables,
@@ -120,7 +121,7 @@ async def full_scale_last_node(dut):
     count = len(points)
     lut_write = 2 + bench.channels * build.lut_nodes
     lut_phase = lut_write + 40
-    poly_write = lut_phase + count + 4 + bench.channels * 64 * build.memory_depth
+    poly_write = lut_phase + count + 4 + bench.channels * poly_words(build)
     poly_phase = poly_write + 40
     n = poly_phase + count + TAIL
     stim = Stimulus(n, bench.channels)

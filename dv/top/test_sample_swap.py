@@ -12,6 +12,7 @@ from tb_sample import (
     bank_read_check,
     check_channels,
     index_at,
+    poly_words,
     prepared,
     swap_monitor_check,
     write_all_tables,
@@ -222,7 +223,7 @@ async def reset_during_swap(dut):
     bench, models = await prepared(dut)
     build = bench.build
     rng = np.random.default_rng(SEED + 3)
-    write = bench.channels * (build.lut_nodes + 64 * build.memory_depth)
+    write = bench.channels * (build.lut_nodes + poly_words(build))
     period = write + 500
     n = period * len(RESET_POINTS) + TAIL
     stim = Stimulus(n, bench.channels)

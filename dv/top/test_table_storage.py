@@ -8,7 +8,7 @@ from model.control import GLOBAL, ID_VALUE
 from model.ingress import AT_NOW, AT_SAMPLE
 from model.lut import interpolate, round_saturate
 from model.mag import envelope
-from tb_sample import TAIL, Stimulus, index_at, prepared, write_all_tables
+from tb_sample import TAIL, Stimulus, complete_poly_table, index_at, poly_words, prepared, write_all_tables
 from tb_stimulus import gap_pattern, gaussian_iq, random_lut_table, random_poly_table
 from test_sample_path import full_scale_samples
 from test_sample_swap import moderate_traffic, run_and_check
@@ -18,7 +18,9 @@ SWAP_WAIT = POLY_READ_OFFSET + 150  # from an arm to the end of its swap, gaps i
 
 
 def stage_table(rng, build, stage):
-    return random_lut_table(rng, build.lut_nodes) if stage == STAGE_LUT else random_poly_table(rng, build.memory_depth)
+    if stage == STAGE_LUT:
+        return random_lut_table(rng, build.lut_nodes)
+    return complete_poly_table(random_poly_table(rng, build.memory_depth), build)
 
 
 def arm_all(stim, cycle, lut=True, poly=True, ahead=None):
@@ -84,7 +86,7 @@ async def reset_during_stage_swap(dut):
 
     spans = []
     for _, stage, _, offset in plan:
-        nodes = build.lut_nodes if stage == STAGE_LUT else POLY_NODES * build.memory_depth
+        nodes = build.lut_nodes if stage == STAGE_LUT else poly_words(build)
         spans.append(bench.channels * nodes + offset + 500)
     n = sum(spans) + TAIL
     stim = Stimulus(n, bench.channels)
@@ -131,7 +133,7 @@ async def shadow_writes_under_full_traffic(dut):
     bench, models = await prepared(dut)
     build = bench.build
     rng = np.random.default_rng(SEED + 1)
-    write = bench.channels * (build.lut_nodes + POLY_NODES * build.memory_depth)
+    write = bench.channels * (build.lut_nodes + poly_words(build))
     rounds = (("both", True, True), ("both", True, True), ("gain table", True, False), ("polynomial", False, True))
     n = len(rounds) * (write + SWAP_WAIT) + 200 + TAIL
     stim = Stimulus(n, bench.channels)
@@ -160,7 +162,7 @@ async def shadow_writes_under_full_traffic(dut):
 def last_words(build, stage, count):
     """The last count (tap, node) of a bank, in write order."""
     nodes = build.lut_nodes if stage == STAGE_LUT else POLY_NODES
-    taps = 1 if stage == STAGE_LUT else build.memory_depth
+    taps = 1 if stage == STAGE_LUT else build.memory_depth + build.cross_terms
     every = [(tap, node) for tap in range(taps) for node in range(nodes)]
     return every[len(every) - count:]
 
@@ -181,7 +183,7 @@ async def partial_bank_stays_identity(dut):
     rng = np.random.default_rng(SEED + 2)
     tables = {channel: {stage: stage_table(rng, build, stage) for stage in (STAGE_LUT, STAGE_POLY)}
               for channel in range(bench.channels)}
-    full = {stage: (build.lut_nodes if stage == STAGE_LUT else POLY_NODES * build.memory_depth)
+    full = {stage: (build.lut_nodes if stage == STAGE_LUT else poly_words(build))
             for stage in (STAGE_LUT, STAGE_POLY)}
 
     write = bench.channels * sum(full.values())
@@ -255,7 +257,7 @@ async def last_node_gaps_and_swaps(dut):
     bench, models = await prepared(dut)
     build = bench.build
     rng = np.random.default_rng(SEED + 3)
-    write = bench.channels * (build.lut_nodes + POLY_NODES * build.memory_depth)
+    write = bench.channels * (build.lut_nodes + poly_words(build))
     swaps = ((True, True), (True, False), (False, True), (True, True), (False, True), (True, False))
     period = 700
     n = 2 * write + SWAP_WAIT + 100 + period * len(swaps) + TAIL
