@@ -119,7 +119,8 @@ module hdp_top
     hdp_mpoly #(
         .NUM_CHANNELS(NUM_CHANNELS),
         .CHANNEL(ch),
-        .MEMORY_DEPTH(MEMORY_DEPTH)
+        .MEMORY_DEPTH(MEMORY_DEPTH),
+        .CROSS_TERMS(CROSS_TERMS)
     ) u_mpoly (
         .clk(clk),
         .rst_n(rst_n),
@@ -151,7 +152,8 @@ module hdp_top
   // OBSERVATION AND ADAPTATION
   hdp_cap #(
       .NUM_CHANNELS(NUM_CHANNELS),
-      .MEMORY_DEPTH(MEMORY_DEPTH)
+      .MEMORY_DEPTH(MEMORY_DEPTH),
+      .CROSS_TERMS (CROSS_TERMS)
   ) u_cap (
       .clk(clk),
       .rst_n(rst_n),
@@ -172,7 +174,8 @@ module hdp_top
 
   hdp_align #(
       .NUM_CHANNELS(NUM_CHANNELS),
-      .MEMORY_DEPTH(MEMORY_DEPTH)
+      .MEMORY_DEPTH(MEMORY_DEPTH),
+      .CROSS_TERMS (CROSS_TERMS)
   ) u_align (
       .clk(clk),
       .rst_n(rst_n),
@@ -186,7 +189,8 @@ module hdp_top
   hdp_corr #(
       .POLY_ORDER(POLY_ORDER),
       .MEMORY_DEPTH(MEMORY_DEPTH),
-      .LUT_NODES(LUT_NODES)
+      .LUT_NODES(LUT_NODES),
+      .CROSS_TERMS(CROSS_TERMS)
   ) u_corr (
       .clk(clk),
       .rst_n(rst_n),
@@ -199,7 +203,8 @@ module hdp_top
       .NUM_CHANNELS(NUM_CHANNELS),
       .POLY_ORDER(POLY_ORDER),
       .MEMORY_DEPTH(MEMORY_DEPTH),
-      .LUT_NODES(LUT_NODES)
+      .LUT_NODES(LUT_NODES),
+      .CROSS_TERMS(CROSS_TERMS)
   ) u_solve (
       .clk(clk),
       .rst_n(rst_n),
@@ -212,7 +217,9 @@ module hdp_top
   );
 
   hdp_seq #(
-      .NUM_CHANNELS(NUM_CHANNELS)
+      .NUM_CHANNELS(NUM_CHANNELS),
+      .MEMORY_DEPTH(MEMORY_DEPTH),
+      .CROSS_TERMS(CROSS_TERMS)
   ) u_seq (
       .clk(clk),
       .rst_n(rst_n),
@@ -229,7 +236,8 @@ module hdp_top
       .NUM_CHANNELS(NUM_CHANNELS),
       .POLY_ORDER(POLY_ORDER),
       .MEMORY_DEPTH(MEMORY_DEPTH),
-      .LUT_NODES(LUT_NODES)
+      .LUT_NODES(LUT_NODES),
+      .CROSS_TERMS(CROSS_TERMS)
   ) u_regs (
       .clk(clk),
       .rst_n(rst_n),
