@@ -166,7 +166,7 @@ module hdp_tb_sample
       force dut.tbl_wr.tap = tb_tbl_tap;
       force dut.tbl_wr.node = tb_tbl_node;
       force dut.tbl_wr.data = tb_tbl_data;
-      force dut.tbl_wr.cross = tb_tbl_cross;
+      force dut.tbl_wr.cross_term = tb_tbl_cross;
       force dut.tbl_wr.pairing_wr = tb_tbl_pairing_wr;
       force dut.tbl_wr.pairing = word_to_pairing(tb_tbl_pairing);
 
@@ -190,7 +190,7 @@ module hdp_tb_sample
       release dut.tbl_wr.tap;
       release dut.tbl_wr.node;
       release dut.tbl_wr.data;
-      release dut.tbl_wr.cross;
+      release dut.tbl_wr.cross_term;
       release dut.tbl_wr.pairing_wr;
       release dut.tbl_wr.pairing;
 
