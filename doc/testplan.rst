@@ -320,7 +320,8 @@ Points the specification leaves open
   specification.
 * Cross terms. Until the actuator note gives the cross taps bit for bit, the model forms each
   enabled term as a memory tap is formed (interpolation, exact product, one sum with the memory taps
-  and one rounding), reads the polynomial tables one cycle later than a build without cross terms,
+  and one rounding), reads the polynomial tables and their bank select in the same cycle as a build
+  without cross terms (the look-ahead delays the output only, which the select monitors confirm),
   lands a pairing write of ``tbl_wr`` as a table word lands, and stages the PAIRING word as it was
   copied, fields of disabled terms included. After a rollback the shadow holds the rejected bank,
   so its window shows the rejected pairing. The window after a rollback is checked in the control

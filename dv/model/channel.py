@@ -3,7 +3,7 @@ from dataclasses import dataclass, field
 import numpy as np
 
 from . import cfr as cfr_model
-from .build import CFR_STAGES, LAT_CFR, LAT_INGRESS, LAT_LUT, LAT_MAG, SAMPLE_ONE, XTERM_LEAD, Build, simulated_build
+from .build import CFR_STAGES, LAT_CFR, LAT_INGRESS, LAT_LUT, LAT_MAG, SAMPLE_ONE, Build, simulated_build
 from .ingress import Ingress
 from .lut import GainTable
 from .mpoly import PolyStage
@@ -14,13 +14,13 @@ CFR_WINDOW_RESET = 4
 
 # Cycles from the presentation of a sample to the cycle in which its stage reads its table. A table
 # write is seen by reads from two cycles after its last word. The cycle in which CLEAR acts is not
-# specified, so tests leave a margin around it. With cross terms the polynomial read waits for the
-# envelope of the next sample.
+# specified, so tests leave a margin around it. The look-ahead of the cross terms delays the output,
+# not the read, so the polynomial read and its bank select are the same in every build.
 LUT_READ_OFFSET = LAT_INGRESS + LAT_CFR + LAT_MAG
 
 
 def poly_read_offset(build):
-    return LAT_INGRESS + LAT_CFR + LAT_LUT + LAT_MAG + (XTERM_LEAD if build.cross_terms else 0)
+    return LAT_INGRESS + LAT_CFR + LAT_LUT + LAT_MAG
 
 
 POLY_READ_OFFSET = poly_read_offset(simulated_build())

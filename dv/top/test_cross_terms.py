@@ -6,7 +6,7 @@ import numpy as np
 from model import pairing
 from model.build import LAT_CFR, LAT_INGRESS, LAT_LUT, LAT_MAG, LAT_TOTAL, STAGE_LUT, STAGE_POLY
 from model.ingress import AT_NOW, AT_SAMPLE
-from tb_sample import TAIL, Stimulus, check_channels, index_at, prepared
+from tb_sample import POLY_READ_DELAY, TAIL, Stimulus, check_channels, index_at, prepared
 from tb_stimulus import random_cross_tables, random_lut_table, random_poly_table
 from test_sample_swap import moderate_traffic, run_and_check
 
@@ -184,8 +184,9 @@ async def clear_with_cross_terms(dut):
     for channel in range(bench.channels):
         stim.arm(cycle + 1, channel, AT_NOW, lut=False, poly=True)
 
+    # outputs of the samples that read their tables within 20 cycles of the clear
     window = np.zeros(n, dtype=bool)
-    window[clear_at + LAT_TOTAL - 60:clear_at + LAT_TOTAL + 20] = True
+    window[clear_at - POLY_READ_DELAY + LAT_TOTAL - 20:clear_at - POLY_READ_DELAY + LAT_TOTAL + 20] = True
     before = [copy.deepcopy(model) for model in models]
     rec = await bench.run(stim)
     assert check_channels(models, stim, rec, dut._log, masks=[window] * bench.channels) == 0
