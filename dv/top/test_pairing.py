@@ -246,6 +246,12 @@ async def pairing_held_for_solve(dut):
     seen = np.concatenate([as_complex(memory), as_complex(cross)])
     error = relative_error(seen, expected)
     apart = relative_error(other_fit, expected)
+    memory_only, _, _ = full_fit(stream, back, order, depth, 0, cross_terms)
+    count = order * depth
+    bench.log.info(f"memory taps against the pushed fit {relative_error(seen[:count], expected[:count]):.2e}, "
+                   f"against a fit without cross terms {relative_error(seen[:count], memory_only[:count]):.2e}; "
+                   f"largest cross coefficient seen {np.abs(seen[count:]).max():.3e}, "
+                   f"expected {np.abs(expected[count:]).max():.3e}")
     unused = [c for c in range(len(seen)) if c not in used and seen[c] != 0]
     if apart < 2 * LSTSQ_TOLERANCE:
         errors.append(f"the fits of the two pairings are only {apart:.2e} apart, so the test cannot tell them apart")
