@@ -17,12 +17,13 @@ def twt(x):
     return x * gain * np.exp(1j * phase)
 
 
-def obo_drive(x, obo_db=2.0, probability=1e-3):
+def obo_drive(x, obo_db=2.0, probability=1e-3, pre_taps=(1.0,)):
     """Drive scale that puts the peak TWT output power (at the CCDF probability) obo_db below saturation.
 
     The backoff is taken at the peak because at a mean backoff of 2 dB the 16-QAM peaks would sit
     beyond saturation, where no predistorter can reach."""
     target = 10.0 ** (-obo_db / 10.0)
+    x = np.convolve(np.asarray(x, dtype=complex), np.asarray(pre_taps, dtype=complex))[:len(x)]
 
     def excess(scale):
         return np.quantile(np.abs(twt(scale * x)) ** 2, 1.0 - probability) - target
@@ -31,26 +32,34 @@ def obo_drive(x, obo_db=2.0, probability=1e-3):
 
 
 class PowerAmplifier:
-    """TWT then a three-tap memory filter, fed with samples of full scale 1.0."""
+    """Optional filter ahead of the TWT, the TWT, then a three-tap memory filter, fed with samples of
+    full scale 1.0."""
 
-    def __init__(self, drive, taps=MEMORY_TAPS):
+    def __init__(self, drive, taps=MEMORY_TAPS, pre_taps=(1.0,)):
         self.drive = drive
         self.taps = np.asarray(taps, dtype=complex)
+        self.pre_taps = np.asarray(pre_taps, dtype=complex)
         self.history = np.zeros(len(self.taps) - 1, dtype=complex)
+        self.pre_history = np.zeros(len(self.pre_taps) - 1, dtype=complex)
 
     def block(self, x):
         """Stateless response to a whole record, with a zero history."""
-        return np.convolve(twt(self.drive * np.asarray(x)), self.taps)[:len(x)]
+        x = np.asarray(x, dtype=complex)
+        driven = np.convolve(x, self.pre_taps)[:len(x)]
+        return np.convolve(twt(self.drive * driven), self.taps)[:len(x)]
 
     def stream(self, x):
         """Response to the next samples of a continuous stream."""
-        compressed = np.concatenate([self.history, twt(self.drive * np.asarray(x))])
+        data = np.concatenate([self.pre_history, np.asarray(x, dtype=complex)])
+        driven = np.convolve(data, self.pre_taps, mode="valid")
+        self.pre_history = data[len(data) - len(self.pre_history):]
+        compressed = np.concatenate([self.history, twt(self.drive * driven)])
         out = np.convolve(compressed, self.taps, mode="valid")
         self.history = compressed[len(compressed) - len(self.history):]
         return out
 
     def small_signal_gain(self):
-        return 2.0 * self.drive * self.taps.sum()
+        return 2.0 * self.drive * self.taps.sum() * self.pre_taps.sum()
 
 
 # CONVERTERS AND DELAY
@@ -89,8 +98,8 @@ class FractionalDelay:
 class ObservationPath:
     """One transmitter's PA, the loop delay filter and the observation ADC, streaming."""
 
-    def __init__(self, drive, fraction=0.0, adc_scale=0.7, taps=MEMORY_TAPS, gain=1.0):
-        self.pa = PowerAmplifier(drive, taps)
+    def __init__(self, drive, fraction=0.0, adc_scale=0.7, taps=MEMORY_TAPS, gain=1.0, pre_taps=(1.0,)):
+        self.pa = PowerAmplifier(drive, taps, pre_taps)
         self.delay = FractionalDelay(fraction)
         self.adc_scale = adc_scale
         self.gain = gain  # complex gain of the coupler and receiver
