@@ -65,6 +65,12 @@ R4-1   a CFR stage in traffic gets its first PULSE_DATA    medium    each stage 
        power-up                                                      reset empties it
 R4-2   the CFR and actuator notes give the 64 x 64         low       the CFR note names both figures: library    see below
        register file two different areas                             area 229.3 um², footprint 234.1 um²
+DR-13  the cross-term structure was attributed to the      medium    the specification defines the structure as  open, see below
+       reference documents, which treat neither memory               the block's own and cites the generalized
+       nor cross terms, and the plan held that the                   memory polynomial paper by its title. The
+       requirements' PA needs no cross terms, although               cross terms are measured on the
+       the predistorter fits its inverse and so puts the             requirements' PA and on one with a filter
+       filter ahead of the nonlinearity                              on each side of the TWT
 =====  ==================================================  ========  ==========================================  ===========================
 
 Covering tests
@@ -100,3 +106,7 @@ README.
   test_table_abort.lms_trip_in_table_writes (trips in the table writes and in the store writes).
 * R4-1: CFR bench test_pulse_written_under_traffic, with the checker assertions on the written-tap record.
 * R4-2: make synth-units area report of hdp_cfr against the macro footprint.
+* DR-13: test_xterm_adapt_long.test_xterm_table_aclr and test_xterm_table_aclr_prefilter (ACLR with and
+  without cross terms against the float model of the same structure), test_xterm_adapt.test_xterm_three_rounds
+  (the same after three polynomial rounds), test_xterm_adapt.test_solve_matches_lstsq (lstsq with cross terms
+  enabled). Open until these have run against the design with cross terms.

@@ -583,6 +583,68 @@ LMS, 1,024 samples, 4 sweeps, 32 nodes                                    79,548
 
 All three rounds of ``three_rounds`` were kept. In ``table_aclr`` two table rounds reached TRACKING.
 
+Cross terms in adaptation
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The float model of the structure (``dv/model/gmp.py``) builds the memory columns of ``dv/model/lsq.py``
+and, for every enabled term j, the columns s(n−d_j) q_k(|s(n−d_j−l_j)|) for k = 2 to K. A round fits
+over the rows of the block's capture with the basis taken on the whole record, so every row reads
+real samples before and after it, as the correlator does. The solver check uses the model's integer
+basis instead, with the envelope, Horner and rounding of ``units/observation.rst``. Its cross columns
+are kept unsaturated, because |q_k| of a small neighbouring envelope reaches K(K+1)/2 while s(n−d) may
+be near full scale.
+
+The linearization runs use the pairing term 0 at d = 0, l = +1 and term 1 at d = 0, l = −1 (PAIRING
+0x00007111). Channel 2 runs with that pairing and channel 3 with PAIRING 0 on the same 16-QAM signal
+and PA, so the two differ only by the structure, and each has its own float model fitted on the source
+rows of its kept rounds. The second PA puts the filter 1, 0.3+0.15j, −0.1+0.08j ahead of the TWT and
+keeps the usual filter behind it, with the drive again set for 2 dB peak backoff.
+
+The lstsq captures need an envelope spread over the range of the orthogonal set. On the loop's 16-QAM
+the equilibrated R of the default pairing has a condition number above 1e4, so these tests send a
+white signal uniform on the disc of radius 0.95 through the PA at drive 0.3. The float model gives
+condition numbers of 14 to 47 for the pairings of the default build and 20 to 95 at K = 7, M = 4 with
+four terms.
+
+========================================  ======================================================================
+Test                                      Checks
+========================================  ======================================================================
+test_xterm_adapt: xterm_model             the float structure recovers a record that is exactly a structure
+                                          (1e-8), its Cholesky equals lstsq (1e-9), the disc stimulus stays
+                                          within condition 1e3, cross tables equal their polynomials, the
+                                          integer Horner lies within 1e-3 of the float polynomials, a q_1
+                                          cross column is a memory column, and the PAIRING encoding and the
+                                          SOLVE pairing checks
+test_xterm_adapt: solve_matches_lstsq     one capture of channel 0, then a SOLVE for each of: the
+                                          linearization pairing, the lead and lag 3 at d = M−1, one term in
+                                          the last slot alone, and with four terms every term enabled. The
+                                          shadow copy (memory and cross coefficients) within 1e-3 relative of
+                                          lstsq on the integer basis, cross coefficients of disabled terms
+                                          zero, and the shadow pairing equal to the one written
+test_xterm_adapt: round_cycles            CAPTURE to commit-ready on the loop: PAIRING 0 under 60,000 cycles,
+                                          the linearization pairing (n = 23) under 120,000
+test_xterm_adapt: xterm_three_rounds      three polynomial rounds on both channels: ACLR with cross terms at
+                                          least 20 dB better than without predistortion and within 1.5 dB of
+                                          its model, and its gain over channel 3 within 1.5 dB of the models'
+test_xterm_adapt_long: xterm_table_aclr   as xterm_three_rounds, then table rounds (mu 2^-9, 4 sweeps, COMMIT
+                                          now) until both channels reach TRACKING, with the targets taken
+                                          after table adaptation
+test_xterm_adapt_long: xterm_table_       the same on the PA with a filter on each side of the TWT
+aclr_prefilter
+========================================  ======================================================================
+
+The float model alone, on channel 2's signal with captures at three fixed source rows and three table
+rounds, gives these figures. They show the size of the gain that the block must reproduce.
+
+===================================  ================  ===========  ================
+ACLR (dB)                            No predistortion  Memory only  With cross terms
+===================================  ================  ===========  ================
+Requirements' PA, three rounds       35.0              59.0         59.2
+Requirements' PA, with tables        35.0              59.1         59.3
+Filter on each side, three rounds    35.0              57.3         58.1
+Filter on each side, with tables     35.0              57.4         58.2
+===================================  ================  ===========  ================
+
 Error power and VERIFY
 ~~~~~~~~~~~~~~~~~~~~~~
 

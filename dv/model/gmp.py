@@ -21,7 +21,7 @@ CROSS_PSI_W = 24
 class Term:
     enable: bool = False
     delay: int = 0
-    offset: int = 1
+    offset: int = 0
 
     def byte(self):
         return int(self.enable) | (self.delay & 7) << 1 | (self.offset & 7) << 4
