@@ -402,6 +402,11 @@ class Comparison:
     def errors(self, final):
         """The targets on the figures of the final stage against those without predistortion."""
         errors = [message for chan, _, _ in self.lanes.values() for message in chan.errors]
+        if final == "table":
+            for name, (chan, _, _) in self.lanes.items():
+                state = chan.model.chan[chan.ch].state
+                if state != State.TRACKING:
+                    errors.append(f"{name} (ch{chan.ch}): state {State(state).name} after the table rounds")
         none = self.aclr["none"]["cross"][0]
         seen, expected = self.aclr[final]["cross"]
         plain_seen, plain_expected = self.aclr[final]["plain"]
