@@ -306,6 +306,15 @@ async def test_round_cycles(dut):
                        f"to commit-ready, budget {budget}")
         if cycles >= budget:
             errors.append(f"{len(structure.enabled)} cross terms: {cycles} cycles, budget {budget}")
+
+        # The round must have fitted the terms it was timed with
+        word = gmp.pairing_word(terms)
+        shadow = await bench.read(control.WIN_COEF + control.WIN_COEF_STRIDE * chan.ch + COEF_PAIRING_SHADOW)
+        _, cross = await staged_coefs(bench, chan.ch, structure)
+        fitted = [j for j in range(count) if np.any(cross[j])]
+        if shadow != word or fitted != structure.enabled:
+            errors.append(f"pairing {word:#010x}: the staged pairing reads {shadow:#010x} and terms {fitted} "
+                          f"hold cross coefficients")
     loop.stop()
     assert not errors, "; ".join(errors)
 
