@@ -625,7 +625,9 @@ test_xterm_adapt: round_cycles            CAPTURE to commit-ready on the loop: P
                                           the linearization pairing (n = 23) under 120,000
 test_xterm_adapt: xterm_three_rounds      three polynomial rounds on both channels: ACLR with cross terms at
                                           least 20 dB better than without predistortion and within 1.5 dB of
-                                          its model, and its gain over channel 3 within 1.5 dB of the models'
+                                          its model, its gain over channel 3 within 1.5 dB of the models', and
+                                          the active bank of each channel holding its own pairing with cross
+                                          coefficients on exactly its enabled terms
 test_xterm_adapt_long: xterm_table_aclr   as xterm_three_rounds, then table rounds (mu 2^-9, 4 sweeps, COMMIT
                                           now) until both channels reach TRACKING, with the targets taken
                                           after table adaptation
@@ -634,7 +636,10 @@ aclr_prefilter
 ========================================  ======================================================================
 
 The float model alone, on channel 2's signal with captures at three fixed source rows and three table
-rounds, gives these figures. They show the size of the gain that the block must reproduce.
+rounds, gives these figures. The model's gain from the cross terms (0.2 dB on the requirements' PA and
+0.8 dB with the filter on each side) lies inside the 1.5 dB tolerance of the gain comparison. A block
+that fitted no cross terms would therefore pass that comparison, which is why the runs also read the
+active banks, and why the solver check against lstsq carries the proof that the cross terms are fitted.
 
 ===================================  ================  ===========  ================
 ACLR (dB)                            No predistortion  Memory only  With cross terms

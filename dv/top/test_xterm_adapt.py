@@ -392,6 +392,19 @@ class Comparison:
                 reference.table_round(rows, 2.0 ** -mu_exp, sweeps, start=MODEL_MARGIN)
         return verdicts
 
+    async def check_banks(self, label):
+        """The model's gain of the cross terms lies inside the ACLR tolerance on both PAs, so the active bank
+        of each channel must also show that it holds its own pairing and cross coefficients."""
+        for name, (chan, _, terms) in self.lanes.items():
+            structure = Structure(self.bench.order, self.bench.depth, terms)
+            word = gmp.pairing_word(terms)
+            active = await self.bench.read(control.WIN_COEF + control.WIN_COEF_STRIDE * chan.ch + COEF_PAIRING_ACTIVE)
+            _, cross = await staged_coefs(self.bench, chan.ch, structure, active=True)
+            fitted = [j for j in range(len(terms)) if np.any(cross[j])]
+            if active != word or fitted != structure.enabled:
+                chan.fail(f"{label}, {name} (ch{chan.ch}): active pairing {active:#010x}, expected {word:#010x}, "
+                          f"terms {fitted} hold cross coefficients")
+
     def tracking(self):
         return all(chan.model.chan[chan.ch].state == State.TRACKING for chan, _, _ in self.lanes.values())
 
@@ -449,6 +462,7 @@ async def linearization(dut, pre_taps=(1.0,), tables=False, poly_rounds=3, table
         verdicts = await comparison.poly_round()
         bench.log.info(f"polynomial round {number + 1}: VERIFY {verdicts}")
     await comparison.measure("polynomial")
+    await comparison.check_banks("polynomial rounds")
     final = "polynomial"
     if tables:
         for number in range(table_rounds):
