@@ -600,11 +600,13 @@ and PA, so the two differ only by the structure, and each has its own float mode
 rows of its kept rounds. The second PA puts the filter 1, 0.3+0.15j, −0.1+0.08j ahead of the TWT and
 keeps the usual filter behind it, with the drive again set for 2 dB peak backoff.
 
-The lstsq captures need an envelope spread over the range of the orthogonal set. On the loop's 16-QAM
-the equilibrated R of the default pairing has a condition number above 1e4, so these tests send a
-white signal uniform on the disc of radius 0.95 through the PA at drive 0.3. The float model gives
-condition numbers of 14 to 47 for the pairings of the default build and 20 to 95 at K = 7, M = 4 with
-four terms.
+The lstsq captures need an envelope spread over the whole range of the orthogonal set. On the loop's
+16-QAM the equilibrated R of the default pairing has a condition number above 1e4, so these tests send
+a white signal uniform on the disc of full-scale radius through the PA at drive 0.15, with the ADC
+scale raised to 1.4. The condition number is steep in the peak of y~: with the disc radius at 0.95 it
+reached 2,400 at K = 7, M = 4. Two captures of the model's loop gave 25 to 67 for the pairings of the
+default build and 34 to 202 at K = 7, M = 4 with four terms. The test fails as a wrong stimulus
+when a capture exceeds 1e3.
 
 ========================================  ======================================================================
 Test                                      Checks

@@ -32,11 +32,13 @@ LINEARIZATION_TERMS = (Term(True, 0, 1), Term(True, 0, -1))
 # Filter ahead of the TWT for the second PA, which puts more memory in front of the nonlinearity
 PRE_TAPS = (1.0, 0.3 + 0.15j, -0.1 + 0.08j)
 
-# The lstsq captures need an observation whose envelope is spread over the range of the orthogonal
-# set, so the source is uniform on the disc of radius 0.95 and white, and the PA is driven gently.
-# On the 16-QAM of the loop the equilibrated R of the default pairing has a condition number above 1e4.
-DISC_RADIUS = 0.95
-LSTSQ_DRIVE = 0.3
+# The lstsq captures need an observation whose envelope spreads over the whole range of the orthogonal
+# set, so the source is white and uniform on the disc of full-scale radius and the PA is driven gently.
+# The condition number rises tenfold when the peak of y~ falls from 1.0 to 0.96 of full scale, and on
+# the loop's 16-QAM it lies above 1e4.
+DISC_RADIUS = 1.0
+LSTSQ_DRIVE = 0.15
+LSTSQ_ADC_SCALE = 1.4
 
 
 # BUILD AND REGISTERS
@@ -179,7 +181,7 @@ def disc_loop(bench, channel, seed=23):
     source = Source(bench.channels, SOURCE_LEN)
     radius = DISC_RADIUS * np.sqrt(rng.uniform(0, 1, SOURCE_LEN))
     source.set_channel(channel, radius * np.exp(2j * np.pi * rng.uniform(0, 1, SOURCE_LEN)))
-    return Loop(bench, source, LSTSQ_DRIVE)
+    return Loop(bench, source, LSTSQ_DRIVE, adc_scale=LSTSQ_ADC_SCALE)
 
 
 def lstsq_pairings(order, depth, count):
