@@ -590,9 +590,8 @@ The float model of the structure (``dv/model/gmp.py``) builds the memory columns
 and, for every enabled term j, the columns s(n−d_j) q_k(|s(n−d_j−l_j)|) for k = 2 to K. A round fits
 over the rows of the block's capture with the basis taken on the whole record, so every row reads
 real samples before and after it, as the correlator does. The solver check uses the model's integer
-basis instead, with the envelope, Horner and rounding of ``units/observation.rst``. Its cross columns
-are kept unsaturated, because |q_k| of a small neighbouring envelope reaches K(K+1)/2 while s(n−d) may
-be near full scale.
+basis instead, with the envelope, Horner, order shifts of the cross columns and rounding of
+``units/observation.rst``, so that lstsq solves the problem the solver is given.
 
 The linearization runs use the pairing term 0 at d = 0, l = +1 and term 1 at d = 0, l = −1 (PAIRING
 0x00007111). Channel 2 runs with that pairing and channel 3 with PAIRING 0 on the same 16-QAM signal

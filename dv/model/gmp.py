@@ -10,9 +10,6 @@ from .mag import envelope
 OFFSETS = (-1, 1, 2, 3)
 RECIP_63 = 266305  # r15 = (4096 index + frac) * RECIP_63 / 2^21 gives 2^15 at full scale
 
-# A cross column is not bounded by |s|, because q_k of a small neighbouring envelope reaches K(K+1)/2
-# (28 at order 7) while s(n-d) may be near full scale. The reference keeps it unsaturated.
-CROSS_PSI_W = 24
 
 # PAIRING
 
@@ -171,12 +168,19 @@ def horner_q16(r15, order):
     return out
 
 
-def psi(s_i, s_q, q, width=18):
-    return (saturate((s_i * q + (1 << 15)) >> 16, width), saturate((s_q * q + (1 << 15)) >> 16, width))
+def psi(s_i, s_q, q, shift=0):
+    half = 1 << (15 + shift)
+    return (saturate((s_i * q + half) >> (16 + shift), 18), saturate((s_q * q + half) >> (16 + shift), 18))
+
+
+def cross_shift(k):
+    """Least t with 2^t >= k (k + 1) / 2, the bound of |q_k| at r = 0."""
+    return (k * (k + 1) // 2 - 1).bit_length()
 
 
 def fixed_basis(s_i, s_q, structure):
-    """Integer basis columns (Q15, I and Q) in the column order of basis()."""
+    """Integer basis columns (Q15, I and Q) in the column order of basis(). A cross column of order k is
+    formed at 2^-t_k and scaled back, so it carries the rounding of the correlator."""
     s_i = np.asarray(s_i, dtype=np.int64)
     s_q = np.asarray(s_q, dtype=np.int64)
     q = horner_q16(envelope_q15(s_i, s_q), structure.order)
@@ -191,9 +195,10 @@ def fixed_basis(s_i, s_q, structure):
         data_i, data_q = shifted(s_i, term.delay), shifted(s_q, term.delay)
         neighbour = shifted(q, term.delay + term.offset)
         for k in range(1, structure.order):
-            part_i, part_q = psi(data_i, data_q, neighbour[:, k], CROSS_PSI_W)
-            columns_i.append(part_i)
-            columns_q.append(part_q)
+            shift = cross_shift(k + 1)
+            part_i, part_q = psi(data_i, data_q, neighbour[:, k], shift)
+            columns_i.append(part_i << shift)
+            columns_q.append(part_q << shift)
     return np.column_stack(columns_i), np.column_stack(columns_q)
 
 
