@@ -1,3 +1,4 @@
+import os
 import struct
 from dataclasses import dataclass
 
@@ -6,7 +7,21 @@ import numpy as np
 from .build import EP_PEAK_RESET
 from .fixed import saturate
 
-A0 = 68  # analysis sample n = 0 sits at this capture address
+A0_BASE = 68  # 65 search lags and three Farrow or memory taps ahead of n = 0
+XTERM_LAG_MAX = 3
+
+
+def analysis_start(cross_terms):
+    """Capture address of analysis sample n = 0, three later in a build with cross terms."""
+    return A0_BASE + (XTERM_LAG_MAX if cross_terms else 0)
+
+
+def bench_cross_terms(default=2):
+    settings = dict(word.partition("=")[::2] for word in os.environ.get("HDP_PARAMETERS", "").split())
+    return int(os.environ.get("HDP_CROSS_TERMS", settings.get("CROSS_TERMS", default)))
+
+
+A0 = analysis_start(bench_cross_terms())
 THIRD_Q16 = 10923
 PROBE_STEP = 32
 VERTEX_BITS = 58
