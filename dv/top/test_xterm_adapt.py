@@ -196,8 +196,9 @@ def lstsq_pairings(order, depth, count):
     return pairings
 
 
-async def lstsq_cases(dut, pairings=None):
-    """One capture of channel 0, then a SOLVE for each pairing, each staged copy against lstsq."""
+async def lstsq_cases(dut, every_only=False):
+    """One capture of channel 0, then a SOLVE for each pairing, each staged copy against lstsq. A SOLVE with
+    every term of the largest build enabled takes about 450,000 cycles, so that build can ask for it alone."""
     bench = Bench(dut)
     await bench.start()
     count = await cross_terms(bench)
@@ -217,7 +218,8 @@ async def lstsq_cases(dut, pairings=None):
 
     errors = []
     results = []
-    for terms in pairings or lstsq_pairings(bench.order, bench.depth, count):
+    pairings = lstsq_pairings(bench.order, bench.depth, count)
+    for terms in pairings[-1:] if every_only else pairings:
         structure = Structure(bench.order, bench.depth, terms)
         word = gmp.pairing_word(terms)
         await write_pairing(bench, ch, terms)
