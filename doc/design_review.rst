@@ -72,6 +72,12 @@ DR-11  pairing B written while the SOLVE of pairing A    high      the SOLVE cop
 DR-12  with l = −1 the bank flips when the tag reaches     medium    bank and pairing taken at the output        open, see below
        the look-ahead head, so u(T − 1) already uses the             sample, one behind the look-ahead; u(T)
        new bank                                                      is the first new output in every build
+DR-13  the cross-term structure was attributed to the      medium    the specification defines the structure as  open, see below
+       reference documents, which treat neither memory               the block's own and cites the generalized
+       nor cross terms, and the plan held that the                   memory polynomial paper by its title. The
+       requirements' PA needs no cross terms, although               cross terms are measured on the
+       the predistorter fits its inverse and so puts the             requirements' PA and on one with a filter
+       filter ahead of the nonlinearity                              on each side of the TWT
 =====  ==================================================  ========  ==========================================  ===========================
 
 Covering tests
@@ -111,3 +117,7 @@ README.
 * DR-12: test_cross_terms.every_pairing_swaps, pairing_only_swap, clear_with_cross_terms and
   reset_during_cross_swap, with every_pairing_swaps, reset_during_cross_swap and build_latency in the
   benches of ``dv/params`` up to (1, 7, 4, 64, 4).
+* DR-13: test_xterm_adapt_long.test_xterm_table_aclr and test_xterm_table_aclr_prefilter (ACLR with and
+  without cross terms against the float model of the same structure), test_xterm_adapt.test_xterm_three_rounds
+  (the same after three polynomial rounds), test_xterm_adapt.test_solve_matches_lstsq (lstsq with cross terms
+  enabled). Open until these have run against the design with cross terms.
