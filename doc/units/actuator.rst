@@ -184,7 +184,7 @@ identity flag is set reads every cross table as zero.
 
 We treat a pairing field outside the legal ranges (d_j of M or more, or l_j not one of -1, +1, +2,
 +3) as a disabled term. SOLVE refuses such a pairing before it reaches the stage, so this only
-decides what a hand-made shadow write does, and it keeps the selects within the delay lines.
+decides what a hand-made shadow write does.
 
 The lead l_j = -1 needs the envelope of v(n+1) before u(n) is formed. We do not delay the memory
 taps for it. They read as in a build without cross terms, and the cross taps read one cycle later,
@@ -228,10 +228,10 @@ Table storage
 -------------
 
 Every interpolated table (the gain table, each polynomial memory or cross tap and each replica tap)
-is one hdp_lut_table. Its nodes are held in two 1R1W arrays of 36-bit entries (I and Q of 18 bits), one for
-the even and one for the odd nodes, so that both nodes of an interpolation are read in the same
-cycle. For left node n the even array is read at (n+1)/2 and the odd array at n/2, and the two words
-are swapped when n is odd. The bank is the top address bit, so each array holds BANKS x NODES/2
+is one hdp_lut_table. Its nodes are held in two 1R1W arrays of 36-bit entries (I and Q of 18 bits),
+one for the even and one for the odd nodes, so that both nodes of an interpolation are read in the
+same cycle. For left node n the even array is read at (n+1)/2 and the odd array at n/2, and the two
+words are swapped when n is odd. The bank is the top address bit, so each array holds BANKS x NODES/2
 entries. A write goes to the array of its node's parity, at the shadow bank.
 
 The read is registered in every build: the address is applied in the read cycle and the words are
@@ -408,11 +408,12 @@ its own record from a bank that is not identity.
 on a tagged sample, every tagged and later sample reads the new bank, the swap pulse marks the change,
 a shadow write never lands in the bank being read, the identity flag of the bank in use changes only
 by a clear, a bank leaves identity only once every node has been written, and every array read and
-write carries its bank on the top address bit. All taps of one output read in the same cycle with one
-bank, so every output sample is computed from one bank.
+write carries its bank on the top address bit. All memory taps of one output read in the same cycle
+with one bank, so without cross terms every output sample is computed from one bank.
 
 The task ``mpoly_cross`` proves the same rules at M = 2 and C = 2, and with them the cross-tap rules
-of the checker above as immediate assertions, at depth 8: the cross read of each output uses the bank,
+of the checker above as immediate assertions, at depth 8. The cross read of each output uses the bank,
 identity flag and pairing of its memory read, this holds stage by stage up to the output register,
-and the pairing rules. The product rules are checked in simulation only, because the prover drops the
+and the pairing rules hold, so every output sample is computed from the tables and the pairing of one
+bank. The product rules are checked in simulation only, because the prover drops the
 datapath.
