@@ -154,7 +154,11 @@ module hdp_lut_table
                                                            input logic signed [DIFF_W-1:0] diff,
                                                            input logic [FRAC_W:0] weight);
     logic signed [MAC_W-1:0] sum;
-    sum = (MAC_W'(base) <<< FRAC_W) + diff * $signed({1'b0, weight}) + MAC_W'(1 << (FRAC_W - 1));
+    logic signed [FRAC_W+1:0] weight_signed;
+    // A named signed weight, because Verilator 5.052 multiplies the inline $signed({1'b0, weight})
+    // wrongly at weight 4096 with a negative slope.
+    weight_signed = {1'b0, weight};
+    sum = (MAC_W'(base) <<< FRAC_W) + diff * weight_signed + MAC_W'(1 << (FRAC_W - 1));
     return COEF_W'(sum >>> FRAC_W);
   endfunction
 
