@@ -267,6 +267,24 @@ module hdp_seq_chk
       end
     end
 
+    // The previous cycle is kept in registers, because $past inside a generate loop gave false
+    // failures under Verilator.
+    logic commit_done_q;
+    logic rollback_done_q;
+    logic swap_lut_q;
+    logic swap_poly_q;
+    hdp_versions_t versions_q;
+    hdp_versions_t replaced_prev_q;
+
+    always_ff @(posedge clk) begin
+      commit_done_q <= commit_applied && rst_n;
+      rollback_done_q <= rollback_applied && rst_n;
+      swap_lut_q <= swap_lut;
+      swap_poly_q <= swap_poly;
+      versions_q <= versions;
+      replaced_prev_q <= replaced_q;
+    end
+
     a_shadow_legal :
     assert property (shadow_poly != 2'd3 && shadow_lut != 2'd3);
     a_pending_unverified :
@@ -278,11 +296,10 @@ module hdp_seq_chk
     assert property (arming && !rollback |-> swap_lut != swap_poly &&
                      (!swap_lut || shadow_lut == 2'd1) && (!swap_poly || shadow_poly == 2'd1));
     a_commit_result :
-    assert property (commit_applied |=> unverified &&
-                     (!$past(swap_poly) || shadow_poly == 2'd2) &&
-                     (!$past(swap_lut) || shadow_lut == 2'd2) &&
-                     versions.poly == $past(versions.poly) + 8'($past(swap_poly)) &&
-                     versions.lut == $past(versions.lut) + 8'($past(swap_lut)));
+    assert property (commit_done_q |-> unverified && (!swap_poly_q || shadow_poly == 2'd2) &&
+                     (!swap_lut_q || shadow_lut == 2'd2) &&
+                     versions.poly == versions_q.poly + 8'(swap_poly_q) &&
+                     versions.lut == versions_q.lut + 8'(swap_lut_q));
     a_rollback_after_commit :
     assert property (start_rollback |-> pending_q);
     a_rollback_swaps_unverified :
@@ -290,9 +307,8 @@ module hdp_seq_chk
                      swap_lut == (unverified_stage == STAGE_LUT) &&
                      swap_poly == (unverified_stage == STAGE_POLY));
     a_rollback_result :
-    assert property (rollback_applied |=> !unverified &&
-                     (!$past(swap_poly) || shadow_poly == 2'd0) &&
-                     (!$past(swap_lut) || shadow_lut == 2'd0) && versions == $past(replaced_q));
+    assert property (rollback_done_q |-> !unverified && (!swap_poly_q || shadow_poly == 2'd0) &&
+                     (!swap_lut_q || shadow_lut == 2'd0) && versions == replaced_prev_q);
   end
 
   // CANDIDATES AND SOLVER JOBS
@@ -336,7 +352,7 @@ module hdp_seq_chk
         push_channel == CMD_CHANNEL_W'(c);
     assign solve_written = record_taken[c] && record[c].opcode == OP_SOLVE;
 
-    logic pending_q;  // no $past in a generate loop, as in the register checker
+    logic pending_q;  // no $past in a generate loop, as in g_bank
     hdp_pairing_t pairing_q;
 
     always_ff @(posedge clk) begin
