@@ -37,16 +37,22 @@ def long_run_ep(source, amplifier, coefs, order, depth, peak=lsq.EP_PEAK):
 
     The reference is delayed by the fraction of a sample that fits best, as ALIGN does, because a bank
     fitted in the loop carries the fraction its alignment left."""
+    return window_ep(source, amplifier, coefs, order, depth, None, peak)
+
+
+def window_ep(source, amplifier, coefs, order, depth, rows=None, peak=lsq.EP_PEAK):
+    """As long_run_ep, over the given source rows only, with the gain fitted on those rows."""
     n = len(source)
     twice = np.tile(source, 2)
     u = lsq.actuator(twice, coefs, order, depth)
     y = amplifier.block(u)[n:]
     spectrum = np.fft.fft(source)
     ramp = -2j * np.pi * np.fft.fftfreq(n)
+    rows = slice(None) if rows is None else np.asarray(rows) % n
 
     def error(delay):
-        reference = np.fft.ifft(spectrum * np.exp(ramp * delay))
-        return lsq.error_power(reference, y * lsq.normalise(reference, y), peak)
+        reference = np.fft.ifft(spectrum * np.exp(ramp * delay))[rows]
+        return lsq.error_power(reference, y[rows] * lsq.normalise(reference, y[rows]), peak)
 
     return minimize_scalar(error, bounds=(-DELAY_SEARCH, DELAY_SEARCH), method="bounded").fun
 

@@ -23,6 +23,7 @@ async def verify_decision_accuracy_20(dut):
 
 
 # The rollback rates of the runs below are firmware guidance. Each run also holds the accuracy rule.
+# The run from bring-up is traced through both captures of every refit, which reads no register.
 @cocotb.test(timeout_time=40, timeout_unit="ms")
 async def verify_refits_tracking_lambda_20(dut):
     await accuracy_run(dut, "refits at lambda 2^-16, 1,024 samples", lambda_exp=TRACKING_LAMBDA)
@@ -31,7 +32,7 @@ async def verify_refits_tracking_lambda_20(dut):
 @cocotb.test(timeout_time=40, timeout_unit="ms")
 async def verify_refits_tracking_lambda_from_bring_up_20(dut):
     await accuracy_run(dut, "refits at lambda 2^-16 after bring-up at 2^-16, 1,024 samples",
-                       lambda_exp=TRACKING_LAMBDA, converge_lambda=TRACKING_LAMBDA)
+                       lambda_exp=TRACKING_LAMBDA, converge_lambda=TRACKING_LAMBDA, traces=[])
 
 
 # Ten refits only, because a round on the longest capture takes three times as long.

@@ -5,7 +5,8 @@ from model import control, pa, verify_stats
 from model.control import ControlModel, Op, Outcome, Status
 from model.verify_stats import Decision
 from tb_control import Bench
-from tb_loop import configure_channels, qam_loop
+from tb_loop import LOOP_DELAY, configure_channels, qam_loop
+from tb_verify_trace import CaptureTracer, RefitTrace
 
 CAPTURE_LEN = 1024
 ALIGN_WINDOW = 64
@@ -31,6 +32,8 @@ class VerifyTrials:
         path = loop.paths[channel].pa
         self.amplifier = pa.PowerAmplifier(path.drive, path.taps)
         self.source = loop.source.x[:, channel]
+        self.trace = None
+        self.candidate = None
 
     async def step(self, cmd):
         record = await self.bench.run(cmd, 400000)
@@ -42,6 +45,8 @@ class VerifyTrials:
         expected = self.model.execute(cmd, outcome)
         assert record.status == expected, (f"ch{self.ch} {Op(cmd.op).name}: seen {Status(record.status).name}, "
                                            f"model {Status(expected).name}")
+        if self.trace is not None:
+            self.trace.after(cmd, ep)
         return record.status, ep
 
     async def fit(self, lambda_exp=GOOD_LAMBDA, length=CAPTURE_LEN):
@@ -59,7 +64,8 @@ class VerifyTrials:
         status, baseline = await self.fit(lambda_exp, length)
         assert status == Status.OK, f"SOLVE lambda 2^-{lambda_exp}: {Status(status).name}"
         await self.step(control.commit(self.ch))
-        model_ep = self.long_run_ep(await self.active_coefs()) if measure else None
+        self.candidate = await self.active_coefs() if measure else None
+        model_ep = self.long_run_ep(self.candidate) if measure else None
         status, ep = await self.step(control.verify(self.ch))
         self.log(status, baseline, ep)
         return status, baseline, ep, model_ep
@@ -109,20 +115,29 @@ def summary(name, results):
                     f"median {np.median(ratios):.2f} max {ratios.max():.2f} ({listed})")
 
 
-async def refit_trials(dut, trials, lambda_exp=GOOD_LAMBDA, length=CAPTURE_LEN, converge_lambda=GOOD_LAMBDA):
+async def refit_trials(dut, trials, lambda_exp=GOOD_LAMBDA, length=CAPTURE_LEN, converge_lambda=GOOD_LAMBDA,
+                       traces=None):
     """Refits of a channel converged on 1,024-sample rounds, on an unchanged PA, each committed and verified.
 
     Every decision carries the model's long-run EP of the refit over the bank it replaced, which is the
-    last kept bank."""
+    last kept bank. Given a list as traces, every refit is also traced through both of its captures and
+    the trace of each is appended to it."""
     bench, loop = await start(dut)
     chan = VerifyTrials(bench, loop, 1 % bench.channels)
+    if traces is not None:
+        chan.trace = RefitTrace(CaptureTracer(bench, loop, chan.ch), LOOP_DELAY, ALIGN_WINDOW, length)
     await chan.converge(converge_lambda)
-    kept_ep = chan.long_run_ep(await chan.active_coefs())
+    converged = await chan.active_coefs()
+    kept_ep = chan.long_run_ep(converged)
+    if traces is not None:
+        chan.trace.kept = converged
     decisions = []
     for number in range(trials):
         status, baseline, ep, model_ep = await chan.measured_round(lambda_exp, length)
         decision = Decision(status == Status.ROLLED_BACK, baseline, ep, model_ep / kept_ep, chan.threshold(kept_ep))
         bench.log.info(f"refit {number + 1}: {decision.text()}")
+        if traces is not None:
+            traces.append(chan.trace.refit(number + 1, decision, chan.candidate))
         decisions.append(decision)
         if not decision.rolled_back:
             kept_ep = model_ep
