@@ -203,14 +203,15 @@ def qam_input(channel):
     return np.round(z.real).astype(np.int64), np.round(z.imag).astype(np.int64)
 
 
-async def papr_run(dut, bench, models, make_input, pulse, papr_in_min=None, label=""):
-    """Both stages on every channel, set up over APB from the rms of that channel's input; returns the
-    errors and the (PAPR in, PAPR out, added EVM) of every channel."""
+async def papr_run(dut, bench, models, make_input, pulse, papr_in_min=None, label="", fixed_thresholds=None):
+    """Both stages on every channel, set up over APB from the rms of that channel's input, or with
+    fixed_thresholds on every channel; returns the errors and the (PAPR in, PAPR out, added EVM) of
+    every channel."""
     inputs = [make_input(channel) for channel in range(bench.channels)]
     settings = []
     for channel, (x_i, x_q) in enumerate(inputs):
         rms = np.sqrt(np.mean(x_i**2 + x_q**2))
-        thresholds = tuple(int(rms * 10 ** (db / 20)) for db in PAPR_STAGE_DB)
+        thresholds = fixed_thresholds or tuple(int(rms * 10 ** (db / 20)) for db in PAPR_STAGE_DB)
         settings.append(thresholds)
         await configure_cfr(bench, models, channel, thresholds, (4, 4), (pulse, pulse))
 
