@@ -277,6 +277,30 @@ that brings the PAPR to 8.0 dB is to clip every sample except the 16 largest to 
 alone adds 3.2, 2.49, 3.8 and 3.0 % EVM on channels 0 to 3, with no limit on the spectrum. The 10 to
 11 dB often quoted for OFDM holds at 0.01 %, or for the CCDF of the peak of each symbol.
 
+Thresholds as firmware sets them
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``cfr_papr_nr_full_load`` sets its thresholds from the measured rms of each input and lands 0.26 dB
+or more below the target. Firmware instead programs one pair of thresholds for the nominal carrier
+level and aims at 8.0 dB. ``test_sample_cfr_firmware.cfr_papr_nr_firmware_setting`` does the same.
+
+We chose the pair once with ``dv/top/cfr_firmware_setting.py``, from the bit-exact CFR model on the
+fully loaded NR signal of seeds 1000 to 1063, which no test uses. The rule is:
+
+* both thresholds are set in dB above the nominal rms of −15 dBFS (5,827 in Q15 units), on a 0.05 dB
+  grid of 7.80 to 8.60 dB for stage 1 and 7.80 to 8.00 dB for stage 2,
+* a pair qualifies when its highest PAPR out over the 64 training seeds is at most 7.95 dB, which
+  leaves 0.05 dB for other seeds,
+* of these, the pair with the lowest worst-case added EVM is taken, then the lowest mean.
+
+The result is 7.95 dB for stage 1 and 7.90 dB for stage 2 (14,552 and 14,469), with W = 4 and the
+pulse of ``cfr_papr_nr_full_load``. On the training seeds it gives a PAPR out of 7.64 to 7.94 dB and
+0.60 to 3.29 % added EVM, and 5 of the 64 seeds exceed 2.5 %. The lower of the two thresholds sets both
+the PAPR and the worst EVM, so no pair on the grid meets 2.5 % on every training seed below 7.95 dB.
+
+The case runs four times in one simulation with channel c of run r drawn from seed 16 + 4r + c, so it
+covers seeds 16 to 31, and it makes the checks of ``cfr_papr_nr_full_load`` on every channel.
+
 Points the specification leaves open
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -715,8 +739,62 @@ the seven captures before it measured the same bank at 2.3e-6 to 3.3e-6, so VERI
 
 With lambda 2^-16 from bring-up, 3 of 20 refits were rolled back and none of the three should have
 been: their long-run EPs are 0.91, 0.89 and 1.24 times the bank they replaced, but their VERIFYs
-measured 2.40, 11.2 and 2.00 times the baseline. The other seventeen were kept at 0.56 to 1.29. The
-test is listed as failing until the cause is known.
+measured 2.40, 11.2 and 2.00 times the baseline. The other seventeen were kept at 0.56 to 1.29. That
+run was on the design before the register-file storage.
+
+Rollbacks from a misaligned capture
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+A factor of 11 is well outside what two captures of one bank give. We found its cause in the model of
+the alignment, which the block matches bit for bit (every capture of ``test_ep_accuracy`` and of the
+directed test below is checked for it).
+
+The probes can move the fraction at most 32/256 of a sample away from the coarse fraction of the
+envelope parabola. On this loop the coarse fraction of a 1,024-sample capture misses the best delay by
+up to 78/256, and where it misses by more than 32/256 the fraction keeps the rest of the error. The EP
+of such a capture is 9 to 82 times the least EP of the same capture, so the VERIFY of a good refit rolls
+it back, and a SOLVE on such a capture fits from a misaligned baseline.
+
+``dv/top/verify_refit_model.py`` runs the procedure of the refit tests on the loop model: captures
+quantised as the block captures them, the bit-exact alignment and EP, fits in floating point. With
+seed 1, six bring-up rounds and 60 refits at lambda 2^-16, VERIFY over baseline was 0.46 to 37.4
+(median 0.96). Three refits were rolled back. Two had long-run ratios of 2.00 and 1.84, close to the
+threshold of 1.90. The third had a long-run ratio of 1.12 and measured 37.4 times its baseline,
+because its VERIFY capture had a coarse fraction of 56 and was aligned at mu 24, where the best delay is
+at 0.
+
+We scanned every 32nd window of the source with the bank after six model rounds at lambda 2^-16. Six
+of 512 windows give an EP over five times the least EP of their capture:
+
+=============  ===============  ==========  ==================  ========================
+Window start   Coarse fraction  mu          EP over least EP    mu with repeated probes
+=============  ===============  ==========  ==================  ========================
+3200           53               21          25.3                0 (1.00)
+4736           −59              −27         37.5                0 (1.00)
+4928           48               16          13.2                0 (1.00)
+6400           78               46          81.6                1 (1.00)
+8768           −44              −12         9.3                 0 (1.00)
+14336          61               29          36.2                1 (1.02)
+=============  ===============  ==========  ==================  ========================
+
+The window start is the source row at capture address 0 of channel 1, and the best delay is at
+fraction 0 on this loop. The last column repeats the probe round, centred on the last fraction, for
+as long as the vertex offset is clamped at 32 (at most four more rounds, so that -160 .. 160 is
+covered), and gives the EP over the least EP in parentheses. This change to the alignment and its
+model would remove the misaligned captures. It adds three probe passes, about 1,000 cycles, to each
+capture that needs it, and was not made in this release.
+
+``test_verify_trace.verify_alignment_at_traced_windows`` is the directed case, with the stimulus of the
+refit tests. After one bring-up round at lambda 2^-16 it places four VERIFYs with the TDD flag, so that
+their analysis windows start at source rows 6468, 4804, 3268 and 1092 (the first three are windows of
+the table above, the last one aligns well). For each it checks the window's rows and tags, the block's
+lag, coarse fraction, fraction and EP against the model on the same buffers, and an EP within 25 % of
+the least EP of the capture, as ``test_ep_accuracy`` requires.
+
+The twenty-refit run now traces both captures of every refit without reading a register, so its
+decisions stay those of an untraced run. Each refit is saved as ``refit_NN.pickle`` in the run's
+folder, and ``dv/top/verify_trace_replay.py`` repeats the trace and searches the best fraction of each
+capture without the simulator.
 
 The 3,960-sample refits behave as the lambda 2^-16 refits after bring-up at 2^-20. The first five
 were 2.10 to 2.39 times worse than the bank from bring-up by the long-run EP and were rolled back, the
