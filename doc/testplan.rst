@@ -301,6 +301,34 @@ the PAPR and the worst EVM, so no pair on the grid meets 2.5 % on every training
 The case runs four times in one simulation with channel c of run r drawn from seed 16 + 4r + c, so it
 covers seeds 16 to 31, and it makes the checks of ``cfr_papr_nr_full_load`` on every channel.
 
+Results of ``cfr_papr_nr_firmware_setting`` (``make test``, on the design before the cross terms):
+
+=======  ====  ============  =============  =============
+Channel  Seed  PAPR in (dB)  PAPR out (dB)  Added EVM (%)
+=======  ====  ============  =============  =============
+0        16    8.38          7.90           1.62
+0        20    8.32          7.92           1.75
+0        24    8.36          7.85           1.47
+0        28    8.27          7.89           1.19
+1        17    8.38          7.92           1.80
+1        21    8.16          7.87           1.96
+1        25    8.47          7.86           1.96
+1        29    8.16          7.83           1.40
+2        18    8.29          7.92           2.26
+2        22    8.22          7.91           1.16
+2        26    8.13          7.87           1.11
+2        30    8.33          7.92           1.56
+3        19    8.52          7.93           2.15
+3        23    8.40          7.92           1.50
+3        27    8.31          7.78           1.52
+3        31    8.74          7.93           2.45
+=======  ====  ============  =============  =============
+
+Every seed meets both limits, with 0.07 dB or more to spare on PAPR and 0.05 % or more on EVM. The
+output equals the model, CFR_SKIPPED stayed zero and the power added beyond ±37.5 MHz was −52.7 to
+−58.9 dBc. None of these seeds falls in the EVM tail that the training seeds showed, so a seed outside
+both sets can still miss 2.5 % at this setting.
+
 Points the specification leaves open
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
