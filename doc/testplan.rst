@@ -819,7 +819,27 @@ the table above, the last one aligns well). For each it checks the window's rows
 lag, coarse fraction, fraction and EP against the model on the same buffers, and an EP within 25 % of
 the least EP of the capture, as ``test_ep_accuracy`` requires.
 
-The twenty-refit run now traces both captures of every refit without reading a register, so its
+Its run on the design before the cross terms placed every window on the intended row with no wrong
+tag, and the block's lag, coarse fraction, fraction and EP equalled the model's on all four. After the
+block's own bring-up round the best delay of this loop lies at 46/256, not at 0 as in the model's
+bank, so the coarse misses differ from the table above but have the same source. The test fails on
+the first three windows and is listed as failing:
+
+==========  ===============  ==========  ===========  ================  ===============
+Row         Coarse fraction  mu          EP           Least EP (mu)     Over least EP
+==========  ===============  ==========  ===========  ================  ===============
+6468        118              86          1.077e-3     5.23e-5 (46)      20.6
+4804        −9               23          3.483e-4     3.92e-5 (46)      8.9
+3268        95               63          2.104e-4     2.67e-5 (46)      7.9
+1092        49               46          2.289e-5     2.29e-5 (46)      1.00
+==========  ===============  ==========  ===========  ================  ===============
+
+The block therefore does what the alignment note specifies, and the rollbacks come from the specified
+probe reach. A VERIFY capture like the first three rolls back a good refit, and a SOLVE capture like
+them gives a baseline too high, so a worse refit can be kept.
+
+The twenty-refit run was not repeated on this design, so its three rollbacks themselves were not
+traced. It now traces both captures of every refit without reading a register, so its
 decisions stay those of an untraced run. Each refit is saved as ``refit_NN.pickle`` in the run's
 folder, and ``dv/top/verify_trace_replay.py`` repeats the trace and searches the best fraction of each
 capture without the simulator.
