@@ -839,8 +839,9 @@ probe reach. A VERIFY capture like the first three rolls back a good refit, and 
 them gives a baseline too high, so a worse refit can be kept.
 
 The twenty-refit run was not repeated on this design, so its three rollbacks themselves were not
-traced. It now traces both captures of every refit without reading a register, so its
-decisions stay those of an untraced run. Each refit is saved as ``refit_NN.pickle`` in the run's
+traced. Its rounds need about 5 ms of simulated time, and the shared machine gave 6 to 24 us a minute
+on either simulator. The run now traces both captures of every refit without reading a register, so
+its decisions stay those of an untraced run. Each refit is saved as ``refit_NN.pickle`` in the run's
 folder, and ``dv/top/verify_trace_replay.py`` repeats the trace and searches the best fraction of each
 capture without the simulator.
 
