@@ -789,7 +789,9 @@ seed 1, six bring-up rounds and 60 refits at lambda 2^-16, VERIFY over baseline 
 (median 0.96). Three refits were rolled back. Two had long-run ratios of 2.00 and 1.84, close to the
 threshold of 1.90. The third had a long-run ratio of 1.12 and measured 37.4 times its baseline,
 because its VERIFY capture had a coarse fraction of 56 and was aligned at mu 24, where the best delay is
-at 0.
+at 0. With seed 2 no capture of the 60 refits was misaligned, VERIFY over baseline was 0.34 to 2.48
+(median 0.97), and the two rollbacks had long-run ratios of 1.49, inside the band where either
+decision agrees.
 
 We scanned every 32nd window of the source with the bank after six model rounds at lambda 2^-16. Six
 of 512 windows give an EP over five times the least EP of their capture:
@@ -834,9 +836,11 @@ Row         Coarse fraction  mu          EP           Least EP (mu)     Over lea
 1092        49               46          2.289e-5     2.29e-5 (46)      1.00
 ==========  ===============  ==========  ===========  ================  ===============
 
-The block therefore does what the alignment note specifies, and the rollbacks come from the specified
-probe reach. A VERIFY capture like the first three rolls back a good refit, and a SOLVE capture like
-them gives a baseline too high, so a worse refit can be kept.
+The block therefore does what the alignment note specifies. A VERIFY capture like the first three rolls
+back a good refit, and a SOLVE capture like them gives a baseline too high, so a worse refit can be
+kept. The factor of 11.2 in the twenty-refit run fits such a capture. The factors of 2.40 and 2.00 fit
+either a capture aligned a few 1/256 off or the spread of the windows, since the model's refits reached
+2.48 over their baseline with every capture aligned, and only a trace of that run can tell them apart.
 
 The twenty-refit run was not repeated on this design, so its three rollbacks themselves were not
 traced. Its rounds need about 5 ms of simulated time, and the shared machine gave 6 to 24 us a minute
