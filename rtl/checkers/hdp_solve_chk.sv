@@ -179,9 +179,11 @@ bind hdp_solve hdp_solve_chk u_solve_chk (
     .lms_fifo_full(lms_fifo_full),
     .sample_valid(pass.sample_valid),
     .flag_singular(flag_singular),
-    .table_write(tbl_wr.valid),
+    // The solver's own drive of the table writes, not the shared interface, which a testbench may
+    // force to stage banks without a solve.
+    .table_write(u_table.table_out_valid),
     .store_write(store_wr_en),
-    .pairing_write(tbl_wr.pairing_wr),
-    .cross_table(tbl_wr.cross_term),
+    .pairing_write(u_table.pairing_wr_q),
+    .cross_table(u_table.xterm),
     .pass_pairing(pass.pairing)
 );
