@@ -219,3 +219,51 @@ gate-sim: venv-check
 	exit $$status
 
 .PHONY: gate-sim
+
+# MUTANT EQUIVALENCE
+# scripts/mutants.py writes gold.f (the unit as designed) and gate.f (the unit with one line changed)
+# into PROOF_DIR. The changed unit is synthesized and checked against the reference of the design
+# from reset, with registers free, because a mutant may merge or drop state that the design keeps.
+# The macros are boxes from their libraries. PROOF_DIR/verdict gets the exit code: 0 equal,
+# 1 not equal, anything else no answer.
+PROOF_WALL ?= 1200
+PROOF_THREADS ?= 2
+
+mutant-proof: flow-check
+	@test -n "$(PROOF_DIR)" -a -n "$(PROOF_TOP)" || { echo "mutant-proof: PROOF_DIR and PROOF_TOP are needed"; exit 1; }
+	dir=$$(realpath $(PROOF_DIR))
+	rm -rf $$dir/inputs $$dir/verdict && mkdir -p $$dir/inputs
+	libs="$(call orfs_value,1,LIB_FILES)"
+	test -n "$$libs" || { echo "no libraries from syn/config.mk"; echo 5 > $$dir/verdict; exit 1; }
+	lib_flags=$$(for lib in $$libs; do echo --lib $$lib; done)
+	params="$(foreach p,$(PROOF_PARAMS),-G $(p))"
+	$(GATESYN) ref --top $(PROOF_TOP) $$params $$lib_flags -o $$dir/inputs/ref.v \
+	  --findings $$dir/inputs/ref.found -f $$dir/gold.f > $$dir/ref.log 2>&1 \
+	  || { echo 4 > $$dir/verdict; tail -5 $$dir/ref.log; exit 1; }
+	$(GATESYN) --top $(PROOF_TOP) $$params $$lib_flags --same-polarity --threads $(PROOF_THREADS) \
+	  --stages $$dir/inputs/stages -o $$dir/inputs/net.v -f $$dir/gate.f > $$dir/synth.log 2>&1 \
+	  || { echo 3 > $$dir/verdict; tail -5 $$dir/synth.log; exit 1; }
+	{
+	  echo "input_paths:"
+	  echo "  - ['inputs/ref.v', 'inputs/ref.v.boxes']"
+	  echo "  - ['inputs/net.v', 'inputs/ref.v.boxes']"
+	  echo "verilog_design1_top: '$(PROOF_TOP)'"
+	  echo "verilog_design2_top: '$(PROOF_TOP)'"
+	  echo "liberty_files: [$$(echo $$libs | sed -e "s/\([^ ]*\)/'\1'/g" -e 's/ /, /g')]"
+	  echo "mode: reset"
+	  echo "reset: {rst_n: 0}"
+	  echo "reset_cycles: 1"
+	  echo "golden_x: free"
+	  echo "coarse_cells: true"
+	  echo "clock: ['clk']"
+	  echo "hints: ['inputs/stages']"
+	  echo "budget_wall_s: $(PROOF_WALL)"
+	  echo "threads: $(PROOF_THREADS)"
+	  echo "report_json: report.json"
+	} > $$dir/job.yaml
+	status=0
+	cd $$dir && $(EQCHECK) --config job.yaml > eqcheck.log 2>&1 || status=$$?
+	echo $$status > $$dir/verdict
+	grep -m1 'Verdict:' eqcheck.log | sed 's/.*Verdict: //' || echo "no verdict (exit $$status)"
+
+.PHONY: mutant-proof
