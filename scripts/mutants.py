@@ -315,6 +315,95 @@ def run_test(root, test, args, venv):
     return "survived", output
 
 
+PROOF_COLUMNS = ["id", "top", "parameters", "sources", "control_line", "control_old", "control_new"]
+PROOF_TABLE = Path("formal/mutants/proofs.tsv")
+SAT_STRATEGY = re.compile(r"^\s*use\s+sat\b", re.MULTILINE)
+
+
+def read_proofs(path):
+    proofs = {}
+    if path.is_file():
+        for line in path.read_text().splitlines():
+            if not line.strip() or line.startswith("#"):
+                continue
+            fields = line.split("\t")
+            if fields[0] != "id":
+                proofs[fields[0]] = dict(zip(PROOF_COLUMNS, fields))
+    return proofs
+
+
+def replace_line(lines, number, old, new):
+    """Puts new in place of old at the line number, or at the one line elsewhere that holds old."""
+    index = number - 1
+    if index >= len(lines) or lines[index].strip() != old:
+        places = [k for k, line in enumerate(lines) if line.strip() == old]
+        if len(places) != 1:
+            return False
+        index = places[0]
+    indent = lines[index][: len(lines[index]) - len(lines[index].lstrip())]
+    lines[index] = indent + new
+    return True
+
+
+def proof_sources(root, proof):
+    """Source files of a proof job, with file lists expanded, each once and in order."""
+    files = []
+    for entry in proof["sources"].split():
+        if entry.endswith(".f"):
+            files += [word for word in re.sub(r"(//|#).*", "", (root / entry).read_text()).split()]
+        else:
+            files.append(entry)
+    return list(dict.fromkeys(files))
+
+
+def write_proof_jobs(root, row, proof):
+    """Writes the gold, mutant and control files of a row and a job folder for the mutant and the control."""
+    folder = root / "build/proof" / row["id"]
+    if folder.exists():
+        shutil.rmtree(folder)
+    design = (root / row["file"]).read_text().split("\n")
+    # The copy holds the mutant, so the design is the row's line put back.
+    gold = list(design)
+    if not replace_line(gold, int(row["line"]), row["new"], row["old"]):
+        return None, "row line not found"
+    gate = list(design)
+    control = list(gold)
+    if not replace_line(control, int(proof["control_line"]), proof["control_old"], proof["control_new"]):
+        return None, "control line not found"
+    sources = proof_sources(root, proof)
+    if row["file"] not in sources:
+        return None, f"{row['file']} is not among the sources of the proof"
+    jobs = {}
+    for name, text in (("gold", gold), ("gate", gate), ("control", control)):
+        copy = folder / "files" / name / Path(row["file"]).name
+        copy.parent.mkdir(parents=True, exist_ok=True)
+        copy.write_text("\n".join(text))
+    for job, candidate in (("mutant", "gate"), ("control", "control")):
+        job_folder = folder / job
+        job_folder.mkdir(parents=True)
+        for side, name in (("gold", "gold"), ("gate", candidate)):
+            paths = [str((folder / "files" / name / Path(source).name).resolve()) if source == row["file"]
+                     else str((root / source).resolve()) for source in sources]
+            (job_folder / f"{side}.f").write_text("\n".join(paths) + "\n")
+        jobs[job] = job_folder
+    return jobs, None
+
+
+def run_proof(root, job_folder, proof, threads, timeout):
+    """Exit code of the equivalence check of one job folder: 0 equal, 1 not equal, other no answer."""
+    parameters = "" if proof["parameters"] == "-" else proof["parameters"]
+    command = ["make", "-s", "--no-print-directory", "-C", str(root), "mutant-proof", "BUILD=build",
+               f"PROOF_DIR={job_folder.resolve()}", f"PROOF_TOP={proof['top']}", f"PROOF_PARAMS={parameters}",
+               f"PROOF_THREADS={threads}", f"PROOF_WALL={timeout}"]
+    try:
+        result = subprocess.run(command, capture_output=True, text=True, timeout=timeout + 600)
+    except subprocess.TimeoutExpired:
+        return None, "time-out\n"
+    verdict = job_folder / "verdict"
+    code = int(verdict.read_text().strip()) if verdict.is_file() else None
+    return code, result.stdout + result.stderr
+
+
 def run(args):
     rows, _ = read_table(Path(args.table))
     if not rows:
@@ -332,6 +421,7 @@ def run(args):
 
     out = Path(args.out)
     out.mkdir(parents=True, exist_ok=True)
+    proofs = read_proofs(PROOF_TABLE)
     venv = Path(args.venv).resolve()
     # Rows run side by side and each takes what is left of the jobs, so two cores run two rows.
     side_by_side = max(1, min(args.jobs, len(rows)))
@@ -347,16 +437,60 @@ def run(args):
             return "line gone"
         if row["test"] == "waived":
             return "waived"
-        # A row whose test is an equivalence proof is judged by that proof, run on the mutated copy.
+        # A proof counts only when the same job, run on the control mutant of its row, finds the
+        # difference. A job without a control, or one that settles partitions by the sat strategy,
+        # whose induction from an unknown state has passed a mutant that is not equivalent, is refused.
+        if row["test"] == "equivalence":
+            proof = proofs.get(row["id"])
+            if proof is None:
+                return "not proved (no job in formal/mutants/proofs.tsv)"
+            jobs, problem = write_proof_jobs(root, row, proof)
+            if problem:
+                return f"not proved ({problem})"
+            log = []
+            codes = {}
+            for job in ("mutant", "control"):
+                codes[job], output = run_proof(root, jobs[job], proof, proof_jobs, args.timeout)
+                log.append(f"=== {job}\n{output}")
+                if job == "mutant" and codes[job] != 0:
+                    break
+            (root / "test.log").write_text("".join(log))
+            if codes["mutant"] == 1:
+                return "not equivalent"
+            if codes["mutant"] != 0:
+                return f"not proved (no answer, exit {codes['mutant']})"
+            if codes["control"] != 1:
+                return f"not proved (control not refused, exit {codes['control']})"
+            return "equivalent"
         if row["test"].startswith("eqy:"):
             job = row["test"][len("eqy:"):]
-            try:
-                result = subprocess.run(["eqy", "-f", "-j", str(proof_jobs), job], cwd=root, capture_output=True,
-                                        text=True, timeout=args.timeout)
-            except subprocess.TimeoutExpired:
-                return "time-out"
-            (root / "test.log").write_text(result.stdout + result.stderr)
-            return "equivalent" if result.returncode == 0 else "not proved"
+            text = (root / job).read_text() if (root / job).is_file() else ""
+            if not text:
+                return "not proved (no eqy job)"
+            if SAT_STRATEGY.search(text):
+                return "not proved (sat strategy refused)"
+            if row["id"] not in proofs:
+                return "not proved (no control in formal/mutants/proofs.tsv)"
+            log = []
+            codes = {}
+            for side, environment in (("mutant", {}), ("control", {"MUTANT_CONTROL": "1"})):
+                try:
+                    result = subprocess.run(["eqy", "-f", "-j", str(proof_jobs), "-d", f"build/eqy/{side}", job],
+                                            cwd=root, capture_output=True, text=True, timeout=args.timeout,
+                                            env={**os.environ, **environment})
+                except subprocess.TimeoutExpired:
+                    return f"time-out ({side})"
+                log.append(f"=== {side}\n{result.stdout}{result.stderr}")
+                refused = "Failed to prove equivalence of partition" in result.stdout
+                codes[side] = 0 if result.returncode == 0 else (1 if refused else 2)
+                if side == "mutant" and codes[side] != 0:
+                    break
+            (root / "test.log").write_text("".join(log))
+            if codes["mutant"] != 0:
+                return "not proved"
+            if codes["control"] != 1:
+                return "not proved (control not refused)"
+            return "equivalent"
         # A row that names a whole module runs its tests one at a time and stops at the first kill.
         tests = [row["test"]]
         if "." not in row["test"] and "*" not in row["test"]:
@@ -384,7 +518,8 @@ def run(args):
         history = {entry["id"]: entry["seconds"] for entry in json.loads(summary_file.read_text())}
     except (OSError, ValueError, KeyError):
         history = {}
-    order = sorted(rows, key=lambda row: (-history.get(row["id"], 0.0), not row["test"].startswith("eqy:"),
+    order = sorted(rows, key=lambda row: (-history.get(row["id"], 0.0),
+                                          not (row["test"].startswith("eqy:") or row["test"] == "equivalence"),
                                           row["test"] == "waived"))
     results = []
     times = []

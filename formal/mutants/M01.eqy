@@ -22,13 +22,6 @@ opt_clean -purge
 gold-nomatch u_*.cfg.*
 gate-nomatch u_*.cfg.*
 
-# SAT settles every partition but the wide multiplies of the Farrow weights in hdp_align, which
-# structural hashing settles once SAT has given up on them
-[strategy sat]
-use sat
-depth 5
-timeout 20
-
-[strategy abc]
+[strategy pdr]
 use sby
 engine abc pdr

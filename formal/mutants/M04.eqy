@@ -20,6 +20,7 @@ opt -full
 delete -port o:* w:out_valid %d
 opt_clean -purge
 
-[strategy sat]
-use sat
-depth 5
+# Every partition goes to ABC (pdr), as in M42.eqy
+[strategy pdr]
+use sby
+engine abc pdr

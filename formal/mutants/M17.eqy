@@ -13,13 +13,6 @@ read_slang --keep-hierarchy --allow-toplevel-iface-ports --top hdp_align rtl/hdp
 blackbox =* =hdp_align %d
 prep -top hdp_align
 
-# SAT settles every partition but the wide multiplies of the Farrow weights, which structural hashing
-# settles once SAT has given up on them
-[strategy sat]
-use sat
-depth 5
-timeout 20
-
-[strategy abc]
+[strategy pdr]
 use sby
 engine abc pdr

@@ -28,11 +28,6 @@ opt -full
 gold-nomatch g_cordic*
 gate-nomatch g_cordic*
 
-[strategy sat]
-use sat
-depth 5
-timeout 20
-
-[strategy abc]
+[strategy pdr]
 use sby
 engine abc pdr

@@ -10,6 +10,7 @@ prep -top hdp_regs_file
 read_slang --top hdp_regs_file rtl/hdp_pkg.sv build/formal/mutants/M28/gate/hdp_regs_file.sv
 prep -top hdp_regs_file
 
-[strategy sat]
-use sat
-depth 5
+# Every partition goes to ABC (pdr), as in M42.eqy
+[strategy pdr]
+use sby
+engine abc pdr

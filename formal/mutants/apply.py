@@ -1,10 +1,20 @@
 #!/usr/bin/env python3
 """Writes the file of one mutant table row with the row's line as the design has it or as mutated."""
 
+import os
 import sys
 from pathlib import Path
 
 COLUMNS = ["id", "unit", "kind", "file", "line", "old", "new", "test"]
+PROOF_COLUMNS = ["id", "top", "parameters", "sources", "control_line", "control_old", "control_new"]
+
+
+def control_of(wanted):
+    for text in Path("formal/mutants/proofs.tsv").read_text().splitlines():
+        proof = dict(zip(PROOF_COLUMNS, text.split("\t")))
+        if proof["id"] == wanted:
+            return proof
+    return None
 
 
 def main():
@@ -27,6 +37,21 @@ def main():
             return 1
         indent = lines[number][: len(lines[number]) - len(lines[number].lstrip())]
         lines[number] = indent + (row["old"] if side == "gold" else row["new"])
+
+        # With MUTANT_CONTROL set, the gate side is the control mutant of the row instead, which the
+        # same job must fail.
+        if side == "gate" and os.environ.get("MUTANT_CONTROL"):
+            proof = control_of(wanted)
+            if proof is None:
+                print(f"apply.py: no control for {wanted}")
+                return 1
+            lines[number] = indent + row["old"]
+            control = int(proof["control_line"]) - 1
+            if lines[control].strip() != proof["control_old"]:
+                print(f"apply.py: {row['file']}:{proof['control_line']} does not hold the control line of {wanted}")
+                return 1
+            control_indent = lines[control][: len(lines[control]) - len(lines[control].lstrip())]
+            lines[control] = control_indent + proof["control_new"]
         folder.mkdir(parents=True, exist_ok=True)
         (folder / Path(row["file"]).name).write_text("\n".join(lines))
         return 0
