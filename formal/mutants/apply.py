@@ -9,6 +9,15 @@ COLUMNS = ["id", "unit", "kind", "file", "line", "old", "new", "test"]
 PROOF_COLUMNS = ["id", "top", "parameters", "sources", "control_line", "control_old", "control_new"]
 
 
+def find(lines, number, texts):
+    """Index of the line that holds one of the texts: the numbered one, or else the only one in the file,
+    because edits above a line move it."""
+    if number - 1 < len(lines) and lines[number - 1].strip() in texts:
+        return number - 1
+    places = [k for k, line in enumerate(lines) if line.strip() in texts]
+    return places[0] if len(places) == 1 else None
+
+
 def control_of(wanted):
     for text in Path("formal/mutants/proofs.tsv").read_text().splitlines():
         proof = dict(zip(PROOF_COLUMNS, text.split("\t")))
@@ -30,9 +39,8 @@ def main():
         if row["id"] != wanted:
             continue
         lines = Path(row["file"]).read_text().split("\n")
-        number = int(row["line"]) - 1
-        current = lines[number].strip() if number < len(lines) else None
-        if current not in (row["old"], row["new"]):
+        number = find(lines, int(row["line"]), (row["old"], row["new"]))
+        if number is None:
             print(f"apply.py: {row['file']}:{row['line']} holds neither line of {wanted}")
             return 1
         indent = lines[number][: len(lines[number]) - len(lines[number].lstrip())]
@@ -46,8 +54,8 @@ def main():
                 print(f"apply.py: no control for {wanted}")
                 return 1
             lines[number] = indent + row["old"]
-            control = int(proof["control_line"]) - 1
-            if lines[control].strip() != proof["control_old"]:
+            control = find(lines, int(proof["control_line"]), (proof["control_old"],))
+            if control is None:
                 print(f"apply.py: {row['file']}:{proof['control_line']} does not hold the control line of {wanted}")
                 return 1
             control_indent = lines[control][: len(lines[control]) - len(lines[control].lstrip())]
