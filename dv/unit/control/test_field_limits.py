@@ -1,11 +1,16 @@
 import cocotb
 
-from test_control import ALIGN_CORR_LEN, CH_CFR_WINDOW, CH_PULSE_ADDR, bench, chan
+from test_control import ALIGN_CORR_LEN, BUILD, CH_CFR_WINDOW, CH_PULSE_ADDR, bench, chan
 
 # Range of each clamped field as the register map gives it
 WINDOW_MIN, WINDOW_MAX = 1, 8
-CORR_LEN_MIN, CORR_LEN_MAX = 64, 3960
+CORR_LEN_MIN = 64
 TAP_LAST = 62
+
+
+def longest_capture(build_word):
+    """3956 samples in a build with cross terms (BUILD[22:20]), 3960 without."""
+    return 3956 if build_word >> 20 & 7 else 3960
 
 
 def clamp(value, low, high):
@@ -30,10 +35,11 @@ async def test_clamped_fields(dut):
                                   f"expected {expected:#06x}")
 
     # ALIGN_CORR_LEN over its 13-bit field
-    for value in (0, 1, CORR_LEN_MIN - 1, CORR_LEN_MIN, 1000, CORR_LEN_MAX, CORR_LEN_MAX + 1, 4095, 8191):
+    longest = longest_capture(await env.read(BUILD))
+    for value in (0, 1, CORR_LEN_MIN - 1, CORR_LEN_MIN, 1000, longest, longest + 1, 3960, 4095, 8191):
         await env.write(ALIGN_CORR_LEN, value)
         seen = await env.read(ALIGN_CORR_LEN)
-        if seen != clamp(value, CORR_LEN_MIN, CORR_LEN_MAX):
+        if seen != clamp(value, CORR_LEN_MIN, longest):
             errors.append(f"ALIGN_CORR_LEN {value} reads {seen}")
 
     # PULSE_ADDR tap 63 becomes 0, the stage bit is kept
