@@ -33,6 +33,7 @@ WAIVER_KINDS = {
     "reset": "reset or power-up branch that the bench cannot reach",
     "elaboration": "constant function, evaluated only while the design elaborates",
     "limit": "counter limit that takes more events than any simulation gives",
+    "return": "if branch whose body is a return, which Verilator never counts; the reason names the test that takes it",
 }
 
 
