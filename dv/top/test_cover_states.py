@@ -218,14 +218,17 @@ class StateRun:
         await bench.write_reg("PLIM_THRESHOLD", control.CHANNEL["PLIM_THRESHOLD"].reset, ch)
 
     async def in_fault(self):
+        """Every command in FAULT; the field checks come first, so a bad field still gives BAD_COMMAND."""
         ch = self.ch
         for cmd in (control.capture(ch, CAPTURE_LEN), control.align(ch, WIN), control.solve(ch),
                     control.lms(ch, MU_EXP, SWEEPS), control.commit(ch), control.verify(ch), control.status(ch)):
             await self.step(cmd)
+        for cmd in bad_fields(ch):
+            await self.step(cmd)
 
     async def clear(self):
-        await expect(self.chan, control.clear(self.ch), Status.OK)
-        assert self.state == State.IDLE
+        record = await self.step(control.clear(self.ch))
+        assert record.status == Status.OK and self.state == State.IDLE, f"ch{self.ch} CLEAR: {record}"
 
 
 async def start(dut):
