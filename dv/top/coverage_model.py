@@ -33,11 +33,14 @@ OUTCOMES = {
         "TABLE": ["STATE"],
         "TRACKING": ["STATE"],
     },
+    # LMS is refused with STATE only while a polynomial candidate is staged. SOLVE is refused in TABLE
+    # and TRACKING, and a channel leaves POLY for TABLE only by a table commit, which needs a table
+    # candidate that no LMS stages beside a polynomial one, so that cell is ruled out in both states.
     "LMS": {
         "IDLE": ["NOT_CONVERGED"],
         "POLY": ["OK", "SINGULAR", "ROLLED_BACK", "STATE", "NOT_CONVERGED"] + FIT_REFUSALS,
-        "TABLE": ["OK", "SINGULAR", "ROLLED_BACK", "STATE"] + FIT_REFUSALS,
-        "TRACKING": ["OK", "SINGULAR", "ROLLED_BACK", "STATE"] + FIT_REFUSALS,
+        "TABLE": ["OK", "SINGULAR", "ROLLED_BACK"] + FIT_REFUSALS,
+        "TRACKING": ["OK", "SINGULAR", "ROLLED_BACK"] + FIT_REFUSALS,
     },
     "COMMIT": {state: ["OK", "NOTHING_STAGED", "LATE", "TIMEOUT"] for state in RUNNING},
     "VERIFY": {
