@@ -919,6 +919,66 @@ Task                    Method and size                         Shows
 ``seq_compl``           k-induction (depth 1)                   FIFO bounds with slots that hold records
 ======================  ======================================  ===========================================
 
+Sequencer progress
+~~~~~~~~~~~~~~~~~~
+
+The tasks above prove safety only. ``formal/seq_progress.sby`` adds progress within a bound at one
+channel (``seq_progress_wrap``), with the engines, the sample path and the completion reader abstracted
+as answering within fixed bounds. Everything else is free as in ``seq.sby``: opcodes, fields, statuses,
+EP flags, trips and pushes.
+
+==================================================  ==========================
+Environment bound                                   Cycles
+==================================================  ==========================
+an engine accepts a request                         2
+an engine answers an accepted job, any status       6
+``tag_issued`` after the arm of a commit            4
+both swaps after the tag                            4
+the record at the head of the completion FIFO       2
+WAIT_TIMEOUT and LEASE_TIMEOUT, taken in reset      at most 4
+==================================================  ==========================
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 18 60
+
+   * - Task
+     - Method
+     - Shows
+   * - ``seq_progress_bmc``
+     - BMC, 80 cycles
+     - from reset, no channel slot holds one command for 64 cycles or more (checker
+       ``seq_progress_slot``, bound into every slot)
+   * - ``seq_progress_cover``
+     - BMC, 60 cycles
+     - a followed command reaches the head of the completion FIFO 24 cycles or more after its push, so
+       the bounds leave commands room to run
+
+Both tasks pass on the design with the cross terms: the BMC in 16 minutes of wall-clock time (8 minutes
+of process time on a loaded machine), the cover at step 28 in 81 s.
+
+The same slot bound was also given to ABC (``pdr``) for a proof without a depth bound. It reached
+frame 67 in 39 minutes without a counterexample and without an invariant, and was stopped. The bound is
+therefore proved for the first 80 cycles after reset only, which covers every command dispatched in the
+first 16 cycles. A first BMC run failed at step 86 on an environment that
+let both swaps come with the tag itself, a cycle before the slot waits for them. The ingress never does
+that, because the tagged sample takes the pipeline latency to reach the tables, and the wrapper now
+rules it out.
+
+The end-to-end bound follows from the slot bound, because a command waits only for the commands of its own
+slot and leaves the queue within one cycle per older entry once its slot is free. A command with ``a``
+commands of its slot ahead of it therefore has its record within ``(a + 1) (S + 16)`` cycles plus the
+reading of at most 16 records, where ``S`` is the slot bound. The control bench checks the same rule on
+the design with its own engine stand-ins: ``test_progress.test_every_record_within_bound`` pushes 400
+commands on channel 0 (bring-up rounds with LMS, COMMIT, VERIFY, STATUS, CLEAR and refused channel fields
+mixed in) whenever the queue has room, with every engine job taking 1 to 40 cycles, WAIT_TIMEOUT at 300
+and the swaps 20 cycles after the tag, and pops the FIFO at least every 8 cycles. With ``S = WAIT_TIMEOUT
++ 3 (40 + 8) + 20 + 16 = 480`` every record must arrive within ``(a + 1) (480 + 16) + 128`` cycles of its
+push. In its run on the design with the cross terms the longest waits were 39 cycles with none ahead and
+1,011 cycles with 16 ahead, against bounds of 624 and 8,560. This simulated bound is the one the release
+states for every command. It is checked with the bench's own engines and one channel issuing commands, and
+the formal bound for one slot holds for the first 80 cycles.
+
 Coverage
 --------
 
@@ -951,7 +1011,11 @@ and the reason. The kinds are:
 * ``unreachable``, excluded by the logic around it,
 * ``reset``, a reset branch that no bench can reach,
 * ``elaboration``, a constant function, which only runs while the design elaborates,
-* ``limit``, the limit of a counter that takes more events than any simulation gives.
+* ``limit``, the limit of a counter that takes more events than any simulation gives,
+* ``return``, an ``if`` whose body is a ``return``. Verilator places the counter of such a branch after
+  the return, so it reads zero however often the branch is taken (a small module with a clamp function
+  driven over every input value shows it). The calls of the function less the count of its ``else``
+  give the hits, and the waiver quotes them with the test that takes the branch.
 
 A waived point is left out of both counts and is never counted as covered. The report fails when a
 waiver meets a covered point or no point at all, when a run of the test summary left no data file,
@@ -976,7 +1040,9 @@ bin that no run reached as a hole in ``build/coverage/functional.txt``.
      - Sampled
    * - ``control.command``
      - every command by the channel state at dispatch by its completion status, for the statuses that
-       the dispatch checks and the engines can give in that state (154 bins)
+       the dispatch checks and the engines can give in that state (152 bins). LMS refused with STATE in
+       TABLE and TRACKING is left out, because it needs a polynomial candidate staged in those states,
+       which SOLVE cannot stage there and no table commit leaves behind
      - state of the channel slot at dispatch, status as the record enters the completion FIFO
    * - ``control.bad_channel``
      - every command with a channel that is not built
@@ -1006,6 +1072,21 @@ bin that no run reached as a hole in ``build/coverage/functional.txt``.
 
 An envelope at full scale on the last node is the point ``sample.last_node`` of the sample-path tests.
 
+Saturation and clamps
+~~~~~~~~~~~~~~~~~~~~~
+
+Each saturating function ends its clamps in a ``return``, so every one of them is waived as ``return``
+and taken by a test whose expected values come from a model:
+
+* the CFR stage output, both rails, by ``test_cover_saturation.cfr_output_saturates``: a stage-1 pulse
+  with a tap of -1.0 after the centre adds the cancellation of each peak to the next sample, and the
+  output is bit-exact with the channel model, with samples on both rails on every channel,
+* the Farrow filter, the aligned stream and the correlator basis (``saturate`` and ``narrow``), by
+  ``test_cover_saturation.full_scale_observation``: a transmit signal at 0.7 of full scale RMS runs
+  through CAPTURE, ALIGN and SOLVE on every channel, and each EP matches the floating-point model,
+* the register field clamps (CFR_WINDOW, ALIGN_CORR_LEN, PULSE_ADDR), by
+  ``test_field_limits.test_clamped_fields`` in the control bench, at and beyond both ends of each range.
+
 Tests written for coverage are named ``test_cover_*``.
 
 .. list-table::
@@ -1018,12 +1099,53 @@ Tests written for coverage are named ``test_cover_*``.
      - Every opcode, NOP included, with valid fields and every channel field from NUM_CHANNELS to 15
        completes with the model's status (BAD_CHANNEL), one record each in order, and the built
        channels still answer STATUS afterwards.
+   * - ``test_cover_states.poly_outcomes``, ``table_outcomes``, ``tracking_outcomes``
+     - Channel 0 is taken to the state, then gets every refusal of its fields (BAD_COMMAND for each
+       opcode), NOTHING_STAGED, ALIGN_RANGE from ALIGN and VERIFY with ALIGN_MIN_PEAK at 1.0,
+       NOT_ALIGNED, TIMEOUT of CAPTURE and VERIFY with TDD held low past WAIT_TIMEOUT, NO_CAPTURE
+       after it, CAPTURE_ABORT of CAPTURE and VERIFY with TDD low inside the window, and a staged
+       candidate committed LATE, with TIMEOUT and with OK, followed by STALE_CAPTURE. In POLY the
+       staged candidates also give STATE for LMS and SOLVE, and in TABLE and TRACKING SOLVE is refused
+       with STATE. A trip during a capture ends with FAULT, and every command is then refused with
+       FAULT but STATUS. Every status comes from the control model, the live STATUS word is compared
+       with the model after each group, and the state must not change within a group.
+   * - ``test_cover_gaps.swap_under_sparse_gaps``
+     - Both stages swap at a sample index on every channel of the default build while fewer than a third
+       of the cycles carry a sample, bit-exact with the channel model (the sparse bin of
+       ``sample.swap.gap_pattern``).
+   * - ``test_cover_states.poly_trips``, ``table_trips_in_jobs``, ``table_trips_in_waits``,
+       ``tracking_trips_in_jobs``, ``tracking_trips_in_waits``
+     - A trip during ALIGN, during the fit (SOLVE in POLY, LMS in TABLE and TRACKING), during a COMMIT
+       that waits for a sample index and during the capture of VERIFY, each on a channel taken to the
+       state again after a CLEAR. Every one ends with FAULT as the model gives it.
 
 Results
 ~~~~~~~
 
-The last ``make coverage`` ran all 203 tests of the selection with 3 jobs on an 8-core machine that
-other jobs kept at a load of 25 to 29. Builds and tests took 71 minutes. Eight of the 16 benches had
+For this release ``make coverage JOBS=3`` was started on the design before the cross terms. On the
+8-core machine, shared at a load of 30 to 41, it had finished 100 test runs after 132 minutes, and
+it was stopped unfinished, so it wrote no report of its own and its time on 8 cores is not known. The
+new tests of this section were run the same way (``scripts/run_tests.py --coverage``) beside it. The data
+of all those runs, merged by hand and judged with the waivers, gives lines 96.6 % and branches
+97.1 % of the design after waivers. These figures stand for the runs that finished, and the units
+cap and common stay below 90 % because most of their tests had not run. The functional report of the same runs
+hit 45 of 223 bins.
+
+Under Verilator the bound checker assertion ``a_commit_result`` of ``hdp_seq_chk`` fails at the first
+commit in ``test_adapt.test_rollback_rules``, ``test_adapt.test_four_channels_interleaved``,
+``test_control.test_errors_and_queue``, ``test_control.test_same_cycle_records`` and every test of
+``test_cover_states``, while the same tests pass under the simulator of ``make test``. The simulation
+stops at the assertion, so the coverage of these tests ends at that commit, and the coverage model does
+not see the cells of ``control.command`` that ``test_cover_states`` reaches. Each of those tests logs the
+state of every command at dispatch (from the model) with its status (from the record). Under the
+simulator of ``make test`` on the design before the cross terms, they reach 99 of the 152 cells, and every
+status agrees with the model. The cells of POLY, TABLE and TRACKING that they leave to other tests are
+ROLLED_BACK and SINGULAR of SOLVE, LMS and VERIFY, the LMS refusals in POLY and CLEAR in each of the
+three states. On the design with the cross terms ``poly_outcomes`` also reaches the five BAD_COMMAND cells of
+FAULT and CLEAR in FAULT.
+
+The run before it, the source of the figures in the table below, ran all 203 tests of the selection with
+3 jobs on an 8-core machine that other jobs kept at a load of 25 to 29. Builds and tests took 71 minutes. Eight of the 16 benches had
 been built by an earlier, interrupted run, among them the top-level bench, whose instrumented build
 took 13.5 minutes on one core under that load. Every unit reaches 90 % of its lines and branches after
 waivers, and the design as a whole 98.3 % of its lines and 97.5 % of its branches (97.3 % and 96.4 %
@@ -1113,3 +1235,59 @@ level, with the COMMIT that must then find nothing staged, the sparse gap patter
 ``sample.gap_pattern``, which the four channels of the default build never get (a swap under it is
 reached on the eight-channel build), and 88 bins of ``control.command``. Most of those are trips,
 refusals and aborts of channels in POLY, TABLE and TRACKING, and nearly every command in TRACKING.
+
+Mutants
+-------
+
+``make mutants`` applies each row of ``dv/mutants.tsv`` to a copy of the sources and runs the test its
+row names, as ``dv/mutants.rst`` describes. A row whose mutant changes nothing observable is proved
+equivalent instead, and such a proof counts only when the same job, run on a control mutant of the same
+file that is not equivalent, finds the difference. The controls are listed in
+``formal/mutants/proofs.tsv``. The script refuses an eqy job that uses the sat strategy, because its
+induction from an undefined state passed a mutant that is not equivalent.
+
+The proofs were rerun on the design before the cross terms, each with its control, by ``make mutants``
+with ``MUTANT_IDS`` and a time-out of 900 s for the equivalence checker and 2,400 s to 3,000 s for eqy,
+on the shared 8-core machine at a load of 30 to 40. On the design with the cross terms M04, M28 and M46
+were proved again the same way, with their controls refused, in 71 s, 245 s and 63 s. The eqy rows were
+not rerun there.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 30 62
+
+   * - Row
+     - Proof
+     - Result
+   * - M01
+     - eqy, ``pdr``
+     - passed in 629 s with the control refused (the checker found no answer in 900 s)
+   * - M03
+     - eqy, ``pdr``
+     - passed in 914 s with the control refused (no answer from the checker in 900 s)
+   * - M04
+     - equivalence check, ``cfma_valid_top``
+     - passed in 29 s with the control refused
+   * - M06
+     - eqy, ``pdr``
+     - not proved: the mutant passed in 2,283 s, but its first control (``if (!(sum_valid[0]))``) made
+       eqy fail to partition the design, and the rerun with the second control had not finished its
+       mutant side after 40 minutes. The checker refuses ``hdp_corr`` as a top with interface ports
+   * - M17
+     - eqy, ``pdr``
+     - passed in 1,623 s with the control refused (no answer from the checker in 900 s)
+   * - M27
+     - eqy, ``pdr``
+     - passed in 1,739 s with the control refused (no answer from the checker in 1,800 s)
+   * - M28
+     - equivalence check
+     - passed in 136 s with the control refused
+   * - M42
+     - eqy, ``pdr``
+     - passed in 2,426 s with the control refused (no answer from the checker in 900 s)
+   * - M46
+     - equivalence check
+     - passed in 28 s with the control refused
+   * - M51
+     - eqy, ``pdr``
+     - passed in 2,598 s with the control refused (no answer from the checker in 900 s)
