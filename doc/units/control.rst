@@ -143,8 +143,7 @@ A slot takes the channel's PAIRING register when it is loaded, which is the disp
 dispatch checks and the SOLVE job use only that copy. Terms at or above ``CROSS_TERMS`` are cleared
 in the copy, so the job carries zero bytes for them. Disabled terms are copied as written. The
 pairing checks belong to the field checks of SOLVE, so a bad pairing completes with BAD_COMMAND ahead
-of FAULT, STATE and the capture checks. Every term below ``CROSS_TERMS`` that is enabled must have d
-below ``MEMORY_DEPTH``, an l of −1, +1, +2 or +3, and a (d, l) that no other enabled term has.
+of FAULT, STATE and the capture checks.
 
 ``solve_pending[c]`` is the OR of two terms:
 
