@@ -143,8 +143,7 @@ A slot takes the channel's PAIRING register when it is loaded, which is the disp
 dispatch checks and the SOLVE job use only that copy. Terms at or above ``CROSS_TERMS`` are cleared
 in the copy, so the job carries zero bytes for them. Disabled terms are copied as written. The
 pairing checks belong to the field checks of SOLVE, so a bad pairing completes with BAD_COMMAND ahead
-of FAULT, STATE and the capture checks. Every term below ``CROSS_TERMS`` that is enabled must have d
-below ``MEMORY_DEPTH``, an l of −1, +1, +2 or +3, and a (d, l) that no other enabled term has.
+of FAULT, STATE and the capture checks.
 
 ``solve_pending[c]`` is the OR of two terms:
 
@@ -424,7 +423,7 @@ assumptions is reached without them as well.
 Task              Method            Engine         Result
 ================  ================  =============  =============================================================
 ``system1`` to    k-induction,      smtbmc         every property above proved, at one, two, four and eight
-``system8``       depth 1           bitwuzla       channels, the pairing at one, two and four
+``system8``       depth 1           bitwuzla       channels
 ``cover``         BMC, 28 cycles    smtbmc yices   reached: BAD_CHANNEL record (cycle 3), lease handed over and
                                                    lease kept in FAULT while an engine runs (7), lease timeout
                                                    (10), queue full (18), FIFO full with a finished slot
@@ -445,8 +444,5 @@ What is not proved:
 * Progress. Every property is a safety property, so a command that never completes (an engine that
   never returns ``done``) is allowed. The TIMEOUT of a trigger or a commit tag is not a property.
 * Covers at sizes other than two channels.
-* The pairing properties at eight channels. Their induction ran for 30 minutes on a loaded machine
-  without an answer, so ``system8`` is built without ``formal/seq_pairing.sv``. The pairing logic is
-  the same in every channel slot.
 * The order in which the FIFO hands records out, the converged flag, the channel states and the EP
   tests. The unit bench checks these.
