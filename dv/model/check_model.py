@@ -31,7 +31,7 @@ def reference_output(v, depth, cross_terms, banks, identity, words, bank_of):
         acc = [0, 0]
         terms = [(m, m, m) for m in range(depth)]
         if not identity[b]:
-            terms += [(depth + j, d, d + l) for j, d, l in pairing.enabled(words[b], cross_terms)]
+            terms += [(depth + j, d, d + l) for j, d, l in pairing.enabled(words[b], cross_terms, depth)]
         for tap, data, env in terms:
             s_i, s_q = at(n - data)
             if identity[b]:
@@ -104,6 +104,13 @@ def check_disabled_and_release(rng, failures):
     seen = stage.run(v[:, 0], v[:, 1], valid, np.zeros(500, dtype=bool), [])[:2]
     if not all(np.array_equal(a, b) for a, b in zip(want, seen)):
         failures.append("disabled terms change the output")
+    illegal = PolyStage(depth, 2)
+    illegal.table.banks[0] = bank.copy()
+    illegal.table.identity = [False, True]
+    illegal.pairing = [pairing.pack([pairing.Term(True, depth, 1), pairing.Term(True, 0, 0)]), 0]
+    seen = illegal.run(v[:, 0], v[:, 1], valid, np.zeros(500, dtype=bool), [])[:2]
+    if not all(np.array_equal(a, b) for a, b in zip(want, seen)):
+        failures.append("a term with d = M or l = 0 is not treated as disabled")
     identity = PolyStage(depth, 2)
     identity.pairing = [pairing.pack([pairing.Term(True, 0, -1), pairing.Term(True, 2, 3)])] * 2
     out = identity.run(v[:, 0], v[:, 1], valid, np.zeros(500, dtype=bool), [])[:2]

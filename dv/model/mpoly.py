@@ -85,7 +85,7 @@ class PolyStage:
 
         # CROSS TERMS
         for pairing_word in np.unique(word) if self.cross_terms else ():
-            for j, d, l in enabled(int(pairing_word), self.cross_terms):
+            for j, d, l in enabled(int(pairing_word), self.cross_terms, self.depth):
                 d_i, d_q = shifted(v_i, d), shifted(v_q, d)
                 e_index, e_frac = shifted(index, d + l), shifted(frac, d + l)
                 for ver, (identity, banks) in enumerate(snapshots):

@@ -61,9 +61,13 @@ def legal(word, cross_terms, depth):
     return True
 
 
-def enabled(word, cross_terms):
-    """Enabled terms as (j, d, l)."""
-    return [(j, t.delay, t.offset) for j, t in enumerate(unpack(word, cross_terms)) if t.enable]
+def enabled(word, cross_terms, depth=None):
+    """Enabled terms as (j, d, l). Given the depth, a term with a field out of range counts as disabled,
+    as the polynomial stage treats it."""
+    terms = [(j, t.delay, t.offset) for j, t in enumerate(unpack(word, cross_terms)) if t.enable]
+    if depth is None:
+        return terms
+    return [(j, d, l) for j, d, l in terms if d < depth and l in XTERM_OFFSETS]
 
 
 def every_term(depth):
