@@ -318,15 +318,12 @@ Points the specification leaves open
   the sample registers unreset, so the samples in flight can show on ``tx_out_data`` with
   ``tx_out_valid`` low for a few cycles after a reset edge. The model follows the interface
   specification.
-* Cross terms. Until the actuator note gives the cross taps bit for bit, the model forms each
-  enabled term as a memory tap is formed (interpolation, exact product, one sum with the memory taps
-  and one rounding), reads the polynomial tables and their bank select in the same cycle as a build
-  without cross terms (the look-ahead delays the output only, which the select monitors confirm),
-  lands a pairing write of ``tbl_wr`` as a table word lands, and stages the PAIRING word as it was
-  copied, fields of disabled terms included. After a rollback the shadow holds the rejected bank,
-  so its window shows the rejected pairing. The window after a rollback is checked in the control
-  model only, because a deliberately worse bank at the top level needs the closed loop. The swap back
-  itself is checked on the sample path.
+* Cross terms. The model follows the cross taps of the actuator note, including its rule that an
+  enabled term with a field out of range contributes nothing. The note does not say what the shadow
+  window shows after a rollback. The model keeps the rejected bank in the shadow, so its window
+  shows the rejected pairing. This is checked in the control model only, because a deliberately
+  worse bank at the top level needs the closed loop. The swap back itself is checked on the sample
+  path.
 * The actuator note lets the polynomial taps of the first M − 1 samples after a reset reach back to
   whatever the pipeline held. Because reset also sets the identity flags and a bank leaves identity
   only once all 64·M of its nodes are written, no polynomial can be in use within M − 1 samples of a
