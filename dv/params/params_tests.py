@@ -10,6 +10,10 @@ for word in os.environ.get("HDP_PARAMETERS", "").split():
     name, _, setting = word.partition("=")
     os.environ.setdefault(f"HDP_{name}", setting)
 os.environ.setdefault("HDP_RANDOM_CYCLES", "1500")
+# The capture layout of the observation model follows the build's cross terms
+from model.build import simulated_build  # noqa: E402
+
+os.environ.setdefault("OBS_CROSS_TERMS", str(simulated_build().cross_terms))
 
 import cocotb  # noqa: E402
 import numpy as np  # noqa: E402
@@ -112,7 +116,7 @@ async def aligned_stream(bench, length, win, depth):
     assert alignment.status == obs_model.ST_OK, "the capture does not align in the observation model"
     bench.log.info(f"alignment from the capture: lag {alignment.lag}, fraction {alignment.mu}/256, "
                    f"gain {alignment.gain}")
-    return obs_model.stream(ref, obs, ref, alignment, 4 - depth, length + depth - 1)
+    return obs_model.stream(ref, obs, ref, alignment, obs_model.STREAM_LEAD + 1 - depth, length + depth - 1)
 
 
 def fit_problem(stream, length, order, depth):

@@ -4,6 +4,10 @@ import sys
 HERE = os.path.dirname(os.path.abspath(__file__))
 sys.path[:0] = [os.path.join(HERE, "..", "params"), os.path.join(HERE, "..", "unit", "obs")]
 
+from model.build import simulated_build  # noqa: E402
+
+os.environ.setdefault("OBS_CROSS_TERMS", str(simulated_build().cross_terms))
+
 import cocotb  # noqa: E402
 import numpy as np  # noqa: E402
 
