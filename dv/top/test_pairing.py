@@ -254,6 +254,8 @@ async def pairing_held_for_solve(dut):
     count = order * depth
     bench.log.info(f"memory taps against the pushed fit {relative_error(seen[:count], expected[:count]):.2e}, "
                    f"against a fit without cross terms {relative_error(seen[:count], memory_only[:count]):.2e}; "
+                   f"largest memory coefficient seen {np.abs(seen[:count]).max():.3e}, "
+                   f"expected {np.abs(expected[:count]).max():.3e}; "
                    f"largest cross coefficient seen {np.abs(seen[count:]).max():.3e}, "
                    f"expected {np.abs(expected[count:]).max():.3e}")
     unused = [c for c in range(len(seen)) if c not in used and seen[c] != 0]
