@@ -49,8 +49,7 @@ def stage_bank(stim, rng, build, cycle, channel, terms, lut=False):
         cycle = stim.table(cycle, channel, STAGE_LUT, random_lut_table(rng, build.lut_nodes))
     table = list(random_poly_table(rng, build.memory_depth)) + random_cross_tables(rng, build.cross_terms)
     cycle = stim.table(cycle, channel, STAGE_POLY, table)
-    stim.pairing(cycle - 1, channel, pairing_word(terms))
-    return cycle
+    return stim.pairing(cycle, channel, pairing_word(terms))
 
 
 def covered_terms(schedule, build):
@@ -140,14 +139,14 @@ async def pairing_only_swap(dut):
         table = list(random_poly_table(rng, build.memory_depth)) + random_cross_tables(rng, build.cross_terms)
         tables.append(table)
         cycle = stim.table(cycle, channel, STAGE_POLY, table)
-        stim.pairing(cycle - 1, channel, pairing_word([every[channel % len(every)]]))
+        cycle = stim.pairing(cycle, channel, pairing_word([every[channel % len(every)]]))
     for channel in range(bench.channels):
         stim.arm(cycle + 1, channel, AT_SAMPLE, lut=False, poly=True, sample=index_at(stim, channel, cycle + 1) + 5)
     cycle += 300
     for channel in range(bench.channels):
         cycle = stim.table(cycle, channel, STAGE_POLY, tables[channel])
         other = [every[(channel + 5) % len(every)]]
-        stim.pairing(cycle - 1, channel, pairing_word(other))
+        cycle = stim.pairing(cycle, channel, pairing_word(other))
     for channel in range(bench.channels):
         stim.arm(cycle + 1, channel, AT_SAMPLE, lut=False, poly=True, sample=index_at(stim, channel, cycle + 1) + 13)
     await run_and_check(dut, bench, models, stim)
