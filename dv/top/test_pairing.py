@@ -4,6 +4,10 @@ import sys
 HERE = os.path.dirname(os.path.abspath(__file__))
 sys.path[:0] = [os.path.join(HERE, "..", "params"), os.path.join(HERE, "..", "unit", "obs")]
 
+from model.build import simulated_build  # noqa: E402
+
+os.environ.setdefault("OBS_CROSS_TERMS", str(simulated_build().cross_terms))
+
 import cocotb  # noqa: E402
 import numpy as np  # noqa: E402
 
@@ -250,6 +254,8 @@ async def pairing_held_for_solve(dut):
     count = order * depth
     bench.log.info(f"memory taps against the pushed fit {relative_error(seen[:count], expected[:count]):.2e}, "
                    f"against a fit without cross terms {relative_error(seen[:count], memory_only[:count]):.2e}; "
+                   f"largest memory coefficient seen {np.abs(seen[:count]).max():.3e}, "
+                   f"expected {np.abs(expected[:count]).max():.3e}; "
                    f"largest cross coefficient seen {np.abs(seen[count:]).max():.3e}, "
                    f"expected {np.abs(expected[count:]).max():.3e}")
     unused = [c for c in range(len(seen)) if c not in used and seen[c] != 0]
