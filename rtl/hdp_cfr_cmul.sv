@@ -20,17 +20,25 @@ module hdp_cfr_cmul
   logic signed [PRODUCT_W-1:0] product_qq;
   logic signed [PRODUCT_W-1:0] product_iq;
   logic signed [PRODUCT_W-1:0] product_qi;
+  logic signed [SUM_W-1:0] sum_i;
+  logic signed [SUM_W-1:0] sum_q;
 
   // PRODUCTS
-  always_ff @(posedge clk) begin
-    product_ii <= excess.i * tap.i;
-    product_qq <= excess.q * tap.q;
-    product_iq <= excess.i * tap.q;
-    product_qi <= excess.q * tap.i;
-  end
+  assign product_ii = excess.i * tap.i;
+  assign product_qq = excess.q * tap.q;
+  assign product_iq = excess.i * tap.q;
+  assign product_qi = excess.q * tap.i;
 
   // COMBINE AND ROUND
-  assign term_i = TERM_W'((SUM_W'(product_ii) - SUM_W'(product_qq) + HALF) >>> TAP_FRAC);
-  assign term_q = TERM_W'((SUM_W'(product_iq) + SUM_W'(product_qi) + HALF) >>> TAP_FRAC);
+  // The two products of a part and the rounding constant are summed in the multiply cycle, where
+  // they share one adder tree, so that the cycle after it holds no carry chain in front of the
+  // term registers of the pulse generators.
+  always_ff @(posedge clk) begin
+    sum_i <= SUM_W'(product_ii) - SUM_W'(product_qq) + HALF;
+    sum_q <= SUM_W'(product_iq) + SUM_W'(product_qi) + HALF;
+  end
+
+  assign term_i = TERM_W'(sum_i >>> TAP_FRAC);
+  assign term_q = TERM_W'(sum_q >>> TAP_FRAC);
 
 endmodule

@@ -240,8 +240,8 @@ served in its own slot.
      - The two Newton products, r, then g and K
    * - 7
      - c
-   * - 8 to 9
-     - Tap 0 product and its rounding
+   * - 8
+     - Tap 0 product, its sum and rounding
    * - 9
      - Last window comparison (sample n+8 against n), peak decision
    * - 10
@@ -267,6 +267,12 @@ of a cycle at the slow corner. A gap clears the I^2 and Q^2 registers instead of
 zeroing the multiplier inputs. Each generator loads its multiplier operand one cycle
 ahead: the excess of the next sample while it is free, and the excess of its own peak
 while it is busy.
+
+Each complex product (``hdp_cfr_cmul``) adds its two partial products and the rounding
+constant in the multiply cycle, where they share one adder tree. The term register of a
+generator is then loaded from the product register through its select alone. With the
+sum in a cycle of its own, synthesis built it as a slow carry chain that missed the
+clock after placement on the four-channel build.
 
 Shared excess path
 ~~~~~~~~~~~~~~~~~~
