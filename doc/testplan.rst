@@ -738,7 +738,7 @@ cycles of the record. Expected outputs come from the sample-path model, with the
 ``dv/model/prot.py`` on top of it for the limited channel.
 
 The limiter model follows the actuator note: a power reaches the limiter two cycles after its sample
-is on ``tx_out``, ``plim_trip`` rises five cycles after the last power of a block, and the output of
+is on ``tx_out``, ``plim_trip`` rises six cycles after the last power of a block, and the output of
 cycle s is scaled by the gain level of cycle s − 4. Two instants are not visible at the ports, the
 cycle in which a CLEAR command reaches the limiter and the phase of the blocks once b > 0. The test
 tries every candidate in a short range and requires one of them to give every output sample of the
@@ -867,7 +867,7 @@ test_meet: trip_with_tag_in_flight       the limiter trips 30 samples after the 
 test_meet: trip_in_clear_cycle           a tripped channel with 16-sample blocks and a window still above
                                          the threshold is cleared at 16 consecutive cycles, with the input
                                          silent. The CLEAR that meets the comparison at a block end must
-                                         leave the channel in FAULT, and so may those up to five cycles
+                                         leave the channel in FAULT, and so may those up to six cycles
                                          before it, while a trip is on its way. The others leave it IDLE
 test_meet: window_access_with_lease      after CAPTURE and after ALIGN the lease is held, and both capture
                                          memories and the coefficient window read without PSLVERR, word for

@@ -76,20 +76,49 @@ module hdp_prot_limit
   end
 
   // WINDOW SUM AND COMPARE
+  // The window is summed in two halves, the low half and its carry one cycle ahead of the high
+  // half, so that no carry chain spans the whole window. The low half is held for a cycle to
+  // compare one consistent sum, because a block can end in every cycle.
+  localparam int unsigned LOW_W = WINDOW_W / 2;
+  localparam int unsigned HIGH_W = WINDOW_W - LOW_W;
+
+  logic [WINDOW_W-1:0] delta_window;
+  logic [LOW_W-1:0] low_q;
+  logic carry_q;
+  logic [HIGH_W-1:0] delta_high_q;
+  logic high_valid_q;
+  logic [HIGH_W-1:0] high_q;
+  logic [LOW_W-1:0] low_held_q;
   logic [WINDOW_W-1:0] window_q;
   logic compare_q;
   logic [WINDOW_W-1:0] limit_q;
 
+  assign delta_window = WINDOW_W'(delta_q);
+  assign window_q = {high_q, low_held_q};
+
   always_ff @(posedge clk) begin
     if (!rst_n || restart) begin
-      window_q <= '0;
+      low_q <= '0;
+      carry_q <= 1'b0;
+      high_valid_q <= 1'b0;
+      high_q <= '0;
+      low_held_q <= '0;
       compare_q <= 1'b0;
       over <= 1'b0;
     end else begin
-      if (delta_valid_q) window_q <= window_q + WINDOW_W'(delta_q);
-      compare_q <= delta_valid_q;
+      if (delta_valid_q) {carry_q, low_q} <= {1'b0, low_q} + {1'b0, delta_window[LOW_W-1:0]};
+      high_valid_q <= delta_valid_q;
+      if (high_valid_q) begin
+        high_q <= high_q + delta_high_q + HIGH_W'(carry_q);
+        low_held_q <= low_q;
+      end
+      compare_q <= high_valid_q;
       over <= compare_q && enable && window_q > limit_q;
     end
+  end
+
+  always_ff @(posedge clk) begin
+    if (delta_valid_q) delta_high_q <= delta_window[WINDOW_W-1:LOW_W];
   end
 
   always_ff @(posedge clk) begin

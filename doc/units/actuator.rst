@@ -286,7 +286,7 @@ complete blocks (fewer after a restart). After each block, W is compared with th
 ``W > T * 2^(b+4)``
 
 that is, the mean power per sample over a full window above T. With ``plim_enable`` high this trips
-the limiter five cycles after the last power of the block reached it. ``plim_trip`` then goes high and
+the limiter six cycles after the last power of the block reached it. ``plim_trip`` then goes high and
 stays high until ``clear``. While tripped, G falls by one per cycle, so the output is zero within 16
 samples. While not tripped and below 16, G rises by one per cycle, so after a ``clear`` the gain
 ramps back to one in 16 cycles. ``clear`` also empties the window and restarts the block count. A

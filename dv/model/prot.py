@@ -3,7 +3,7 @@ import numpy as np
 GAIN_ONE = 16
 GAIN_LEAD = 4  # tx_out cycle minus the cycle whose gain level scales the sample
 POWER_DELAY = 2  # tx_out to the limiter
-TRIP_DELAY = 5  # last power of a block to plim_trip
+TRIP_DELAY = 6  # last power of a block to plim_trip
 WINDOW_BLOCKS = 16
 METER_BASE_LOG2 = 8
 

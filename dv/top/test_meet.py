@@ -4,6 +4,7 @@ from cocotb.triggers import RisingEdge
 from model import control
 from model.build import LAT_TOTAL
 from model.control import At, ControlModel, Outcome, Status
+from model.prot import TRIP_DELAY
 from tb_control import Bench
 from tb_loop import LOOP_DELAY, as_int, configure_channels, qam_loop
 
@@ -14,7 +15,6 @@ EVENT_WAIT = 1500  # push to the IRQ_STATUS read, beyond the switch settling and
 PLIM_ENABLE = 1 << 8
 SWAP_SLACK = 4
 PLIM_AMPLITUDE = 8192
-TRIP_DELAY = 5  # last power of a block to plim_trip
 
 
 # HELPERS

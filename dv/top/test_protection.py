@@ -9,7 +9,7 @@ from model.build import LAT_TOTAL, STAGE_LUT, STAGE_POLY
 from model.control import ControlModel, Op, Status
 from model.ingress import AT_SAMPLE
 from model.mpoly import PolyStage
-from model.prot import GAIN_LEAD, POWER_DELAY, PowerLimit, gate, meter, power, scale
+from model.prot import GAIN_LEAD, POWER_DELAY, TRIP_DELAY, PowerLimit, gate, meter, power, scale
 from tb_sample import (
     TAIL,
     Stimulus,
@@ -275,7 +275,7 @@ async def power_limit_trip_and_clear(dut):
         rise = int(np.argmax(trip))
         dut._log.info("ch%d: trip from limiter cycle %d, clear acts in %s (%d fit)", ch, rise,
                       [h[0] for h in hits], len(hits))
-        if rise != trip_out + POWER_DELAY + 5:
+        if rise != trip_out + POWER_DELAY + TRIP_DELAY:
             errors.append(f"model trip in cycle {rise}")
         ramp = ramp_length(stim, rec, ch, trip_out + 1, clear)
         dut._log.info("ch%d: output zero %s samples after the first reduced one", ch, ramp)
