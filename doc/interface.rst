@@ -174,6 +174,22 @@ There is one reset domain. While ``rst_n`` is low no port accepts a transfer: ``
 cycle after the first clock edge that samples ``rst_n`` high, and a transfer presented in that cycle is
 accepted.
 
+Each ready output is its register gated by ``rst_n``, so that it is already low in the first cycle
+of a reset, the cycle that ends at the first edge that samples ``rst_n`` low. A stream sample offered
+in that cycle is not transferred. An APB transfer whose access phase falls in reset waits, and the block
+takes it as a new transfer once reset has ended, so a write held across a reset lands after it.
+
+The gating makes a combinational path from ``rst_n`` to the three ready outputs. We constrain it as
+follows, and the integrator must meet the same budgets:
+
+* ``rst_n`` arrives at most 20% of the clock period (543 ps) after the clock edge at the block's
+  registers, as it does from a reset synchronizer placed beside the block.
+* Every output, the ready outputs included, is valid 40% of the period before the next edge, which
+  leaves that share to the SoC logic that samples it. Every other input arrives within 40% of the
+  period.
+* Every port is timed against the clock as it arrives at the block's own registers, at each corner,
+  because the SoC registers at the ports sit on the same clock tree.
+
 A reset in the middle of any operation (a swap in flight, a capture, an alignment, a solve, an armed
 commit) returns the block to the state below. No completion record is written for the commands that
 were running or queued.
