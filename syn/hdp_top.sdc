@@ -2,14 +2,15 @@ set clock_period 2713
 
 # PORT BUDGETS
 # The neighbouring SoC logic gets 40% of the period on each side of a port, the block the rest.
+# rst_n comes from the SoC's reset synchronizer and gets 20%, because it also passes straight
+# through to the ready outputs.
 set input_max [expr {0.4 * $clock_period}]
 set input_min 50
 set output_max [expr {0.4 * $clock_period}]
 set output_min 0
+set reset_max [expr {0.2 * $clock_period}]
 
 # CLOCKS
-# The SoC flops on the far side of every port run on a virtual clock, so that syn/clock_tree.tcl
-# can give it the latency of our own tree once that exists.
 create_clock -name clk -period $clock_period [get_ports clk]
 create_clock -name clk_soc -period $clock_period
 # Hold takes a small margin only, because the sample path is mostly shift registers with no logic
@@ -17,17 +18,30 @@ create_clock -name clk_soc -period $clock_period
 set_clock_uncertainty -setup 50 [get_clocks {clk clk_soc}]
 set_clock_uncertainty -hold 10 [get_clocks {clk clk_soc}]
 
+# PORT CLOCK
+# The SoC flops on the far side of every port sit on a tree like ours. Until a tree exists the
+# ports are timed against the virtual clock clk_soc. syn/clock_tree.tcl names one of our register
+# clock pins in port_reference and reads this file again, and from then on every port delay counts
+# from the arrival of clk at that pin, which follows the built tree at each corner.
+if {[info exists ::port_reference]} {
+  set port_clock [list -clock clk -reference_pin $::port_reference]
+} else {
+  set port_clock [list -clock clk_soc]
+}
+
 # PORT DELAYS
 set inputs [list]
 foreach port [all_inputs] {
-  if {[get_name $port] ne "clk"} {
+  if {[get_name $port] ni {clk rst_n}} {
     lappend inputs $port
   }
 }
-set_input_delay -max $input_max -clock clk_soc $inputs
-set_input_delay -min $input_min -clock clk_soc $inputs
-set_output_delay -max $output_max -clock clk_soc [all_outputs]
-set_output_delay -min $output_min -clock clk_soc [all_outputs]
+set_input_delay -max $input_max {*}$port_clock $inputs
+set_input_delay -min $input_min {*}$port_clock $inputs
+set_input_delay -max $reset_max {*}$port_clock [get_ports rst_n]
+set_input_delay -min $input_min {*}$port_clock [get_ports rst_n]
+set_output_delay -max $output_max {*}$port_clock [all_outputs]
+set_output_delay -min $output_min {*}$port_clock [all_outputs]
 
 # RESET
 # rst_n reaches every control register and has no buffer tree until placement, so it is left
