@@ -42,6 +42,8 @@ orfs_value = $(shell $(ORFS) NUM_CHANNELS=$(1) print-$(2) 2>/dev/null | sed -n '
 SYNTH_CHANNELS ?= 4
 PNR_CHANNELS ?= 1
 SYNTH_THREADS ?= $(JOBS)
+# setup uncertainty of synthesis: the constraints' 50 ps and 200 ps for layout
+SYNTH_SETUP_UNCERTAINTY ?= 250
 
 flow-check:
 	@test -n "$(FLOW_HOME)" -a -f "$(FLOW_HOME)/Makefile" || { echo "FLOW_HOME must point at OpenROAD-flow-scripts/flow"; exit 1; }
@@ -56,6 +58,7 @@ define run_synthesis
 	mkdir -p $(2)
 	SYNTH_TOP=$(TOP) SYNTH_OUT=$(2) SYNTH_LIBS="$$libs" SYNTH_FILE_LIST=$(TOP_LIST) \
 	  SYNTH_PARAMS="NUM_CHANNELS=$(1)" SYNTH_SDC=syn/hdp_top.sdc SYNTH_THREADS=$(SYNTH_THREADS) \
+	  SYNTH_SETUP_UNCERTAINTY=$(SYNTH_SETUP_UNCERTAINTY) \
 	  $(GATESYN) tools/synth.tcl > $(2)/synth.log 2>&1 || { tail -20 $(2)/synth.log; exit 1; }
 	grep -E '^(Warning|ERROR|Note: \[FLOW-04[0-6]\])' $(2)/synth.log || true
 endef
