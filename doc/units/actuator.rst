@@ -293,6 +293,12 @@ ramps back to one in 16 cycles. ``clear`` also empties the window and restarts t
 trip decided in the cycle of a ``clear`` wins, and ``plim_trip`` stays high.
 Changes to b take effect at the next block boundary and should be followed by a clear.
 
+The window is kept as a running sum, to which each block adds its own power less that of the block
+16 places before it. We add the low and the high half of that sum in consecutive cycles, with the
+carry between them, and compare the whole sum in the cycle after, so no carry chain spans all 51
+bits. A block can end in every cycle (b = 0), so the low half is held for one cycle to line up with
+its high half.
+
 Meters and saturation counter
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
