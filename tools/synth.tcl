@@ -32,7 +32,7 @@ read_sdc $::env(SYNTH_SDC)
 
 # TIGHTER CLOCK
 # Synthesis builds each path just fast enough for its target, and detailed placement has cost
-# such paths up to 165 ps of wire. The clock is built with SYNTH_SETUP_UNCERTAINTY in place of the
+# such paths up to 164 ps of wire. The clock is built with SYNTH_SETUP_UNCERTAINTY in place of the
 # constraints' 50 ps, so that the mapper leaves that room.
 set_clock_uncertainty -setup $::env(SYNTH_SETUP_UNCERTAINTY) [all_clocks]
 
