@@ -359,12 +359,18 @@ complete blocks (fewer after a restart). After each block, W is compared with th
 ``W > T * 2^(b+4)``
 
 that is, the mean power per sample over a full window above T. With ``plim_enable`` high this trips
-the limiter five cycles after the last power of the block reached it. ``plim_trip`` then goes high and
+the limiter six cycles after the last power of the block reached it. ``plim_trip`` then goes high and
 stays high until ``clear``. While tripped, G falls by one per cycle, so the output is zero within 16
 samples. While not tripped and below 16, G rises by one per cycle, so after a ``clear`` the gain
 ramps back to one in 16 cycles. ``clear`` also empties the window and restarts the block count. A
 trip decided in the cycle of a ``clear`` wins, and ``plim_trip`` stays high.
 Changes to b take effect at the next block boundary and should be followed by a clear.
+
+The window is kept as a running sum, to which each block adds its own power less that of the block
+16 places before it. We add the low and the high half of that sum in consecutive cycles, with the
+carry between them, and compare the whole sum in the cycle after, so no carry chain spans all 51
+bits. A block can end in every cycle (b = 0), so the low half is held for one cycle to line up with
+its high half.
 
 Meters and saturation counter
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
