@@ -8,6 +8,7 @@ module hdp_corr_chk
     input logic                            stream_ready,
     input logic        [   CAP_ADDR_W-1:0] stream_start,
     input logic        [    CAP_LEN_W-1:0] stream_count,
+    input logic        [    CAP_LEN_W-1:0] stream_extra,       // warm-up and lead of a pass
     input logic                            pass_req,
     input logic                            pass_ready,
     input logic                            pass_lms,
@@ -144,6 +145,12 @@ module hdp_corr_chk
   ));
 
   // STREAM LENGTH
+  // A correlation pass streams its count plus the warm-up of the taps and, with cross terms, the
+  // three lags and the lead.
+  correlation_stream_length :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      accept && !pass_lms |=> stream_count == $past(pass_count) + stream_extra);
+
   last_on_final_sample :
   assert property (@(posedge clk) disable iff (!rst_n)
       stream_sample |-> stream_last == (remaining == CAP_LEN_W'(1)));
@@ -255,6 +262,7 @@ bind hdp_corr hdp_corr_chk u_corr_chk (
     .stream_ready(stream.ready),
     .stream_start(stream.start),
     .stream_count(stream.count),
+    .stream_extra(CAP_LEN_W'(WARM + LEAD)),
     .pass_req(pass.req),
     .pass_ready(pass.ready),
     .pass_lms(pass.lms),
