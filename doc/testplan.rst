@@ -16,7 +16,8 @@ Testbench
 The sample-path tests use the top ``hdp_tb_sample`` (``dv/tb/hdp_tb_sample.sv``). It contains
 ``hdp_top`` unchanged and has the same ports, plus inputs that stand in for three units:
 
-* the solver, whose shadow-table writes on ``tbl_wr`` are forced from the test,
+* the solver, whose shadow-table writes on ``tbl_wr`` are forced from the test, cross tables
+  (``cross``) and the pairing of the polynomial shadow bank (``pairing_wr``, ``pairing``) included,
 * the sequencer, whose commit arming on ``bank`` (``arm``, ``arm_at``, ``arm_sample``, ``arm_lut``,
   ``arm_poly``, ``disarm``, ``clear``) is forced from the test,
 * the registers, whose per-channel configuration ``cfg.chan`` and pulse writes ``pulse_wr`` can be
@@ -47,6 +48,14 @@ sample index and (with the register route) CFR disabled. For every cycle it pred
 ``tx_out_valid`` and ``tx_out_data`` of every channel, the cycles of ``tag_issued``, ``lut_swapped``
 and ``poly_swapped``, and the saturation and skipped-peak counts.
 
+The polynomial bank of the model holds the M memory taps, then the C cross tables, and a pairing word.
+A table event of M + C taps writes all of them, one of M taps leaves the cross tables and the identity
+record as they were, and a pairing event writes the pairing of the shadow bank. The latency, the read
+cycle of the polynomial tables and the capture limits come from the build (``model.build``), so the
+same tests run at every build. ``python -m model.check_model`` (with ``dv`` on the path) checks the
+cross terms against a sample-by-sample evaluation of the interface formula at every (d, l), the
+pairing fields and rules, the budgets of each build and the pairing per bank of the control model.
+
 Checks made by every test
 ~~~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -55,7 +64,8 @@ Checks made by every test
   (ready, valid, sample data, gap data) in the log.
 * No output bit is unknown.
 * Where the test has no reset, the output valid pattern equals the accepted input pattern shifted by
-  exactly 126 cycles and by no other shift from 106 to 146.
+  exactly the latency of the build (127 cycles by default, 126 without cross terms) and by no other
+  shift within 20 cycles of it.
 * Where the test swaps, the swap pulses are in the cycles the model gives, the bank that every valid
   sample reads in each stage (the select monitor XOR its tag, in its read cycle) equals the model, and
   the first output that departs from a run of the model without that swap is the tagged sample.
@@ -74,7 +84,7 @@ Tests
      - Cover points
    * - ``test_sample_path.random_traffic_identity``
      - Identity tables and CFR disabled: every accepted sample, each with a unique value, leaves
-       unchanged exactly 126 cycles later on all channels, under five gap patterns.
+       unchanged exactly the latency of the build later on all channels, under five gap patterns.
      - gap patterns none, random 20 %, bursts, alternate, sparse 70 %
    * - ``test_sample_path.random_traffic``
      - Both CFR stages (sinc pulse in stage 1, identity pulse in stage 2), random gain and polynomial
@@ -128,6 +138,29 @@ Tests
        their tables within about 20 cycles of the clear are not compared, because the cycle in which
        it acts is not specified at the ports.
      - clear with tables active
+   * - ``test_cross_terms.every_pairing_swaps``
+     - Every legal (d, l) of the build, the lead l = −1 included, enabled in some channel and round.
+       Each round writes new memory taps, cross tables and pairing into the shadow bank of every
+       channel and commits them at a sample index under gaps, and a last swap returns the previous
+       bank as a rollback does. Every output is bit-exact, the first output off the old bank is the
+       tagged one (DR-12), and the latency is the build's.
+     - 
+   * - ``test_cross_terms.lead_term_gaps``
+     - Terms at l = −1 looking ahead onto single gaps, a 40-cycle gap and a burst of gaps.
+     - 
+   * - ``test_cross_terms.pairing_only_swap``
+     - The shadow bank gets the tables of the active bank and another pairing, so only the cross
+       terms tell the banks apart, and the first output off the old bank is the tagged one.
+     - 
+   * - ``test_cross_terms.clear_with_cross_terms``
+     - ``clear`` with enabled terms active. Around it every output equals the model with the old
+       bank or the model after the clear, with one change from the first to the second, and a pairing
+       written into the cleared shadow and swapped in leaves the channel passing through.
+     - 
+   * - ``test_cross_terms.reset_during_cross_swap``
+     - Reset with the tag of a bank with enabled terms in the tagged cycle, at the polynomial read,
+       one cycle behind the look-ahead and at the output. Afterwards the output passes through.
+     - 
    * - ``test_table_storage.reset_during_stage_swap``
      - A swap of the gain table alone, then of the polynomial alone, with reset one cycle before the
        stage reads its table, in that cycle, one cycle after the select flipped and with the tag half
@@ -277,6 +310,58 @@ that brings the PAPR to 8.0 dB is to clip every sample except the 16 largest to 
 alone adds 3.2, 2.49, 3.8 and 3.0 % EVM on channels 0 to 3, with no limit on the spectrum. The 10 to
 11 dB often quoted for OFDM holds at 0.01 %, or for the CCDF of the peak of each symbol.
 
+Thresholds as firmware sets them
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``cfr_papr_nr_full_load`` sets its thresholds from the measured rms of each input and lands 0.26 dB
+or more below the target. Firmware instead programs one pair of thresholds for the nominal carrier
+level and aims at 8.0 dB. ``test_sample_cfr_firmware.cfr_papr_nr_firmware_setting`` does the same.
+
+We chose the pair once with ``dv/top/cfr_firmware_setting.py``, from the bit-exact CFR model on the
+fully loaded NR signal of seeds 1000 to 1063, which no test uses. The rule is:
+
+* both thresholds are set in dB above the nominal rms of −15 dBFS (5,827 in Q15 units), on a 0.05 dB
+  grid of 7.80 to 8.60 dB for stage 1 and 7.80 to 8.00 dB for stage 2,
+* a pair qualifies when its highest PAPR out over the 64 training seeds is at most 7.95 dB, which
+  leaves 0.05 dB for other seeds,
+* of these, the pair with the lowest worst-case added EVM is taken, then the lowest mean.
+
+The result is 7.95 dB for stage 1 and 7.90 dB for stage 2 (14,552 and 14,469), with W = 4 and the
+pulse of ``cfr_papr_nr_full_load``. On the training seeds it gives a PAPR out of 7.64 to 7.94 dB and
+0.60 to 3.29 % added EVM, and 5 of the 64 seeds exceed 2.5 %. The lower of the two thresholds sets both
+the PAPR and the worst EVM, so no pair on the grid meets 2.5 % on every training seed below 7.95 dB.
+
+The case runs four times in one simulation with channel c of run r drawn from seed 16 + 4r + c, so it
+covers seeds 16 to 31, and it makes the checks of ``cfr_papr_nr_full_load`` on every channel.
+
+Results of ``cfr_papr_nr_firmware_setting`` (``make test``, on the design before the cross terms):
+
+=======  ====  ============  =============  =============
+Channel  Seed  PAPR in (dB)  PAPR out (dB)  Added EVM (%)
+=======  ====  ============  =============  =============
+0        16    8.38          7.90           1.62
+0        20    8.32          7.92           1.75
+0        24    8.36          7.85           1.47
+0        28    8.27          7.89           1.19
+1        17    8.38          7.92           1.80
+1        21    8.16          7.87           1.96
+1        25    8.47          7.86           1.96
+1        29    8.16          7.83           1.40
+2        18    8.29          7.92           2.26
+2        22    8.22          7.91           1.16
+2        26    8.13          7.87           1.11
+2        30    8.33          7.92           1.56
+3        19    8.52          7.93           2.15
+3        23    8.40          7.92           1.50
+3        27    8.31          7.78           1.52
+3        31    8.74          7.93           2.45
+=======  ====  ============  =============  =============
+
+Every seed meets both limits, with 0.07 dB or more to spare on PAPR and 0.05 % or more on EVM. The
+output equals the model, CFR_SKIPPED stayed zero and the power added beyond ±37.5 MHz was −52.7 to
+−58.9 dBc. None of these seeds falls in the EVM tail that the training seeds showed, so a seed outside
+both sets can still miss 2.5 % at this setting.
+
 Points the specification leaves open
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -285,6 +370,15 @@ Points the specification leaves open
   the sample registers unreset, so the samples in flight can show on ``tx_out_data`` with
   ``tx_out_valid`` low for a few cycles after a reset edge. The model follows the interface
   specification.
+* Cross terms. Until the actuator note gives the cross taps bit for bit, the model forms each
+  enabled term as a memory tap is formed (interpolation, exact product, one sum with the memory taps
+  and one rounding), reads the polynomial tables and their bank select in the same cycle as a build
+  without cross terms (the look-ahead delays the output only, which the select monitors confirm),
+  lands a pairing write of ``tbl_wr`` as a table word lands, and stages the PAIRING word as it was
+  copied, fields of disabled terms included. After a rollback the shadow holds the rejected bank,
+  so its window shows the rejected pairing. The window after a rollback is checked in the control
+  model only, because a deliberately worse bank at the top level needs the closed loop. The swap back
+  itself is checked on the sample path.
 * The actuator note lets the polynomial taps of the first M − 1 samples after a reset reach back to
   whatever the pipeline held. Because reset also sets the identity flags and a bank leaves identity
   only once all 64·M of its nodes are written, no polynomial can be in use within M − 1 samples of a
@@ -293,12 +387,14 @@ Points the specification leaves open
 Build parameters
 ----------------
 
-Four top-level benches under ``dv/params/`` build ``hdp_top`` at other parameters, so that every value
+Five top-level benches under ``dv/params/`` build ``hdp_top`` at other parameters, so that every value
 of the interface specification is simulated at least once: (NUM_CHANNELS, POLY_ORDER, MEMORY_DEPTH,
-LUT_NODES) = (1, 7, 3, 64), (2, 6, 2, 16), (8, 3, 1, 32) and (1, 4, 4, 16), beside the default
-(4, 5, 3, 32) of ``dv/top``. The closed loop drives every channel with independent samples whose
-envelope is uniform up to 0.97 of full scale, because that keeps the equilibrated basis of every
-order and depth well conditioned.
+LUT_NODES, CROSS_TERMS) = (1, 7, 3, 64, 2), (1, 7, 4, 64, 4), (2, 6, 2, 16, 0), (8, 3, 1, 32, 2) and
+(1, 4, 4, 16, 1), beside the default (4, 5, 3, 32, 2) of ``dv/top``. The build without cross terms
+must behave as release 1.0, so it runs the release tests unchanged at 126 cycles.
+
+The closed loop drives every channel with independent samples whose envelope is uniform up to 0.97
+of full scale, because that keeps the equilibrated basis of every order and depth well conditioned.
 
 .. list-table::
    :header-rows: 1
@@ -307,23 +403,34 @@ order and depth well conditioned.
    * - Test
      - What it checks
      - Builds
+   * - ``build_latency``
+     - Identity traffic under gaps leaves every channel at the specified latency of the build: 126
+       cycles without cross terms and 127 with them.
+     - all five
    * - ``random_traffic``
      - The test of the same name on 1,500 random cycles: bit-exact against the model under gaps, both
-       stages committed at a sample index and one swapped back, latency 126 cycles.
-     - all four
+       stages committed at a sample index and one swapped back, at the latency of the build.
+     - all five
+   * - ``every_pairing_swaps``
+     - The test of the same name: every legal (d, l) of the build, bit-exact, with the boundary
+       output of every swap checked.
+     - the four with cross terms
+   * - ``reset_during_cross_swap``
+     - The test of the same name.
+     - the four with cross terms
    * - ``swap_at_sample``
      - The test of the same name: swaps of both stages and of each alone, each on its tagged sample.
-     - all four
+     - all five
    * - ``full_scale_last_node``
      - The test of the same name: envelopes at and above full scale use node N-1 exactly.
-     - all four
+     - all five
    * - ``reset_during_stage_swap``
      - The test of the same name: reset with the swap tag of one stage at that stage, a transfer in
        the first cycle after it, and identity in both banks afterwards.
-     - all four
+     - all five
    * - ``last_node_gaps_and_swaps``
      - The test of the same name: node N-1 of both banks of both stages read under gaps and swaps.
-     - all four
+     - all five
    * - ``ila_round``
      - BUILD reads the build. CAPTURE (512), ALIGN, SOLVE, COMMIT and VERIFY of the highest channel.
        Both capture memories are read through the window and aligned with the observation model, and
@@ -331,12 +438,12 @@ order and depth well conditioned.
        The staged coefficients match within 1e-3 relative error, the equilibrated condition number is
        at most 1e3, EP matches the lane sums within 1e-4, and the active copy after COMMIT is the
        staged one.
-     - all four
+     - all five
    * - ``lms_round``
      - Polynomial rounds until the channel has converged, then CAPTURE (256), ALIGN, LMS (mu 2^-9,
        two sweeps). The staged table equals a softfloat reference of the update loop bit for bit,
        differs from the start table, becomes active on COMMIT and puts the channel in TABLE.
-     - all four
+     - all five
    * - ``all_channels_adapt``
      - A round of all eight channels queued at once, each on a memoryless PA of its own drive. Every
        command completes with OK in channel order, ``orx_sel`` stays below NUM_CHANNELS, every capture
@@ -402,6 +509,19 @@ test_regs: access_in_and_after_reset      no ready and no register change in res
                                           the first cycle after reset complete with no wait state
 test_regs: reset_in_traffic               reset with a capture waiting and commands queued leaves empty
                                           queues, reset registers, the switch off and no late record
+test_pairing: pairing_registers          BUILD[22:20], PAIRING of eight channels (absent channels and
+                                          bytes of absent terms read zero, bit 7 of each byte reads zero),
+                                          pairing and cross coefficients of both copies zero after reset
+test_pairing: pairing_bad_command        SOLVE with two equal enabled terms, d from M to 7, l of 0, −2,
+                                          −3, −4 completes BAD_COMMAND; equal terms with one disabled and
+                                          out-of-range fields of a disabled term pass to NO_CAPTURE
+test_pairing: pairing_held_for_solve     DR-11: a PAIRING write with the SOLVE of its channel queued behind
+                                          another channel's round, and one while it runs, complete with
+                                          PSLVERR and change nothing; a write to another channel completes.
+                                          The staged pairing (0x804) is the pushed one, memory and cross
+                                          coefficients match lstsq on its basis within 1e-3, the lock ends
+                                          with the record, COMMIT makes the pairing active and CLEAR zeroes
+                                          both copies but not the register
 test_commands: dispatch_errors            BAD_COMMAND for every opcode and field range, BAD_CHANNEL with the
                                           low channel bits, STATE, NOT_CONVERGED, NO_CAPTURE,
                                           NOTHING_STAGED, STATUS snapshots, CLEAR
@@ -583,6 +703,74 @@ LMS, 1,024 samples, 4 sweeps, 32 nodes                                    79,548
 
 All three rounds of ``three_rounds`` were kept. In ``table_aclr`` two table rounds reached TRACKING.
 
+Cross terms in adaptation
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The float model of the structure (``dv/model/gmp.py``) builds the memory columns of ``dv/model/lsq.py``
+and, for every enabled term j, the columns s(n−d_j) q_k(|s(n−d_j−l_j)|) for k = 2 to K. A round fits
+over the rows of the block's capture with the basis taken on the whole record, so every row reads
+real samples before and after it, as the correlator does. The solver check uses the model's integer
+basis instead, with the envelope, Horner, order shifts of the cross columns and rounding of
+``units/observation.rst``, so that lstsq solves the problem the solver is given.
+
+The linearization runs use the pairing term 0 at d = 0, l = +1 and term 1 at d = 0, l = −1 (PAIRING
+0x00007111). Channel 2 runs with that pairing and channel 3 with PAIRING 0 on the same 16-QAM signal
+and PA, so the two differ only by the structure, and each has its own float model fitted on the source
+rows of its kept rounds. The second PA puts the filter 1, 0.3+0.15j, −0.1+0.08j ahead of the TWT and
+keeps the usual filter behind it, with the drive again set for 2 dB peak backoff.
+
+The lstsq captures need an envelope spread over the whole range of the orthogonal set. On the loop's
+16-QAM the equilibrated R of the default pairing has a condition number above 1e4, so these tests send
+a white signal uniform on the disc of full-scale radius through the PA at drive 0.15, with the ADC
+scale raised to 1.4. The condition number is steep in the peak of y~: with the disc radius at 0.95 it
+reached 2,400 at K = 7, M = 4. Two captures of the model's loop gave 25 to 67 for the pairings of the
+default build and 34 to 202 at K = 7, M = 4 with four terms. The test fails as a wrong stimulus
+when a capture exceeds 1e3.
+
+========================================  ======================================================================
+Test                                      Checks
+========================================  ======================================================================
+test_xterm_adapt: xterm_model             the float structure recovers a record that is exactly a structure
+                                          (1e-8), its Cholesky equals lstsq (1e-9), the disc stimulus stays
+                                          within condition 1e3, cross tables equal their polynomials, the
+                                          integer Horner lies within 1e-3 of the float polynomials, a q_1
+                                          cross column is a memory column, and the PAIRING encoding and the
+                                          SOLVE pairing checks
+test_xterm_adapt: solve_matches_lstsq     one capture of channel 0, then a SOLVE for each of: the
+                                          linearization pairing, the lead and lag 3 at d = M−1, one term in
+                                          the last slot alone, and with four terms every term enabled. The
+                                          shadow copy (memory and cross coefficients) within 1e-3 relative of
+                                          lstsq on the integer basis, cross coefficients of disabled terms
+                                          zero, and the shadow pairing equal to the one written
+test_xterm_adapt: round_cycles            CAPTURE to commit-ready on the loop: PAIRING 0 under 60,000 cycles,
+                                          the linearization pairing (n = 23) under 120,000
+test_xterm_adapt: xterm_three_rounds      three polynomial rounds on both channels: ACLR with cross terms at
+                                          least 20 dB better than without predistortion and within 1.5 dB of
+                                          its model, its gain over channel 3 within 1.5 dB of the models', and
+                                          the active bank of each channel holding its own pairing with cross
+                                          coefficients on exactly its enabled terms
+test_xterm_adapt_long: xterm_table_aclr   as xterm_three_rounds, then table rounds (mu 2^-9, 4 sweeps, COMMIT
+                                          now) until both channels reach TRACKING, with the targets taken
+                                          after table adaptation
+test_xterm_adapt_long: xterm_table_       the same on the PA with a filter on each side of the TWT
+aclr_prefilter
+========================================  ======================================================================
+
+The float model alone, on channel 2's signal with captures at three fixed source rows and three table
+rounds, gives these figures. The model's gain from the cross terms (0.2 dB on the requirements' PA and
+0.8 dB with the filter on each side) lies inside the 1.5 dB tolerance of the gain comparison. A block
+that fitted no cross terms would therefore pass that comparison, which is why the runs also read the
+active banks, and why the solver check against lstsq carries the proof that the cross terms are fitted.
+
+===================================  ================  ===========  ================
+ACLR (dB)                            No predistortion  Memory only  With cross terms
+===================================  ================  ===========  ================
+Requirements' PA, three rounds       35.0              59.0         59.2
+Requirements' PA, with tables        35.0              59.1         59.3
+Filter on each side, three rounds    35.0              57.3         58.1
+Filter on each side, with tables     35.0              57.4         58.2
+===================================  ================  ===========  ================
+
 Error power and VERIFY
 ~~~~~~~~~~~~~~~~~~~~~~
 
@@ -715,8 +903,87 @@ the seven captures before it measured the same bank at 2.3e-6 to 3.3e-6, so VERI
 
 With lambda 2^-16 from bring-up, 3 of 20 refits were rolled back and none of the three should have
 been: their long-run EPs are 0.91, 0.89 and 1.24 times the bank they replaced, but their VERIFYs
-measured 2.40, 11.2 and 2.00 times the baseline. The other seventeen were kept at 0.56 to 1.29. The
-test is listed as failing until the cause is known.
+measured 2.40, 11.2 and 2.00 times the baseline. The other seventeen were kept at 0.56 to 1.29. That
+run was on the design before the register-file storage.
+
+Rollbacks from a misaligned capture
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+A factor of 11 is well outside what two captures of one bank give. We found its cause in the model of
+the alignment, which the block matches bit for bit (every capture of ``test_ep_accuracy`` and of the
+directed test below is checked for it).
+
+The probes can move the fraction at most 32/256 of a sample away from the coarse fraction of the
+envelope parabola. On this loop the coarse fraction of a 1,024-sample capture misses the best delay by
+up to 78/256, and where it misses by more than 32/256 the fraction keeps the rest of the error. The EP
+of such a capture is 9 to 82 times the least EP of the same capture, so the VERIFY of a good refit rolls
+it back, and a SOLVE on such a capture fits from a misaligned baseline.
+
+``dv/top/verify_refit_model.py`` runs the procedure of the refit tests on the loop model: captures
+quantised as the block captures them, the bit-exact alignment and EP, fits in floating point. With
+seed 1, six bring-up rounds and 60 refits at lambda 2^-16, VERIFY over baseline was 0.46 to 37.4
+(median 0.96). Three refits were rolled back. Two had long-run ratios of 2.00 and 1.84, close to the
+threshold of 1.90. The third had a long-run ratio of 1.12 and measured 37.4 times its baseline,
+because its VERIFY capture had a coarse fraction of 56 and was aligned at mu 24, where the best delay is
+at 0. With seed 2 no capture of the 60 refits was misaligned, VERIFY over baseline was 0.34 to 2.48
+(median 0.97), and the two rollbacks had long-run ratios of 1.49, inside the band where either
+decision agrees.
+
+We scanned every 32nd window of the source with the bank after six model rounds at lambda 2^-16. Six
+of 512 windows give an EP over five times the least EP of their capture:
+
+=============  ===============  ==========  ==================  ========================
+Window start   Coarse fraction  mu          EP over least EP    mu with repeated probes
+=============  ===============  ==========  ==================  ========================
+3200           53               21          25.3                0 (1.00)
+4736           −59              −27         37.5                0 (1.00)
+4928           48               16          13.2                0 (1.00)
+6400           78               46          81.6                1 (1.00)
+8768           −44              −12         9.3                 0 (1.00)
+14336          61               29          36.2                1 (1.02)
+=============  ===============  ==========  ==================  ========================
+
+The window start is the source row at capture address 0 of channel 1, and the best delay is at
+fraction 0 on this loop. The last column repeats the probe round, centred on the last fraction, for
+as long as the vertex offset is clamped at 32 (at most four more rounds, so that -160 .. 160 is
+covered), and gives the EP over the least EP in parentheses. This change to the alignment and its
+model would remove the misaligned captures. It adds three probe passes, about 1,000 cycles, to each
+capture that needs it, and was not made in this release.
+
+``test_verify_trace.verify_alignment_at_traced_windows`` is the directed case, with the stimulus of the
+refit tests. After one bring-up round at lambda 2^-16 it places four VERIFYs with the TDD flag, so that
+their analysis windows start at source rows 6468, 4804, 3268 and 1092 (the first three are windows of
+the table above, the last one aligns well). For each it checks the window's rows and tags, the block's
+lag, coarse fraction, fraction and EP against the model on the same buffers, and an EP within 25 % of
+the least EP of the capture, as ``test_ep_accuracy`` requires.
+
+Its run on the design before the cross terms placed every window on the intended row with no wrong
+tag, and the block's lag, coarse fraction, fraction and EP equalled the model's on all four. After the
+block's own bring-up round the best delay of this loop lies at 46/256, not at 0 as in the model's
+bank, so the coarse misses differ from the table above but have the same source. The test fails on
+the first three windows and is listed as failing:
+
+==========  ===============  ==========  ===========  ================  ===============
+Row         Coarse fraction  mu          EP           Least EP (mu)     Over least EP
+==========  ===============  ==========  ===========  ================  ===============
+6468        118              86          1.077e-3     5.23e-5 (46)      20.6
+4804        −9               23          3.483e-4     3.92e-5 (46)      8.9
+3268        95               63          2.104e-4     2.67e-5 (46)      7.9
+1092        49               46          2.289e-5     2.29e-5 (46)      1.00
+==========  ===============  ==========  ===========  ================  ===============
+
+The block therefore does what the alignment note specifies. A VERIFY capture like the first three rolls
+back a good refit, and a SOLVE capture like them gives a baseline too high, so a worse refit can be
+kept. The factor of 11.2 in the twenty-refit run fits such a capture. The factors of 2.40 and 2.00 fit
+either a capture aligned a few 1/256 off or the spread of the windows, since the model's refits reached
+2.48 over their baseline with every capture aligned, and only a trace of that run can tell them apart.
+
+The twenty-refit run was not repeated on this design, so its three rollbacks themselves were not
+traced. Its rounds need about 5 ms of simulated time, and the shared machine gave 6 to 24 us a minute
+on either simulator. The run now traces both captures of every refit without reading a register, so
+its decisions stay those of an untraced run. Each refit is saved as ``refit_NN.pickle`` in the run's
+folder, and ``dv/top/verify_trace_replay.py`` repeats the trace and searches the best fraction of each
+capture without the simulator.
 
 The 3,960-sample refits behave as the lambda 2^-16 refits after bring-up at 2^-20. The first five
 were 2.10 to 2.39 times worse than the bank from bring-up by the long-run EP and were rolled back, the

@@ -15,8 +15,8 @@ interface hdp_tbl_wr_if;
   logic pairing_wr;
   hdp_pairing_t pairing;
 
-  modport src(output valid, output replica, output channel, output stage, output cross_term, output tap,
-              output node, output data, output pairing_wr, output pairing);
+  modport src(output valid, output replica, output channel, output stage, output cross_term,
+              output tap, output node, output data, output pairing_wr, output pairing);
   modport dst(input valid, input replica, input channel, input stage, input cross_term, input tap,
               input node, input data, input pairing_wr, input pairing);
 endinterface

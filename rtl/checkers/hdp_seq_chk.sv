@@ -3,6 +3,7 @@ module hdp_seq_chk
   import hdp_pkg::*;
 #(
     parameter int unsigned NUM_CHANNELS = 4,
+    parameter int unsigned CROSS_TERMS = 2,
     localparam int unsigned ENGINES = 3,
     localparam int unsigned SLOTS = NUM_CHANNELS + 1
 ) (
@@ -50,7 +51,12 @@ module hdp_seq_chk
 
     input logic     [ENGINES-1:0] job_req,
     input logic     [ENGINES-1:0] job_ready,
-    input hdp_job_t [ENGINES-1:0] job
+    input hdp_job_t [ENGINES-1:0] job,
+
+    input hdp_opcode_e                      push_opcode,
+    input logic         [CMD_CHANNEL_W-1:0] push_channel,
+    input hdp_pairing_t [NUM_CHANNELS-1:0] pairing,
+    input logic         [NUM_CHANNELS-1:0] solve_pending
 );
 
   localparam int unsigned ENGINE_SOLVE = 2;
@@ -261,6 +267,24 @@ module hdp_seq_chk
       end
     end
 
+    // The previous cycle is kept in registers, because $past inside a generate loop gave false
+    // failures under Verilator.
+    logic commit_done_q;
+    logic rollback_done_q;
+    logic swap_lut_q;
+    logic swap_poly_q;
+    hdp_versions_t versions_q;
+    hdp_versions_t replaced_prev_q;
+
+    always_ff @(posedge clk) begin
+      commit_done_q <= commit_applied && rst_n;
+      rollback_done_q <= rollback_applied && rst_n;
+      swap_lut_q <= swap_lut;
+      swap_poly_q <= swap_poly;
+      versions_q <= versions;
+      replaced_prev_q <= replaced_q;
+    end
+
     a_shadow_legal :
     assert property (shadow_poly != 2'd3 && shadow_lut != 2'd3);
     a_pending_unverified :
@@ -272,11 +296,10 @@ module hdp_seq_chk
     assert property (arming && !rollback |-> swap_lut != swap_poly &&
                      (!swap_lut || shadow_lut == 2'd1) && (!swap_poly || shadow_poly == 2'd1));
     a_commit_result :
-    assert property (commit_applied |=> unverified &&
-                     (!$past(swap_poly) || shadow_poly == 2'd2) &&
-                     (!$past(swap_lut) || shadow_lut == 2'd2) &&
-                     versions.poly == $past(versions.poly) + 8'($past(swap_poly)) &&
-                     versions.lut == $past(versions.lut) + 8'($past(swap_lut)));
+    assert property (commit_done_q |-> unverified && (!swap_poly_q || shadow_poly == 2'd2) &&
+                     (!swap_lut_q || shadow_lut == 2'd2) &&
+                     versions.poly == versions_q.poly + 8'(swap_poly_q) &&
+                     versions.lut == versions_q.lut + 8'(swap_lut_q));
     a_rollback_after_commit :
     assert property (start_rollback |-> pending_q);
     a_rollback_swaps_unverified :
@@ -284,9 +307,8 @@ module hdp_seq_chk
                      swap_lut == (unverified_stage == STAGE_LUT) &&
                      swap_poly == (unverified_stage == STAGE_POLY));
     a_rollback_result :
-    assert property (rollback_applied |=> !unverified &&
-                     (!$past(swap_poly) || shadow_poly == 2'd0) &&
-                     (!$past(swap_lut) || shadow_lut == 2'd0) && versions == $past(replaced_q));
+    assert property (rollback_done_q |-> !unverified && (!swap_poly_q || shadow_poly == 2'd0) &&
+                     (!swap_lut_q || shadow_lut == 2'd0) && versions == replaced_prev_q);
   end
 
   // CANDIDATES AND SOLVER JOBS
@@ -314,10 +336,53 @@ module hdp_seq_chk
                      !lut_staged[c] && state inside {CH_IDLE, CH_POLY, CH_FAULT});
   end
 
+  // PAIRING LOCK
+  // A SOLVE is pending from its push until its record is written, and the job carries the pairing
+  // the channel had then, with the terms the build lacks cleared.
+  localparam int TERMS = int'(CROSS_TERMS);
+
+  for (genvar c = 0; c < NUM_CHANNELS; c++) begin : g_pairing
+    logic [4:0] solves_q;  // pushed and not yet written
+    logic solve_pushed;
+    logic solve_written;
+    hdp_pairing_t pushed_q;
+    hdp_pairing_t pushed_built;
+
+    assign solve_pushed = push && !full && push_opcode == OP_SOLVE &&
+        push_channel == CMD_CHANNEL_W'(c);
+    assign solve_written = record_taken[c] && record[c].opcode == OP_SOLVE;
+
+    logic pending_q;  // no $past in a generate loop, as in g_bank
+    hdp_pairing_t pairing_q;
+
+    always_ff @(posedge clk) begin
+      if (!rst_n) solves_q <= '0;
+      else solves_q <= solves_q + 5'(solve_pushed) - 5'(solve_written);
+      if (solve_pushed) pushed_q <= pairing[c];
+      pending_q <= solve_pending[c] && rst_n;
+      pairing_q <= pairing[c];
+    end
+
+    always_comb begin
+      pushed_built = PAIRING_NONE;
+      for (int term = 0; term < TERMS; term++) pushed_built[term] = pushed_q[term];
+    end
+
+    a_solve_pending :
+    assert property (solve_pending[c] == (solves_q != '0));
+    a_pairing_locked :
+    assert property (pending_q |-> pairing[c] == pairing_q);
+    a_solve_pairing :
+    assert property (job_req[ENGINE_SOLVE] && job[ENGINE_SOLVE].kind == JOB_SOLVE &&
+                     job[ENGINE_SOLVE].channel == CHANNEL_W'(c) |->
+                     job[ENGINE_SOLVE].pairing == pushed_built);
+  end
+
 endmodule
 
 bind hdp_seq hdp_seq_chk #(
-    .NUM_CHANNELS(NUM_CHANNELS)
+    .NUM_CHANNELS(NUM_CHANNELS),
+    .CROSS_TERMS(CROSS_TERMS)
 ) u_hdp_seq_chk (
     .clk(clk),
     .rst_n(rst_n),
@@ -357,5 +422,9 @@ bind hdp_seq hdp_seq_chk #(
     .lut_staged(cmd.lut_staged),
     .job_req({solve_job.req, align_job.req, cap_job.req}),
     .job_ready({solve_job.ready, align_job.ready, cap_job.ready}),
-    .job({solve_job.job, align_job.job, cap_job.job})
+    .job({solve_job.job, align_job.job, cap_job.job}),
+    .push_opcode(cmd.cmd.opcode),
+    .push_channel(cmd.cmd.channel),
+    .pairing(pairing),
+    .solve_pending(cmd.solve_pending)
 );
