@@ -92,7 +92,8 @@ module hdp_align_stream
   end
 
   hdp_replica #(
-      .MEMORY_DEPTH(MEMORY_DEPTH)
+      .MEMORY_DEPTH(MEMORY_DEPTH),
+      .CROSS_TERMS (CROSS_TERMS)
   ) u_replica (
       .clk(clk),
       .rst_n(rst_n),

@@ -63,6 +63,7 @@ module hdp_obs_tb
     // replica table writes
     input logic                tbl_valid,
     input logic [         1:0] tbl_tap,
+    input logic                tbl_cross,  // tbl_tap names a cross term
     input logic [  NODE_W-1:0] tbl_node,
     input logic [2*COEF_W-1:0] tbl_data,
 
@@ -173,6 +174,9 @@ module hdp_obs_tb
   assign tbl_wr.tap = tbl_tap;
   assign tbl_wr.node = tbl_node;
   assign tbl_wr.data = hdp_coef_t'(tbl_data);
+  assign tbl_wr.cross_term = tbl_cross;
+  assign tbl_wr.pairing_wr = 1'b0;
+  assign tbl_wr.pairing = PAIRING_NONE;
 
   // PASSES
   assign pass.req = pass_req;

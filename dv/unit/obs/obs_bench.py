@@ -89,7 +89,7 @@ class ObsBench:
                      "align_channel", "align_win", "align_abort", "solve_busy", "tap_data",
                      "tap_valid", "tap_tdd", "plim_trip", "s_axis_obs_tdata", "s_axis_obs_tdest",
                      "s_axis_obs_tvalid", "win_req", "win_addr", "tbl_valid", "tbl_tap",
-                     "tbl_node", "tbl_data", "pass_req", "pass_basis_on_x", "pass_lms", "pass_first", "pass_count",
+                     "tbl_node", "tbl_data", "tbl_cross", "pass_req", "pass_basis_on_x", "pass_lms", "pass_first", "pass_count",
                      "pass_lane", "pass_pairing"):
             getattr(dut, name).value = 0
         for _ in range(4):
@@ -147,18 +147,23 @@ class ObsBench:
         for _ in range(count):
             await RisingEdge(self.dut.clk)
 
-    async def write_replica(self, tables):
-        """Writes every node of every tap; tables[tap][node] = (i, q)."""
+    async def write_replica(self, tables, cross_terms=0):
+        """Writes every node of every tap; tables[tap][node] = (i, q). A replica with cross terms
+        reads as identity until its cross tables are written too, so they are written as zero."""
         dut = self.dut
         await FallingEdge(dut.clk)
-        for tap, nodes in enumerate(tables):
+        writes = [(0, tap, nodes) for tap, nodes in enumerate(tables)]
+        writes += [(1, term, [(0, 0)] * len(tables[0])) for term in range(cross_terms)]
+        for cross, tap, nodes in writes:
             for node, (gi, gq) in enumerate(nodes):
                 dut.tbl_valid.value = 1
+                dut.tbl_cross.value = cross
                 dut.tbl_tap.value = tap
                 dut.tbl_node.value = node
                 dut.tbl_data.value = pack_iq(gi, gq, 18)
                 await FallingEdge(dut.clk)
         dut.tbl_valid.value = 0
+        dut.tbl_cross.value = 0
 
     async def read_memories(self, words):
         """Reference and observation words 0 .. words-1 through the window."""

@@ -59,7 +59,7 @@ async def prepare(dut, name):
     scenario = Scenario(name, delay=1.6, gain=0.8 * cmath.exp(-0.3j), rms=0.35, noise=0.001)
     attach(bench, 1, scenario)
     tables = replica_tables(rng_for("tables"), bench.depth)
-    await bench.write_replica(tables)
+    await bench.write_replica(tables, model.CROSS_TERMS)
     ref, obs, _, _ = await capture_and_read(bench, 1, 512)
     expected, _ = await align_case(bench, ref, obs, 512, 8)
     assert expected.status == ST_OK
