@@ -119,17 +119,18 @@ Fractional delay
 ----------------
 
 The fraction is found in two steps. A coarse value comes from the envelope covariances around the
-best lag, and three probe passes over the complex signals then refine it. The envelope parabola alone
-is biased for band-limited signals and noisy over 256 samples. On the closed-loop PA its error
-reached 46/256 sample, which raised EP by up to 294 times (see the measured figures below).
+best lag, and rounds of three probe passes over the complex signals then refine it. The envelope
+parabola alone is biased for band-limited signals and noisy over 256 samples. On the closed-loop PA its
+error reached 46/256 sample, which raised EP by up to 294 times (see the measured figures below).
 
 Coarse fraction. With c- = A(d-1), c0 = A(d) and c+ = A(d+1) of the best lag d, num = c+ - c- and
 den = 2 (2 c0 - c- - c+). In 1/256 of a sample, ``mu0 = 0`` when den <= 0, else
 ``mu0 = sign(num) floor(|num| 256 / den)`` clamped to -128 .. 128.
 
-Probes. For each probe fraction p in mu0 - 32, mu0 and mu0 + 32, in this order, the unit loads the
-Farrow weights of p and makes one pass over n = 0 .. Nc-1 with y = obs[A0 + n + d]. With x_p the
-reference filtered with the weights of p, the pass forms
+Probes. A probe round has a centre c and the first round is centred on mu0. For each probe fraction
+p in c - 32, c and c + 32, in this order, the unit loads the Farrow weights of p and makes one pass
+over n = 0 .. Nc-1 with y = obs[A0 + n + d]. With x_p the reference filtered with the weights of p,
+the pass forms
 
 * ``C(p) = sum x_p(n) conj(y)`` as in the gain pass below,
 * ``E = sum yi^2 + yq^2``,
@@ -138,13 +139,30 @@ reference filtered with the weights of p, the pass forms
 and the residual ``J(p) = S(p) E - |C(p)|^2``. J(p) is E times the error energy that is left after
 the best complex gain, so it is never negative, and near its minimum it is a parabola in p.
 
-Vertex. With J-, J0 and J+ of the three probes, ``num = J- - J+`` and ``den = J- + J+ - 2 J0``.
+Vertex. With J-, J0 and J+ of the three probes of a round, ``num = J- - J+`` and
+``den = J- + J+ - 2 J0``. The round gives the fraction m as follows.
 
-* When den <= 0, mu is the probe of least residual. J0 wins a tie, then J- wins over J+.
+* When den <= 0, m is the probe of least residual. J0 wins a tie, then J- wins over J+.
 * Otherwise both are cut by one shift ``s = max(0, bitlength(|num| OR den) - 58)`` to
   ``n' = floor(|num| / 2^s)`` and ``d' = floor(den / 2^s)``. The offset is 32 when d' = 0, else
   ``min(floor((32 n' + d') / (2 d')), 32)``, which rounds the vertex 16 num / den.
-* ``mu = mu0 + sign(num) offset``, so mu lies in -160 .. 160.
+* ``m = c + sign(num) offset``.
+
+Repeated rounds. A round whose m lies on an outer probe (m = c - 32 or m = c + 32) may have its
+minimum beyond that probe, so we probe again around it. With c' = m clamped to -128 .. 128, the unit
+starts a new round centred on c' when both of the following hold:
+
+* c' differs from c,
+* fewer than five rounds have run.
+
+The new round makes all three passes again, c' included. Otherwise the job keeps the m of the last
+round as mu. This holds for every way m can reach an outer probe: a side probe of least residual
+when den <= 0, d' = 0, and an offset of 32, rounded or clamped. Every probe and mu therefore lie in
+-160 .. 160, and up to four repeats cover the whole of it from mu0 = 0.
+
+On the closed loop the coarse fraction of a 1,024-sample capture can miss the best delay by up to
+78/256. A single round left all but 32/256 of such a miss in the fraction, and the EP of the capture
+was then 9 to 82 times its least EP, enough for VERIFY to roll back a good refit.
 
 The aligned reference is x_al(n) = x(n - mu/256). All quotients come from the restoring divider,
 which the coarse fraction, the vertex and the gain share. The residual products use the search
