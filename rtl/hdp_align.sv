@@ -36,7 +36,8 @@ module hdp_align
     AL_VERTEX,
     AL_VERTEX_SHIFT,
     AL_VERTEX_SCALE,
-    AL_OFFSET
+    AL_OFFSET,
+    AL_ROUND
   } align_state_e;
 
   typedef enum logic [1:0] {
@@ -58,7 +59,9 @@ module hdp_align
   localparam int unsigned GAIN_W = 18;
   localparam int unsigned GAIN_FRAC_SHIFT = 10;
   localparam int unsigned MU_MAX = 128;
-  localparam int unsigned PROBE_STEP = 32;  // fraction probes at the coarse fraction and +-1/8 sample
+  localparam int unsigned PROBE_STEP = 32;  // fraction probes at the round centre and +-1/8 sample
+  localparam int unsigned CENTRE_MAX = 128;  // keeps every probe within the Farrow range
+  localparam int unsigned ROUNDS = 5;
   localparam int unsigned RESID_W = 88;
   localparam int unsigned VERTEX_W = RESID_W + 2;
   localparam int unsigned VERTEX_KEEP = 58;  // bits of the vertex quotient operands
@@ -124,7 +127,13 @@ module hdp_align
 
   // fraction probes
   probe_e probe_q;
+  /* verilator lint_off UNUSEDSIGNAL */  // observed by the bound checker
   logic signed [9:0] coarse_q;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic signed [9:0] centre_q;  // centre of the probe round
+  logic [2:0] round_q;
+  logic signed [9:0] next_centre;
+  logic repeat_round;
   logic signed [9:0] fraction_q;  // fraction of the weights, the final mu after the job
   logic [RESID_W-1:0] residual_q[3];
   logic probe_load;
@@ -304,6 +313,17 @@ module hdp_align
     end
   endfunction
 
+  // ROUND REPEAT
+  always_comb begin
+    next_centre = fraction_q;
+    if (fraction_q > $signed(10'(CENTRE_MAX))) next_centre = 10'(CENTRE_MAX);
+    if (fraction_q < -$signed(10'(CENTRE_MAX))) next_centre = -10'(CENTRE_MAX);
+  end
+
+  assign repeat_round = (fraction_q == centre_q - 10'(PROBE_STEP) ||
+                         fraction_q == centre_q + 10'(PROBE_STEP)) &&
+                        next_centre != centre_q && round_q != 3'(ROUNDS - 1);
+
   assign offset = (div_quotient >= 17'(PROBE_STEP)) ? 7'(PROBE_STEP) : 7'(div_quotient);
   assign coarse_magnitude = (div_quotient >= 17'(MU_MAX)) ? 10'(MU_MAX) : 10'(div_quotient);
   assign coarse_fraction = negative_q ? -coarse_magnitude : coarse_magnitude;
@@ -377,6 +397,7 @@ module hdp_align
       div_busy_q <= 1'b0;
       aligned_q <= 1'b0;
       seq_q <= '0;
+      round_q <= '0;
     end else begin
       job.done <= 1'b0;
       if (div_start) div_busy_q <= 1'b1;
@@ -469,6 +490,8 @@ module hdp_align
               state_q <= AL_IDLE;
             end else if (cov_curvature <= 0) begin
               coarse_q <= '0;
+              centre_q <= '0;
+              round_q <= '0;
               fraction_q <= -10'(PROBE_STEP);
               probe_q <= PROBE_MINUS;
               state_q <= AL_WEIGHTS;
@@ -482,6 +505,8 @@ module hdp_align
         AL_FRACTION: begin
           if (div_done) begin
             coarse_q <= coarse_fraction;
+            centre_q <= coarse_fraction;
+            round_q <= '0;
             fraction_q <= coarse_fraction - 10'(PROBE_STEP);
             probe_q <= PROBE_MINUS;
             weight_step_q <= '0;
@@ -543,20 +568,19 @@ module hdp_align
           scaled_num_q <= VERTEX_KEEP'(vertex_num_abs >> vertex_shift_q);
           scaled_den_q <= VERTEX_KEEP'(vertex_den_q >>> vertex_shift_q);
           negative_q <= vertex_num_q < 0;
-          probe_q <= PROBE_FINAL;
           if (vertex_den_q <= 0) begin
             if (residual_q[PROBE_CENTRE] <= residual_q[PROBE_MINUS] &&
                 residual_q[PROBE_CENTRE] <= residual_q[PROBE_PLUS]) begin
-              fraction_q <= coarse_q;
+              fraction_q <= centre_q;
             end else if (residual_q[PROBE_MINUS] <= residual_q[PROBE_PLUS]) begin
-              fraction_q <= coarse_q - 10'(PROBE_STEP);
+              fraction_q <= centre_q - 10'(PROBE_STEP);
             end else begin
-              fraction_q <= coarse_q + 10'(PROBE_STEP);
+              fraction_q <= centre_q + 10'(PROBE_STEP);
             end
-            state_q <= AL_WEIGHTS;
+            state_q <= AL_ROUND;
           end else if ((vertex_den_q >>> vertex_shift_q) == 0) begin
-            fraction_q <= vertex_num_q < 0 ? coarse_q - 10'(PROBE_STEP) : coarse_q + 10'(PROBE_STEP);
-            state_q <= AL_WEIGHTS;
+            fraction_q <= vertex_num_q < 0 ? centre_q - 10'(PROBE_STEP) : centre_q + 10'(PROBE_STEP);
+            state_q <= AL_ROUND;
           end else begin
             state_q <= AL_OFFSET;
           end
@@ -564,8 +588,22 @@ module hdp_align
 
         AL_OFFSET: begin
           if (div_done) begin
-            fraction_q <= negative_q ? coarse_q - 10'(offset) : coarse_q + 10'(offset);
-            state_q <= AL_WEIGHTS;
+            fraction_q <= negative_q ? centre_q - 10'(offset) : centre_q + 10'(offset);
+            state_q <= AL_ROUND;
+          end
+        end
+
+        // A fraction on an outer probe may have its minimum beyond it, so the round is repeated
+        // around it, unless the centre is already at the edge or the rounds are used up.
+        AL_ROUND: begin
+          state_q <= AL_WEIGHTS;
+          if (repeat_round) begin
+            centre_q <= next_centre;
+            fraction_q <= next_centre - 10'(PROBE_STEP);
+            round_q <= round_q + 1'b1;
+            probe_q <= PROBE_MINUS;
+          end else begin
+            probe_q <= PROBE_FINAL;
           end
         end
 

@@ -16,7 +16,10 @@ module hdp_align_chk
     input logic                        stream_valid,
     input logic                        stream_last,
     input logic                        weights_load,
-    input logic signed [          9:0] fraction
+    input logic signed [          9:0] fraction,
+    input logic signed [          9:0] coarse,
+    input logic signed [          9:0] centre,
+    input logic        [          2:0] probe_round
 );
 
   logic streaming_q;
@@ -50,6 +53,17 @@ module hdp_align_chk
   assert property (@(posedge clk) disable iff (!rst_n)
       weights_load |-> fraction >= -10'sd160 && fraction <= 10'sd160);
 
+  probe_centre_in_range :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      weights_load |-> centre >= -10'sd128 && centre <= 10'sd128);
+
+  first_round_at_coarse :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      weights_load && probe_round == 3'd0 |-> centre == coarse);
+
+  probe_rounds_bounded :
+  assert property (@(posedge clk) disable iff (!rst_n) weights_load |-> probe_round <= 3'd4);
+
 endmodule
 
 bind hdp_align hdp_align_chk u_align_chk (
@@ -67,5 +81,8 @@ bind hdp_align hdp_align_chk u_align_chk (
     .stream_valid(stream.valid),
     .stream_last(stream.last),
     .weights_load(state_q == AL_WEIGHTS && weight_step_q == 3'd0),
-    .fraction(fraction_q)
+    .fraction(fraction_q),
+    .coarse(coarse_q),
+    .centre(centre_q),
+    .probe_round(round_q)
 );
