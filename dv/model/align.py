@@ -24,6 +24,8 @@ def bench_cross_terms(default=2):
 A0 = analysis_start(bench_cross_terms())
 THIRD_Q16 = 10923
 PROBE_STEP = 32
+CENTRE_LIMIT = 128  # probes stay within -160 .. 160
+PROBE_ROUNDS = 5
 VERTEX_BITS = 58
 GAIN_ONE_SHIFT = 10
 GAIN_MAX = (1 << 17) - 1
@@ -63,6 +65,7 @@ class Alignment:
     base_shift: int = 0
     weights: tuple = (0, 1 << 14, 0, 0)
     gain: tuple = (0, 0)
+    centres: tuple = ()
 
 
 # SHORT FLOAT FORM
@@ -190,20 +193,35 @@ def residual(image, nc, lag, probe):
     return s * e - c_re * c_re - c_im * c_im
 
 
-def refine(coarse, j_minus, j_centre, j_plus):
-    """Fraction at the vertex of the parabola through the three probe residuals."""
+def refine(centre, j_minus, j_centre, j_plus):
+    """Fraction at the vertex of the parabola through the three probe residuals of a round."""
     num = j_minus - j_plus
     den = j_minus + j_plus - 2 * j_centre
     if den <= 0:
         least = min(j_centre, j_minus, j_plus)
         if j_centre == least:
-            return coarse
-        return coarse - PROBE_STEP if j_minus == least else coarse + PROBE_STEP
+            return centre
+        return centre - PROBE_STEP if j_minus == least else centre + PROBE_STEP
     shift = max(0, (abs(num) | den).bit_length() - VERTEX_BITS)
     scaled_num = abs(num) >> shift
     scaled_den = den >> shift
     offset = PROBE_STEP if scaled_den == 0 else min((32 * scaled_num + scaled_den) // (2 * scaled_den), PROBE_STEP)
-    return coarse - offset if num < 0 else coarse + offset
+    return centre - offset if num < 0 else centre + offset
+
+
+def probe_rounds(image, nc, lag, coarse):
+    """Centres of the probe rounds and the fraction they end on. A round whose fraction lands on an
+    outer probe is repeated around that fraction, clamped to the centre range, while that moves the
+    centre and fewer than PROBE_ROUNDS rounds have run."""
+    centres = [coarse]
+    while True:
+        centre = centres[-1]
+        probes = [residual(image, nc, lag, centre + step) for step in (-PROBE_STEP, 0, PROBE_STEP)]
+        mu = refine(centre, *probes)
+        following = max(-CENTRE_LIMIT, min(CENTRE_LIMIT, mu))
+        if abs(mu - centre) != PROBE_STEP or following == centre or len(centres) == PROBE_ROUNDS:
+            return centres, mu
+        centres.append(following)
 
 
 def gain_part(c, e):
@@ -218,8 +236,10 @@ def align(image, win, corr_len=256, min_peak_bits=0x3F000000):
         return Alignment(ALIGN_RANGE)
     nc = correlation_length(corr_len, image.length)
     coarse = fraction(a_of[lag - 1], a_of[lag], a_of[lag + 1])
-    probes = [residual(image, nc, lag, coarse + step) for step in (-PROBE_STEP, 0, PROBE_STEP)]
-    return align_at(image, lag, refine(coarse, *probes), coarse)
+    centres, mu = probe_rounds(image, nc, lag, coarse)
+    found = align_at(image, lag, mu, coarse)
+    found.centres = tuple(centres)
+    return found
 
 
 def align_at(image, lag, mu, coarse=None):

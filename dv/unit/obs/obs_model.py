@@ -22,6 +22,8 @@ RECIP_63 = 266305
 THIRD_Q16 = 10923
 GAIN_LIMIT = (1 << 17) - 1
 PROBE_STEP = 32
+CENTRE_LIMIT = 128
+PROBE_ROUNDS = 5
 VERTEX_KEEP = 58
 FULL_SCALE = 1 << 15
 EP_PEAK_RESET = 0x2E00
@@ -258,15 +260,15 @@ def residual(sums):
     return s * e - c_re * c_re - c_im * c_im
 
 
-def refine(coarse, residuals):
-    """Vertex of the parabola through the residuals at coarse - 32, coarse and coarse + 32."""
+def refine(centre, residuals):
+    """Vertex of the parabola through the residuals at centre - 32, centre and centre + 32."""
     j_minus, j_centre, j_plus = residuals
     num = j_minus - j_plus
     den = j_minus + j_plus - 2 * j_centre
     if den <= 0:
         if j_centre <= j_minus and j_centre <= j_plus:
-            return coarse
-        return coarse - PROBE_STEP if j_minus <= j_plus else coarse + PROBE_STEP
+            return centre
+        return centre - PROBE_STEP if j_minus <= j_plus else centre + PROBE_STEP
     shift = max(0, (abs(num) | den).bit_length() - VERTEX_KEEP)
     scaled_num = abs(num) >> shift
     scaled_den = den >> shift
@@ -274,7 +276,15 @@ def refine(coarse, residuals):
         offset = PROBE_STEP
     else:
         offset = min((32 * scaled_num + scaled_den) // (2 * scaled_den), PROBE_STEP)
-    return coarse - offset if num < 0 else coarse + offset
+    return centre - offset if num < 0 else centre + offset
+
+
+def next_centre(centre, mu, rounds):
+    """Centre of the repeated round, or None when the round is not repeated."""
+    following = max(-CENTRE_LIMIT, min(CENTRE_LIMIT, mu))
+    if abs(mu - centre) != PROBE_STEP or following == centre or rounds == PROBE_ROUNDS:
+        return None
+    return following
 
 
 # GAIN
@@ -304,9 +314,16 @@ def align(ref, obs, length, corr_len_register, win, min_peak_bits):
     c = result.correlation
     nc = correlation_length(corr_len_register, length)
     result.coarse = fraction(c[d - 1], c[d], c[d + 1])
-    result.residuals = [residual(fraction_sums(ref, obs, nc, d, result.coarse + step))
-                        for step in (-PROBE_STEP, 0, PROBE_STEP)]
-    result.mu = refine(result.coarse, result.residuals)
+    result.centres = []
+    result.rounds = []
+    centre = result.coarse
+    while centre is not None:
+        result.centres.append(centre)
+        result.residuals = [residual(fraction_sums(ref, obs, nc, d, centre + step))
+                            for step in (-PROBE_STEP, 0, PROBE_STEP)]
+        result.rounds.append(result.residuals)
+        result.mu = refine(centre, result.residuals)
+        centre = next_centre(centre, result.mu, len(result.centres))
     result.base_shift, result.weights = farrow_weights(result.mu)
     c_re, c_im, e = gain_sums(ref, obs, length, d, result.base_shift, result.weights)
     result.gain_sums = (c_re, c_im, e)
