@@ -20,6 +20,13 @@ HORIZON = 60000
 MAX_COUNT = 3960  # longest capture and pass
 FRACTION_TOLERANCE = 1 / 128  # samples
 ALIGN_BUDGET = 7000  # cycles of ALIGN win 64 on a capture of 1024 with correlation length 256
+ROUND_BUDGET = 1100  # cycles of a repeated probe round at correlation length 256
+ROUND_TOLERANCE = 4  # 1/256 sample, the Farrow error near the band edge
+AL_WEIGHTS = 5
+
+
+def engine_value(dut, name):
+    return getattr(dut.u_align, name).value.to_signed()
 
 
 class Scenario:
@@ -289,6 +296,56 @@ async def test_align_fraction_probes(dut):
                       f"{minus + plus - 2 * centre}")
         await run_pass(bench, ref, obs, ref, expected, 64, [(model.LANE_EP, 0, 0)] * 4)
     assert flat, "no capture without curvature"
+
+
+@cocotb.test()
+async def test_align_probe_rounds(dut):
+    """Wideband captures whose coarse fraction misses the delay by more than a probe step: every
+    probe fraction the engine loads, round by round, against the model, the fraction against the
+    true delay, and the cycles of a repeated round."""
+    bench = await new_bench(dut)
+    loaded = []
+
+    async def watch():
+        while True:
+            await FallingEdge(dut.clk)
+            engine = dut.u_align
+            if int(engine.state_q.value) == AL_WEIGHTS and int(engine.weight_step_q.value) == 0:
+                loaded.append(engine.fraction_q.value.to_signed())
+
+    # The envelope correlation of a wideband capture peaks low, so the peak limit is off.
+    bench.configure(min_peak=-1.0)
+    watcher = cocotb.start_soon(watch())
+    cycles = {}
+    for number, delay in enumerate((0.45, -0.45, 0.4, -0.4, 0.45, -0.45, 0.5, 0.35)):
+        attach(bench, 1, Scenario(f"edge {number} {delay}", delay=delay, band=0.45, gain=0.9, noise=0.0005))
+        ref, obs, _, _ = await capture_and_read(bench, 1, 256)
+        loaded.clear()
+        expected, request = await align_case(bench, ref, obs, 256, 8, min_peak=-1.0)
+        assert expected.status == ST_OK
+        truth = round((delay - expected.lag) * 256)
+        rounds = len(expected.centres)
+        dut._log.info(f"delay {delay}: coarse {expected.coarse}, centres {expected.centres}, "
+                      f"mu {expected.mu}, true {truth}, {request.done - request.accepted} cycles")
+        probes = [centre + step for centre in expected.centres
+                  for step in (-model.PROBE_STEP, 0, model.PROBE_STEP)]
+        assert loaded == probes + [expected.mu], f"probe fractions {loaded}, model {probes + [expected.mu]}"
+        assert engine_value(dut, "coarse_q") == expected.coarse
+        assert engine_value(dut, "centre_q") == expected.centres[-1]
+        within(expected.mu, truth, ROUND_TOLERANCE, f"fraction of delay {delay}")
+        if abs(expected.coarse - truth) > model.PROBE_STEP + ROUND_TOLERANCE:
+            assert rounds > 1, "a coarse miss beyond the probe step kept one round"
+        cycles.setdefault(rounds, []).append(request.done - request.accepted)
+        await run_pass(bench, ref, obs, ref, expected, 64, [(model.LANE_EP, 0, 0)] * 4)
+    watcher.cancel()
+
+    assert max(cycles) >= 3, f"rounds seen {sorted(cycles)}"
+    single = min(cycles[1])
+    for rounds, spans in sorted(cycles.items()):
+        for span in spans:
+            per_round = (span - single) / (rounds - 1) if rounds > 1 else 0
+            dut._log.info(f"{rounds} rounds: {span} cycles, {per_round:.0f} per repeated round")
+            assert per_round <= ROUND_BUDGET, f"{per_round:.0f} cycles per repeated round"
 
 
 @cocotb.test()
