@@ -319,11 +319,12 @@ def align(ref, obs, length, corr_len_register, win, min_peak_bits):
     centre = result.coarse
     while centre is not None:
         result.centres.append(centre)
-        result.residuals = [residual(fraction_sums(ref, obs, nc, d, centre + step))
-                            for step in (-PROBE_STEP, 0, PROBE_STEP)]
-        result.rounds.append(result.residuals)
-        result.mu = refine(centre, result.residuals)
+        residuals = [residual(fraction_sums(ref, obs, nc, d, centre + step))
+                     for step in (-PROBE_STEP, 0, PROBE_STEP)]
+        result.rounds.append(residuals)
+        result.mu = refine(centre, residuals)
         centre = next_centre(centre, result.mu, len(result.centres))
+    result.residuals = result.rounds[0]
     result.base_shift, result.weights = farrow_weights(result.mu)
     c_re, c_im, e = gain_sums(ref, obs, length, d, result.base_shift, result.weights)
     result.gain_sums = (c_re, c_im, e)
