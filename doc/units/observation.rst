@@ -390,9 +390,10 @@ the peak logic evaluates the finished group while the next one is read. A group 
 the previous one when the peak logic is idle at the last read of that group. Otherwise it waits until
 the peak logic has taken the previous sums, so that no sums are overwritten for a short Nc.
 
-After the search, ALIGN makes three probe passes of Nc + 25 reads, each followed by about 40 cycles of
-residual products, and one gain pass of L + 25 reads. Each pass starts five cycles after its weights
-are loaded. The two products of each sum are added in a register stage ahead of the accumulators,
+After the search, ALIGN makes one to five probe rounds of three passes of Nc + 25 reads, each pass
+followed by about 40 cycles of residual products, and one gain pass of L + 25 reads. Each pass starts
+five cycles after its weights are loaded, and the repeat decision of a round takes one cycle. Only a
+capture whose fraction lands on an outer probe pays for the repeated rounds. The two products of each sum are added in a register stage ahead of the accumulators,
 because a three-operand add into the 48-bit sums was the latest path of the four-channel build. That
 stage costs one cycle per pass.
 
@@ -408,14 +409,17 @@ cross terms.
 ==========================================================  ==============  ==========
 Job                                                         Measured        Budget
 ==========================================================  ==============  ==========
-ALIGN, win 64 (131 lags), Nc 256, L 1024                    6,648           7,000
+ALIGN, win 64 (131 lags), Nc 256, L 1024                    6,649           7,000
+Repeated probe round, Nc 256                                965 to 979      1,100
 34 passes of count 1024, back to back                       36,001          37,000
 One pass of count 1024 (mean over the 34)                   1,059           about 1,050
 ==========================================================  ==============  ==========
 
 The ALIGN figure varies by a few cycles with the data, because the search multiplier skips zero
 16-bit chunks of its operands. The probes and the gain pass over the whole capture added 1,729 cycles
-to the 4,915 of the envelope fraction alone, and the stage ahead of the gain sums four more. One
+to the 4,915 of the envelope fraction alone, the stage ahead of the gain sums four more and the
+repeat decision one more. ``test_align_probe_rounds`` measures the repeated rounds, at win 8 and
+L 256, against captures of one round. One
 polynomial round of 1,024 samples took 56,216 cycles from CAPTURE to commit-ready in
 ``test_adapt.test_three_rounds``, within the 60,000 of the adaptation-time target. That test polls the
 completion FIFO every 32 cycles, so it did not resolve the four cycles of the sum stage.
@@ -539,6 +543,9 @@ test_align_far_outside         delay 40 with win 4 gives ALIGN_RANGE, also with 
 test_align_fraction_and_gain   fractional delays within 1/128 sample, complex gain and phase against
                                the true values
 test_align_fraction_probes     fractions near half a sample, and probes without curvature
+test_align_probe_rounds        wideband captures with coarse misses beyond 32/256, every probe
+                               fraction of every round against the model, mu within 4/256 of the
+                               true delay, cycles of a repeated round
 test_align_zero_capture        zero observation and zero reference give ALIGN_RANGE
 test_align_abort               abort in the search, and the next ALIGN is not disturbed
 test_reset_mid_capture         tready in and after reset, empty buffer, capture in the first
