@@ -310,6 +310,58 @@ that brings the PAPR to 8.0 dB is to clip every sample except the 16 largest to 
 alone adds 3.2, 2.49, 3.8 and 3.0 % EVM on channels 0 to 3, with no limit on the spectrum. The 10 to
 11 dB often quoted for OFDM holds at 0.01 %, or for the CCDF of the peak of each symbol.
 
+Thresholds as firmware sets them
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``cfr_papr_nr_full_load`` sets its thresholds from the measured rms of each input and lands 0.26 dB
+or more below the target. Firmware instead programs one pair of thresholds for the nominal carrier
+level and aims at 8.0 dB. ``test_sample_cfr_firmware.cfr_papr_nr_firmware_setting`` does the same.
+
+We chose the pair once with ``dv/top/cfr_firmware_setting.py``, from the bit-exact CFR model on the
+fully loaded NR signal of seeds 1000 to 1063, which no test uses. The rule is:
+
+* both thresholds are set in dB above the nominal rms of −15 dBFS (5,827 in Q15 units), on a 0.05 dB
+  grid of 7.80 to 8.60 dB for stage 1 and 7.80 to 8.00 dB for stage 2,
+* a pair qualifies when its highest PAPR out over the 64 training seeds is at most 7.95 dB, which
+  leaves 0.05 dB for other seeds,
+* of these, the pair with the lowest worst-case added EVM is taken, then the lowest mean.
+
+The result is 7.95 dB for stage 1 and 7.90 dB for stage 2 (14,552 and 14,469), with W = 4 and the
+pulse of ``cfr_papr_nr_full_load``. On the training seeds it gives a PAPR out of 7.64 to 7.94 dB and
+0.60 to 3.29 % added EVM, and 5 of the 64 seeds exceed 2.5 %. The lower of the two thresholds sets both
+the PAPR and the worst EVM, so no pair on the grid meets 2.5 % on every training seed below 7.95 dB.
+
+The case runs four times in one simulation with channel c of run r drawn from seed 16 + 4r + c, so it
+covers seeds 16 to 31, and it makes the checks of ``cfr_papr_nr_full_load`` on every channel.
+
+Results of ``cfr_papr_nr_firmware_setting`` (``make test``, on the design before the cross terms):
+
+=======  ====  ============  =============  =============
+Channel  Seed  PAPR in (dB)  PAPR out (dB)  Added EVM (%)
+=======  ====  ============  =============  =============
+0        16    8.38          7.90           1.62
+0        20    8.32          7.92           1.75
+0        24    8.36          7.85           1.47
+0        28    8.27          7.89           1.19
+1        17    8.38          7.92           1.80
+1        21    8.16          7.87           1.96
+1        25    8.47          7.86           1.96
+1        29    8.16          7.83           1.40
+2        18    8.29          7.92           2.26
+2        22    8.22          7.91           1.16
+2        26    8.13          7.87           1.11
+2        30    8.33          7.92           1.56
+3        19    8.52          7.93           2.15
+3        23    8.40          7.92           1.50
+3        27    8.31          7.78           1.52
+3        31    8.74          7.93           2.45
+=======  ====  ============  =============  =============
+
+Every seed meets both limits, with 0.07 dB or more to spare on PAPR and 0.05 % or more on EVM. The
+output equals the model, CFR_SKIPPED stayed zero and the power added beyond ±37.5 MHz was −52.7 to
+−58.9 dBc. None of these seeds falls in the EVM tail that the training seeds showed, so a seed outside
+both sets can still miss 2.5 % at this setting.
+
 Points the specification leaves open
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -851,8 +903,87 @@ the seven captures before it measured the same bank at 2.3e-6 to 3.3e-6, so VERI
 
 With lambda 2^-16 from bring-up, 3 of 20 refits were rolled back and none of the three should have
 been: their long-run EPs are 0.91, 0.89 and 1.24 times the bank they replaced, but their VERIFYs
-measured 2.40, 11.2 and 2.00 times the baseline. The other seventeen were kept at 0.56 to 1.29. The
-test is listed as failing until the cause is known.
+measured 2.40, 11.2 and 2.00 times the baseline. The other seventeen were kept at 0.56 to 1.29. That
+run was on the design before the register-file storage.
+
+Rollbacks from a misaligned capture
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+A factor of 11 is well outside what two captures of one bank give. We found its cause in the model of
+the alignment, which the block matches bit for bit (every capture of ``test_ep_accuracy`` and of the
+directed test below is checked for it).
+
+The probes can move the fraction at most 32/256 of a sample away from the coarse fraction of the
+envelope parabola. On this loop the coarse fraction of a 1,024-sample capture misses the best delay by
+up to 78/256, and where it misses by more than 32/256 the fraction keeps the rest of the error. The EP
+of such a capture is 9 to 82 times the least EP of the same capture, so the VERIFY of a good refit rolls
+it back, and a SOLVE on such a capture fits from a misaligned baseline.
+
+``dv/top/verify_refit_model.py`` runs the procedure of the refit tests on the loop model: captures
+quantised as the block captures them, the bit-exact alignment and EP, fits in floating point. With
+seed 1, six bring-up rounds and 60 refits at lambda 2^-16, VERIFY over baseline was 0.46 to 37.4
+(median 0.96). Three refits were rolled back. Two had long-run ratios of 2.00 and 1.84, close to the
+threshold of 1.90. The third had a long-run ratio of 1.12 and measured 37.4 times its baseline,
+because its VERIFY capture had a coarse fraction of 56 and was aligned at mu 24, where the best delay is
+at 0. With seed 2 no capture of the 60 refits was misaligned, VERIFY over baseline was 0.34 to 2.48
+(median 0.97), and the two rollbacks had long-run ratios of 1.49, inside the band where either
+decision agrees.
+
+We scanned every 32nd window of the source with the bank after six model rounds at lambda 2^-16. Six
+of 512 windows give an EP over five times the least EP of their capture:
+
+=============  ===============  ==========  ==================  ========================
+Window start   Coarse fraction  mu          EP over least EP    mu with repeated probes
+=============  ===============  ==========  ==================  ========================
+3200           53               21          25.3                0 (1.00)
+4736           −59              −27         37.5                0 (1.00)
+4928           48               16          13.2                0 (1.00)
+6400           78               46          81.6                1 (1.00)
+8768           −44              −12         9.3                 0 (1.00)
+14336          61               29          36.2                1 (1.02)
+=============  ===============  ==========  ==================  ========================
+
+The window start is the source row at capture address 0 of channel 1, and the best delay is at
+fraction 0 on this loop. The last column repeats the probe round, centred on the last fraction, for
+as long as the vertex offset is clamped at 32 (at most four more rounds, so that -160 .. 160 is
+covered), and gives the EP over the least EP in parentheses. This change to the alignment and its
+model would remove the misaligned captures. It adds three probe passes, about 1,000 cycles, to each
+capture that needs it, and was not made in this release.
+
+``test_verify_trace.verify_alignment_at_traced_windows`` is the directed case, with the stimulus of the
+refit tests. After one bring-up round at lambda 2^-16 it places four VERIFYs with the TDD flag, so that
+their analysis windows start at source rows 6468, 4804, 3268 and 1092 (the first three are windows of
+the table above, the last one aligns well). For each it checks the window's rows and tags, the block's
+lag, coarse fraction, fraction and EP against the model on the same buffers, and an EP within 25 % of
+the least EP of the capture, as ``test_ep_accuracy`` requires.
+
+Its run on the design before the cross terms placed every window on the intended row with no wrong
+tag, and the block's lag, coarse fraction, fraction and EP equalled the model's on all four. After the
+block's own bring-up round the best delay of this loop lies at 46/256, not at 0 as in the model's
+bank, so the coarse misses differ from the table above but have the same source. The test fails on
+the first three windows and is listed as failing:
+
+==========  ===============  ==========  ===========  ================  ===============
+Row         Coarse fraction  mu          EP           Least EP (mu)     Over least EP
+==========  ===============  ==========  ===========  ================  ===============
+6468        118              86          1.077e-3     5.23e-5 (46)      20.6
+4804        −9               23          3.483e-4     3.92e-5 (46)      8.9
+3268        95               63          2.104e-4     2.67e-5 (46)      7.9
+1092        49               46          2.289e-5     2.29e-5 (46)      1.00
+==========  ===============  ==========  ===========  ================  ===============
+
+The block therefore does what the alignment note specifies. A VERIFY capture like the first three rolls
+back a good refit, and a SOLVE capture like them gives a baseline too high, so a worse refit can be
+kept. The factor of 11.2 in the twenty-refit run fits such a capture. The factors of 2.40 and 2.00 fit
+either a capture aligned a few 1/256 off or the spread of the windows, since the model's refits reached
+2.48 over their baseline with every capture aligned, and only a trace of that run can tell them apart.
+
+The twenty-refit run was not repeated on this design, so its three rollbacks themselves were not
+traced. Its rounds need about 5 ms of simulated time, and the shared machine gave 6 to 24 us a minute
+on either simulator. The run now traces both captures of every refit without reading a register, so
+its decisions stay those of an untraced run. Each refit is saved as ``refit_NN.pickle`` in the run's
+folder, and ``dv/top/verify_trace_replay.py`` repeats the trace and searches the best fraction of each
+capture without the simulator.
 
 The 3,960-sample refits behave as the lambda 2^-16 refits after bring-up at 2^-20. The first five
 were 2.10 to 2.39 times worse than the bank from bring-up by the long-run EP and were rolled back, the
@@ -1055,6 +1186,66 @@ Task                    Method and size                         Shows
 ``seq_compl``           k-induction (depth 1)                   FIFO bounds with slots that hold records
 ======================  ======================================  ===========================================
 
+Sequencer progress
+~~~~~~~~~~~~~~~~~~
+
+The tasks above prove safety only. ``formal/seq_progress.sby`` adds progress within a bound at one
+channel (``seq_progress_wrap``), with the engines, the sample path and the completion reader abstracted
+as answering within fixed bounds. Everything else is free as in ``seq.sby``: opcodes, fields, statuses,
+EP flags, trips and pushes.
+
+==================================================  ==========================
+Environment bound                                   Cycles
+==================================================  ==========================
+an engine accepts a request                         2
+an engine answers an accepted job, any status       6
+``tag_issued`` after the arm of a commit            4
+both swaps after the tag                            4
+the record at the head of the completion FIFO       2
+WAIT_TIMEOUT and LEASE_TIMEOUT, taken in reset      at most 4
+==================================================  ==========================
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 18 60
+
+   * - Task
+     - Method
+     - Shows
+   * - ``seq_progress_bmc``
+     - BMC, 80 cycles
+     - from reset, no channel slot holds one command for 64 cycles or more (checker
+       ``seq_progress_slot``, bound into every slot)
+   * - ``seq_progress_cover``
+     - BMC, 60 cycles
+     - a followed command reaches the head of the completion FIFO 24 cycles or more after its push, so
+       the bounds leave commands room to run
+
+Both tasks pass on the design with the cross terms: the BMC in 16 minutes of wall-clock time (8 minutes
+of process time on a loaded machine), the cover at step 28 in 81 s.
+
+The same slot bound was also given to ABC (``pdr``) for a proof without a depth bound. It reached
+frame 67 in 39 minutes without a counterexample and without an invariant, and was stopped. The bound is
+therefore proved for the first 80 cycles after reset only, which covers every command dispatched in the
+first 16 cycles. A first BMC run failed at step 86 on an environment that
+let both swaps come with the tag itself, a cycle before the slot waits for them. The ingress never does
+that, because the tagged sample takes the pipeline latency to reach the tables, and the wrapper now
+rules it out.
+
+The end-to-end bound follows from the slot bound, because a command waits only for the commands of its own
+slot and leaves the queue within one cycle per older entry once its slot is free. A command with ``a``
+commands of its slot ahead of it therefore has its record within ``(a + 1) (S + 16)`` cycles plus the
+reading of at most 16 records, where ``S`` is the slot bound. The control bench checks the same rule on
+the design with its own engine stand-ins: ``test_progress.test_every_record_within_bound`` pushes 400
+commands on channel 0 (bring-up rounds with LMS, COMMIT, VERIFY, STATUS, CLEAR and refused channel fields
+mixed in) whenever the queue has room, with every engine job taking 1 to 40 cycles, WAIT_TIMEOUT at 300
+and the swaps 20 cycles after the tag, and pops the FIFO at least every 8 cycles. With ``S = WAIT_TIMEOUT
++ 3 (40 + 8) + 20 + 16 = 480`` every record must arrive within ``(a + 1) (480 + 16) + 128`` cycles of its
+push. In its run on the design with the cross terms the longest waits were 39 cycles with none ahead and
+1,011 cycles with 16 ahead, against bounds of 624 and 8,560. This simulated bound is the one the release
+states for every command. It is checked with the bench's own engines and one channel issuing commands, and
+the formal bound for one slot holds for the first 80 cycles.
+
 Coverage
 --------
 
@@ -1087,7 +1278,11 @@ and the reason. The kinds are:
 * ``unreachable``, excluded by the logic around it,
 * ``reset``, a reset branch that no bench can reach,
 * ``elaboration``, a constant function, which only runs while the design elaborates,
-* ``limit``, the limit of a counter that takes more events than any simulation gives.
+* ``limit``, the limit of a counter that takes more events than any simulation gives,
+* ``return``, an ``if`` whose body is a ``return``. Verilator places the counter of such a branch after
+  the return, so it reads zero however often the branch is taken (a small module with a clamp function
+  driven over every input value shows it). The calls of the function less the count of its ``else``
+  give the hits, and the waiver quotes them with the test that takes the branch.
 
 A waived point is left out of both counts and is never counted as covered. The report fails when a
 waiver meets a covered point or no point at all, when a run of the test summary left no data file,
@@ -1112,7 +1307,9 @@ bin that no run reached as a hole in ``build/coverage/functional.txt``.
      - Sampled
    * - ``control.command``
      - every command by the channel state at dispatch by its completion status, for the statuses that
-       the dispatch checks and the engines can give in that state (154 bins)
+       the dispatch checks and the engines can give in that state (152 bins). LMS refused with STATE in
+       TABLE and TRACKING is left out, because it needs a polynomial candidate staged in those states,
+       which SOLVE cannot stage there and no table commit leaves behind
      - state of the channel slot at dispatch, status as the record enters the completion FIFO
    * - ``control.bad_channel``
      - every command with a channel that is not built
@@ -1142,6 +1339,21 @@ bin that no run reached as a hole in ``build/coverage/functional.txt``.
 
 An envelope at full scale on the last node is the point ``sample.last_node`` of the sample-path tests.
 
+Saturation and clamps
+~~~~~~~~~~~~~~~~~~~~~
+
+Each saturating function ends its clamps in a ``return``, so every one of them is waived as ``return``
+and taken by a test whose expected values come from a model:
+
+* the CFR stage output, both rails, by ``test_cover_saturation.cfr_output_saturates``: a stage-1 pulse
+  with a tap of -1.0 after the centre adds the cancellation of each peak to the next sample, and the
+  output is bit-exact with the channel model, with samples on both rails on every channel,
+* the Farrow filter, the aligned stream and the correlator basis (``saturate`` and ``narrow``), by
+  ``test_cover_saturation.full_scale_observation``: a transmit signal at 0.7 of full scale RMS runs
+  through CAPTURE, ALIGN and SOLVE on every channel, and each EP matches the floating-point model,
+* the register field clamps (CFR_WINDOW, ALIGN_CORR_LEN, PULSE_ADDR), by
+  ``test_field_limits.test_clamped_fields`` in the control bench, at and beyond both ends of each range.
+
 Tests written for coverage are named ``test_cover_*``.
 
 .. list-table::
@@ -1154,12 +1366,53 @@ Tests written for coverage are named ``test_cover_*``.
      - Every opcode, NOP included, with valid fields and every channel field from NUM_CHANNELS to 15
        completes with the model's status (BAD_CHANNEL), one record each in order, and the built
        channels still answer STATUS afterwards.
+   * - ``test_cover_states.poly_outcomes``, ``table_outcomes``, ``tracking_outcomes``
+     - Channel 0 is taken to the state, then gets every refusal of its fields (BAD_COMMAND for each
+       opcode), NOTHING_STAGED, ALIGN_RANGE from ALIGN and VERIFY with ALIGN_MIN_PEAK at 1.0,
+       NOT_ALIGNED, TIMEOUT of CAPTURE and VERIFY with TDD held low past WAIT_TIMEOUT, NO_CAPTURE
+       after it, CAPTURE_ABORT of CAPTURE and VERIFY with TDD low inside the window, and a staged
+       candidate committed LATE, with TIMEOUT and with OK, followed by STALE_CAPTURE. In POLY the
+       staged candidates also give STATE for LMS and SOLVE, and in TABLE and TRACKING SOLVE is refused
+       with STATE. A trip during a capture ends with FAULT, and every command is then refused with
+       FAULT but STATUS. Every status comes from the control model, the live STATUS word is compared
+       with the model after each group, and the state must not change within a group.
+   * - ``test_cover_gaps.swap_under_sparse_gaps``
+     - Both stages swap at a sample index on every channel of the default build while fewer than a third
+       of the cycles carry a sample, bit-exact with the channel model (the sparse bin of
+       ``sample.swap.gap_pattern``).
+   * - ``test_cover_states.poly_trips``, ``table_trips_in_jobs``, ``table_trips_in_waits``,
+       ``tracking_trips_in_jobs``, ``tracking_trips_in_waits``
+     - A trip during ALIGN, during the fit (SOLVE in POLY, LMS in TABLE and TRACKING), during a COMMIT
+       that waits for a sample index and during the capture of VERIFY, each on a channel taken to the
+       state again after a CLEAR. Every one ends with FAULT as the model gives it.
 
 Results
 ~~~~~~~
 
-The last ``make coverage`` ran all 203 tests of the selection with 3 jobs on an 8-core machine that
-other jobs kept at a load of 25 to 29. Builds and tests took 71 minutes. Eight of the 16 benches had
+For this release ``make coverage JOBS=3`` was started on the design before the cross terms. On the
+8-core machine, shared at a load of 30 to 41, it had finished 100 test runs after 132 minutes, and
+it was stopped unfinished, so it wrote no report of its own and its time on 8 cores is not known. The
+new tests of this section were run the same way (``scripts/run_tests.py --coverage``) beside it. The data
+of all those runs, merged by hand and judged with the waivers, gives lines 96.6 % and branches
+97.1 % of the design after waivers. These figures stand for the runs that finished, and the units
+cap and common stay below 90 % because most of their tests had not run. The functional report of the same runs
+hit 45 of 223 bins.
+
+Under Verilator the bound checker assertion ``a_commit_result`` of ``hdp_seq_chk`` fails at the first
+commit in ``test_adapt.test_rollback_rules``, ``test_adapt.test_four_channels_interleaved``,
+``test_control.test_errors_and_queue``, ``test_control.test_same_cycle_records`` and every test of
+``test_cover_states``, while the same tests pass under the simulator of ``make test``. The simulation
+stops at the assertion, so the coverage of these tests ends at that commit, and the coverage model does
+not see the cells of ``control.command`` that ``test_cover_states`` reaches. Each of those tests logs the
+state of every command at dispatch (from the model) with its status (from the record). Under the
+simulator of ``make test`` on the design before the cross terms, they reach 99 of the 152 cells, and every
+status agrees with the model. The cells of POLY, TABLE and TRACKING that they leave to other tests are
+ROLLED_BACK and SINGULAR of SOLVE, LMS and VERIFY, the LMS refusals in POLY and CLEAR in each of the
+three states. On the design with the cross terms ``poly_outcomes`` also reaches the five BAD_COMMAND cells of
+FAULT and CLEAR in FAULT.
+
+The run before it, the source of the figures in the table below, ran all 203 tests of the selection with
+3 jobs on an 8-core machine that other jobs kept at a load of 25 to 29. Builds and tests took 71 minutes. Eight of the 16 benches had
 been built by an earlier, interrupted run, among them the top-level bench, whose instrumented build
 took 13.5 minutes on one core under that load. Every unit reaches 90 % of its lines and branches after
 waivers, and the design as a whole 98.3 % of its lines and 97.5 % of its branches (97.3 % and 96.4 %
@@ -1249,3 +1502,59 @@ level, with the COMMIT that must then find nothing staged, the sparse gap patter
 ``sample.gap_pattern``, which the four channels of the default build never get (a swap under it is
 reached on the eight-channel build), and 88 bins of ``control.command``. Most of those are trips,
 refusals and aborts of channels in POLY, TABLE and TRACKING, and nearly every command in TRACKING.
+
+Mutants
+-------
+
+``make mutants`` applies each row of ``dv/mutants.tsv`` to a copy of the sources and runs the test its
+row names, as ``dv/mutants.rst`` describes. A row whose mutant changes nothing observable is proved
+equivalent instead, and such a proof counts only when the same job, run on a control mutant of the same
+file that is not equivalent, finds the difference. The controls are listed in
+``formal/mutants/proofs.tsv``. The script refuses an eqy job that uses the sat strategy, because its
+induction from an undefined state passed a mutant that is not equivalent.
+
+The proofs were rerun on the design before the cross terms, each with its control, by ``make mutants``
+with ``MUTANT_IDS`` and a time-out of 900 s for the equivalence checker and 2,400 s to 3,000 s for eqy,
+on the shared 8-core machine at a load of 30 to 40. On the design with the cross terms M04, M28 and M46
+were proved again the same way, with their controls refused, in 71 s, 245 s and 63 s. The eqy rows were
+not rerun there.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 30 62
+
+   * - Row
+     - Proof
+     - Result
+   * - M01
+     - eqy, ``pdr``
+     - passed in 629 s with the control refused (the checker found no answer in 900 s)
+   * - M03
+     - eqy, ``pdr``
+     - passed in 914 s with the control refused (no answer from the checker in 900 s)
+   * - M04
+     - equivalence check, ``cfma_valid_top``
+     - passed in 29 s with the control refused
+   * - M06
+     - eqy, ``pdr``
+     - not proved: the mutant passed in 2,283 s, but its first control (``if (!(sum_valid[0]))``) made
+       eqy fail to partition the design, and the rerun with the second control had not finished its
+       mutant side after 40 minutes. The checker refuses ``hdp_corr`` as a top with interface ports
+   * - M17
+     - eqy, ``pdr``
+     - passed in 1,623 s with the control refused (no answer from the checker in 900 s)
+   * - M27
+     - eqy, ``pdr``
+     - passed in 1,739 s with the control refused (no answer from the checker in 1,800 s)
+   * - M28
+     - equivalence check
+     - passed in 136 s with the control refused
+   * - M42
+     - eqy, ``pdr``
+     - passed in 2,426 s with the control refused (no answer from the checker in 900 s)
+   * - M46
+     - equivalence check
+     - passed in 28 s with the control refused
+   * - M51
+     - eqy, ``pdr``
+     - passed in 2,598 s with the control refused (no answer from the checker in 900 s)
