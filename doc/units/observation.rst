@@ -119,17 +119,18 @@ Fractional delay
 ----------------
 
 The fraction is found in two steps. A coarse value comes from the envelope covariances around the
-best lag, and three probe passes over the complex signals then refine it. The envelope parabola alone
-is biased for band-limited signals and noisy over 256 samples. On the closed-loop PA its error
-reached 46/256 sample, which raised EP by up to 294 times (see the measured figures below).
+best lag, and rounds of three probe passes over the complex signals then refine it. The envelope
+parabola alone is biased for band-limited signals and noisy over 256 samples. On the closed-loop PA its
+error reached 46/256 sample, which raised EP by up to 294 times (see the measured figures below).
 
 Coarse fraction. With c- = A(d-1), c0 = A(d) and c+ = A(d+1) of the best lag d, num = c+ - c- and
 den = 2 (2 c0 - c- - c+). In 1/256 of a sample, ``mu0 = 0`` when den <= 0, else
 ``mu0 = sign(num) floor(|num| 256 / den)`` clamped to -128 .. 128.
 
-Probes. For each probe fraction p in mu0 - 32, mu0 and mu0 + 32, in this order, the unit loads the
-Farrow weights of p and makes one pass over n = 0 .. Nc-1 with y = obs[A0 + n + d]. With x_p the
-reference filtered with the weights of p, the pass forms
+Probes. A probe round has a centre c and the first round is centred on mu0. For each probe fraction
+p in c - 32, c and c + 32, in this order, the unit loads the Farrow weights of p and makes one pass
+over n = 0 .. Nc-1 with y = obs[A0 + n + d]. With x_p the reference filtered with the weights of p,
+the pass forms
 
 * ``C(p) = sum x_p(n) conj(y)`` as in the gain pass below,
 * ``E = sum yi^2 + yq^2``,
@@ -138,13 +139,30 @@ reference filtered with the weights of p, the pass forms
 and the residual ``J(p) = S(p) E - |C(p)|^2``. J(p) is E times the error energy that is left after
 the best complex gain, so it is never negative, and near its minimum it is a parabola in p.
 
-Vertex. With J-, J0 and J+ of the three probes, ``num = J- - J+`` and ``den = J- + J+ - 2 J0``.
+Vertex. With J-, J0 and J+ of the three probes of a round, ``num = J- - J+`` and
+``den = J- + J+ - 2 J0``. The round gives the fraction m as follows.
 
-* When den <= 0, mu is the probe of least residual. J0 wins a tie, then J- wins over J+.
+* When den <= 0, m is the probe of least residual. J0 wins a tie, then J- wins over J+.
 * Otherwise both are cut by one shift ``s = max(0, bitlength(|num| OR den) - 58)`` to
   ``n' = floor(|num| / 2^s)`` and ``d' = floor(den / 2^s)``. The offset is 32 when d' = 0, else
   ``min(floor((32 n' + d') / (2 d')), 32)``, which rounds the vertex 16 num / den.
-* ``mu = mu0 + sign(num) offset``, so mu lies in -160 .. 160.
+* ``m = c + sign(num) offset``.
+
+Repeated rounds. A round whose m lies on an outer probe (m = c - 32 or m = c + 32) may have its
+minimum beyond that probe, so we probe again around it. With c' = m clamped to -128 .. 128, the unit
+starts a new round centred on c' when both of the following hold:
+
+* c' differs from c,
+* fewer than five rounds have run.
+
+The new round makes all three passes again, c' included. Otherwise the job keeps the m of the last
+round as mu. This holds for every way m can reach an outer probe: a side probe of least residual
+when den <= 0, d' = 0, and an offset of 32, rounded or clamped. Every probe and mu therefore lie in
+-160 .. 160, and up to four repeats cover the whole of it from mu0 = 0.
+
+On the closed loop the coarse fraction of a 1,024-sample capture can miss the best delay by up to
+78/256. A single round left all but 32/256 of such a miss in the fraction, and the EP of the capture
+was then 9 to 82 times its least EP, enough for VERIFY to roll back a good refit.
 
 The aligned reference is x_al(n) = x(n - mu/256). All quotients come from the restoring divider,
 which the coarse fraction, the vertex and the gain share. The residual products use the search
@@ -372,9 +390,10 @@ the peak logic evaluates the finished group while the next one is read. A group 
 the previous one when the peak logic is idle at the last read of that group. Otherwise it waits until
 the peak logic has taken the previous sums, so that no sums are overwritten for a short Nc.
 
-After the search, ALIGN makes three probe passes of Nc + 25 reads, each followed by about 40 cycles of
-residual products, and one gain pass of L + 25 reads. Each pass starts five cycles after its weights
-are loaded. The two products of each sum are added in a register stage ahead of the accumulators,
+After the search, ALIGN makes one to five probe rounds of three passes of Nc + 25 reads, each pass
+followed by about 40 cycles of residual products, and one gain pass of L + 25 reads. Each pass starts
+five cycles after its weights are loaded, and the repeat decision of a round takes one cycle. Only a
+capture whose fraction lands on an outer probe pays for the repeated rounds. The two products of each sum are added in a register stage ahead of the accumulators,
 because a three-operand add into the 48-bit sums was the latest path of the four-channel build. That
 stage costs one cycle per pass.
 
@@ -390,14 +409,17 @@ cross terms.
 ==========================================================  ==============  ==========
 Job                                                         Measured        Budget
 ==========================================================  ==============  ==========
-ALIGN, win 64 (131 lags), Nc 256, L 1024                    6,648           7,000
+ALIGN, win 64 (131 lags), Nc 256, L 1024                    6,649           7,000
+Repeated probe round, Nc 256                                965 to 979      1,100
 34 passes of count 1024, back to back                       36,001          37,000
 One pass of count 1024 (mean over the 34)                   1,059           about 1,050
 ==========================================================  ==============  ==========
 
 The ALIGN figure varies by a few cycles with the data, because the search multiplier skips zero
 16-bit chunks of its operands. The probes and the gain pass over the whole capture added 1,729 cycles
-to the 4,915 of the envelope fraction alone, and the stage ahead of the gain sums four more. One
+to the 4,915 of the envelope fraction alone, the stage ahead of the gain sums four more and the
+repeat decision one more. ``test_align_probe_rounds`` measures the repeated rounds, at win 8 and
+L 256, against captures of one round. One
 polynomial round of 1,024 samples took 56,216 cycles from CAPTURE to commit-ready in
 ``test_adapt.test_three_rounds``, within the 60,000 of the adaptation-time target. That test polls the
 completion FIFO every 32 cycles, so it did not resolve the four cycles of the sum stage.
@@ -521,6 +543,9 @@ test_align_far_outside         delay 40 with win 4 gives ALIGN_RANGE, also with 
 test_align_fraction_and_gain   fractional delays within 1/128 sample, complex gain and phase against
                                the true values
 test_align_fraction_probes     fractions near half a sample, and probes without curvature
+test_align_probe_rounds        wideband captures with coarse misses beyond 32/256, every probe
+                               fraction of every round against the model, mu within 4/256 of the
+                               true delay, cycles of a repeated round
 test_align_zero_capture        zero observation and zero reference give ALIGN_RANGE
 test_align_abort               abort in the search, and the next ALIGN is not disturbed
 test_reset_mid_capture         tready in and after reset, empty buffer, capture in the first
