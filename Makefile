@@ -26,6 +26,7 @@ COVERAGE_MIN ?= 90
 COVERAGE_CONFIG := lint/coverage.vlt
 COVERAGE_WAIVERS := dv/coverage/waivers.txt
 MUTANT_TIMEOUT ?= 1800
+MUTANT_PROOF_TIMEOUT ?= 3600
 
 # NUM_CHANNELS,POLY_ORDER,MEMORY_DEPTH,LUT_NODES,CROSS_TERMS of every build that lint reads
 LINT_BUILDS ?= 4,5,3,32,2 4,5,3,32,0 1,3,1,16,1 2,7,4,64,4 8,5,3,32,2 4,7,1,16,4 1,3,4,64,0
@@ -35,7 +36,7 @@ MACRO_FILES = $(call list_files,$(MACRO_LIST))
 
 include tools/flow.mk
 
-.PHONY: help lists lint test test-long coverage formal mutants mutants-draw ci-mutant-units elab synth pnr clean
+.PHONY: help lists lint test test-long coverage formal mutants mutant-proofs mutants-check mutants-draw ci-mutant-units elab synth pnr clean
 
 help:
 	@echo "make lint | test [SIM=$(SIM)|verilator] | test-long | elab | synth | pnr | gate-sim | coverage | formal | mutants"
@@ -225,6 +226,15 @@ mutants: venv-check
 	  --venv $(VENV) --jobs $(JOBS) --timeout $(MUTANT_TIMEOUT) $(if $(MUTANT_UNITS),--units '$(MUTANT_UNITS)') \
 	  $(if $(MUTANT_IDS),--ids '$(MUTANT_IDS)')
 
+# Equivalence rows only, each proof followed by its control. Not part of CI, because one proof takes
+# 10 to 45 minutes.
+mutant-proofs: venv-check
+	@$(PYTHON) scripts/mutants.py run --proofs --table $(MUTANT_TABLE) --out $(BUILD)/mutant-proofs --sim $(SIM) \
+	  --venv $(VENV) --jobs $(JOBS) --timeout $(MUTANT_PROOF_TIMEOUT) $(if $(MUTANT_IDS),--ids '$(MUTANT_IDS)')
+
+mutants-check:
+	@$(PYTHON) scripts/mutants.py check --table $(MUTANT_TABLE)
+
 ci-mutant-units:
 	@echo $(CI_MUTANT_UNITS)
 
@@ -234,5 +244,5 @@ mutants-draw:
 	  $(if $(MUTANT_SINCE),--since $(MUTANT_SINCE))
 
 clean:
-	rm -rf $(BUILD)/sim $(BUILD)/test $(BUILD)/coverage $(BUILD)/formal $(BUILD)/mutants $(BUILD)/lint \
+	rm -rf $(BUILD)/sim $(BUILD)/test $(BUILD)/coverage $(BUILD)/formal $(BUILD)/mutants $(BUILD)/mutant-proofs $(BUILD)/lint \
 	  $(BUILD)/elab $(BUILD)/synth $(BUILD)/pnr

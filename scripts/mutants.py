@@ -315,7 +315,7 @@ def run_test(root, test, args, venv):
     return "survived", output
 
 
-PROOF_COLUMNS = ["id", "top", "parameters", "sources", "control_line", "control_old", "control_new"]
+PROOF_COLUMNS = ["id", "top", "parameters", "sources", "control_line", "control_old", "control_new", "result"]
 PROOF_TABLE = Path("formal/mutants/proofs.tsv")
 SAT_STRATEGY = re.compile(r"^\s*use\s+sat\b", re.MULTILINE)
 
@@ -404,6 +404,63 @@ def run_proof(root, job_folder, proof, threads, timeout):
     return code, result.stdout + result.stderr
 
 
+def line_holds(row):
+    """True when the row's line number still holds its old text in rtl/."""
+    lines = Path(row["file"]).read_text().split("\n") if Path(row["file"]).is_file() else []
+    number = int(row["line"]) - 1
+    return number < len(lines) and lines[number].strip() == row["old"]
+
+
+def is_proof(row):
+    return row["test"] == "equivalence" or row["test"].startswith("eqy:")
+
+
+def standing_proof(row, proofs):
+    """Verdict of an equivalence row in a run without proofs, from what the proof rests on."""
+    if not line_holds(row):
+        return f"not judged (line {row['line']} no longer holds the old text)"
+    proof = proofs.get(row["id"])
+    if proof is None or not all(proof.get(column) for column in PROOF_COLUMNS):
+        return "not judged (no proof job and control in formal/mutants/proofs.tsv)"
+    if proof["result"] != "proved":
+        return f"not proved (make mutant-proofs recorded: {proof['result']})"
+    control = dict(row, line=proof["control_line"], old=proof["control_old"])
+    if not line_holds(control):
+        return f"not judged (line {proof['control_line']} no longer holds the control's old text)"
+    if row["test"].startswith("eqy:"):
+        job = Path(row["test"][len("eqy:"):])
+        text = job.read_text() if job.is_file() else ""
+        if not text:
+            return "not judged (no eqy job)"
+        if SAT_STRATEGY.search(text):
+            return "not proved (sat strategy refused)"
+        if Path(row["file"]).name not in text:
+            return f"not judged ({job} does not read {row['file']})"
+    elif row["file"] not in proof_sources(Path("."), proof):
+        return f"not judged ({row['file']} is not among the sources of the proof)"
+    return STANDING
+
+
+STANDING = "equivalent (proved by make mutant-proofs)"
+
+
+def check(args):
+    rows, _ = read_table(Path(args.table))
+    moved = [row for row in rows if not line_holds(row)]
+    for row in moved:
+        print(f"{row['id']} {row['file']}:{row['line']} does not hold: {row['old']}")
+    print(f"mutants: {len(rows) - len(moved)} of {len(rows)} rows hold their old text at their line")
+    return 1 if moved or not rows else 0
+
+
+def history_entries(summary_file):
+    try:
+        entries = json.loads(summary_file.read_text())
+        return [entry for entry in entries if "id" in entry and "seconds" in entry]
+    except (OSError, ValueError, TypeError):
+        return []
+
+
 def run(args):
     rows, _ = read_table(Path(args.table))
     if not rows:
@@ -415,6 +472,10 @@ def run(args):
     if args.ids:
         ids = args.ids.split()
         rows = [row for row in rows if row["id"] in ids]
+    # Proofs take up to 45 minutes a row, so they run only in make mutant-proofs. Any other run checks
+    # that the line, the control and the job of a proved row are still those that were proved.
+    if args.proofs:
+        rows = [row for row in rows if is_proof(row)]
     if not rows:
         print("mutants: no row matches the units or ids asked for")
         return 1
@@ -433,6 +494,8 @@ def run(args):
 
     def judge(row):
         root = out / row["id"]
+        if is_proof(row) and not args.proofs:
+            return standing_proof(row, proofs)
         if not apply(row, root):
             return "line gone"
         if row["test"] == "waived":
@@ -514,12 +577,8 @@ def run(args):
     # Rows run side by side, each in its own copy of the sources. The rows that took longest in the
     # last run start first, and without a last run the proofs do.
     summary_file = out / "summary.json"
-    try:
-        history = {entry["id"]: entry["seconds"] for entry in json.loads(summary_file.read_text())}
-    except (OSError, ValueError, KeyError):
-        history = {}
-    order = sorted(rows, key=lambda row: (-history.get(row["id"], 0.0),
-                                          not (row["test"].startswith("eqy:") or row["test"] == "equivalence"),
+    history = {entry["id"]: entry["seconds"] for entry in history_entries(summary_file)}
+    order = sorted(rows, key=lambda row: (-history.get(row["id"], 0.0), not is_proof(row),
                                           row["test"] == "waived"))
     results = []
     times = []
@@ -529,21 +588,25 @@ def run(args):
             times.append({"id": row["id"], "verdict": verdict, "seconds": seconds})
             print(f"{row['id']} {row['unit']:8} {row['file']}:{row['line']} {row['test']}: {verdict} "
                   f"({seconds:.0f} s)", flush=True)
-    summary_file.write_text(json.dumps(times, indent=1))
+    # A run without proofs keeps the times of the last proof run.
+    kept = [entry for entry in history_entries(summary_file) if entry["id"] not in {row["id"] for row in rows}]
+    summary_file.write_text(json.dumps(kept + times, indent=1))
 
     killed = sum(verdict.startswith("killed") for _, verdict in results)
     equivalent = sum(verdict == "equivalent" for _, verdict in results)
+    standing = sum(verdict == STANDING for _, verdict in results)
     waived = sum(verdict == "waived" for _, verdict in results)
     survived = sum(verdict == "survived" for _, verdict in results)
-    other = len(results) - killed - equivalent - waived - survived
-    print(f"{killed} killed, {equivalent} proved equivalent, {waived} waived, {survived} survived, "
+    other = len(results) - killed - equivalent - standing - waived - survived
+    print(f"{killed} killed, {equivalent} proved equivalent in this run, {standing} equivalent by "
+          f"make mutant-proofs, {waived} waived, {survived} survived, "
           f"{other} not judged (build error, time-out, line gone, proof failed)")
     # The reasons for a waiver are in dv/mutants.rst, and the whole table may hold two at most.
     all_waived = sum(row["test"] == "waived" for row in read_table(Path(args.table))[0])
     if all_waived > 2:
         print(f"mutants: {all_waived} rows are waived, two are allowed")
         return 1
-    return 0 if killed + equivalent + waived == len(results) else 1
+    return 0 if killed + equivalent + standing + waived == len(results) else 1
 
 
 def main():
@@ -565,8 +628,11 @@ def main():
     running.add_argument("--ids")
     running.add_argument("--jobs", type=int, default=os.cpu_count())
     running.add_argument("--timeout", type=int, default=900)
+    running.add_argument("--proofs", action="store_true", help="run the equivalence proofs and nothing else")
+    checking = commands.add_parser("check")
+    checking.add_argument("--table", required=True)
     args = parser.parse_args()
-    return draw(args) if args.command == "draw" else run(args)
+    return {"draw": draw, "run": run, "check": check}[args.command](args)
 
 
 if __name__ == "__main__":

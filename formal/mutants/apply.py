@@ -6,7 +6,7 @@ import sys
 from pathlib import Path
 
 COLUMNS = ["id", "unit", "kind", "file", "line", "old", "new", "test"]
-PROOF_COLUMNS = ["id", "top", "parameters", "sources", "control_line", "control_old", "control_new"]
+PROOF_COLUMNS = ["id", "top", "parameters", "sources", "control_line", "control_old", "control_new", "result"]
 
 
 def find(lines, number, texts):
