@@ -345,6 +345,17 @@ def replace_line(lines, number, old, new):
     return True
 
 
+def record_proofs(path, verdicts):
+    lines = path.read_text().split("\n")
+    for index, line in enumerate(lines):
+        fields = line.split("\t")
+        if fields[0] in verdicts and len(fields) >= len(PROOF_COLUMNS):
+            verdict = verdicts[fields[0]]
+            fields[PROOF_COLUMNS.index("result")] = "proved" if verdict == "equivalent" else verdict
+            lines[index] = "\t".join(fields)
+    path.write_text("\n".join(lines))
+
+
 def proof_sources(root, proof):
     """Source files of a proof job, with file lists expanded, each once and in order."""
     files = []
@@ -588,6 +599,11 @@ def run(args):
             times.append({"id": row["id"], "verdict": verdict, "seconds": seconds})
             print(f"{row['id']} {row['unit']:8} {row['file']}:{row['line']} {row['test']}: {verdict} "
                   f"({seconds:.0f} s)", flush=True)
+    # A proof run records each verdict in the result column of its proof, which is what a run without
+    # proofs accepts.
+    if args.proofs:
+        record_proofs(PROOF_TABLE, {row["id"]: verdict for row, verdict in results})
+
     # A run without proofs keeps the times of the last proof run.
     kept = [entry for entry in history_entries(summary_file) if entry["id"] not in {row["id"] for row in rows}]
     summary_file.write_text(json.dumps(kept + times, indent=1))
