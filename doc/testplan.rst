@@ -1513,11 +1513,16 @@ file that is not equivalent, finds the difference. The controls are listed in
 ``formal/mutants/proofs.tsv``. The script refuses an eqy job that uses the sat strategy, because its
 induction from an undefined state passed a mutant that is not equivalent.
 
+The proofs run in ``make mutant-proofs``, outside CI, and record their verdicts in the proof table.
+``make mutants`` in CI accepts a proved row only while its line and its control's line still hold their
+old text at their line numbers and its recorded verdict is ``proved``.
+
 The proofs were rerun on the design before the cross terms, each with its control, by ``make mutants``
 with ``MUTANT_IDS`` and a time-out of 900 s for the equivalence checker and 2,400 s to 3,000 s for eqy,
 on the shared 8-core machine at a load of 30 to 40. On the design with the cross terms M04, M28 and M46
 were proved again the same way, with their controls refused, in 71 s, 245 s and 63 s. The eqy rows were
-not rerun there.
+not rerun there, and their recorded verdict reads ``proved before the cross terms``, which CI does not
+accept.
 
 .. list-table::
    :header-rows: 1
