@@ -618,9 +618,20 @@ async def ila_cross_matches_lstsq(dut):
 async def replica_loads_active_cross_bank(dut):
     """After the staged copy becomes active, the next SOLVE loads its cross tables and pairing into
     the replica, whatever pairing that SOLVE uses."""
+    await replica_loads(dut, CROSS_PAIRINGS[CROSS_TERMS])
+
+
+@cocotb.test(skip=CROSS_TERMS < 2)
+async def replica_loads_cross_bank_after_gap(dut):
+    """As above with only the last term of the build enabled in the active copy. The active copy keeps
+    each term in its own columns, so a conversion that took the packed columns of a fit would read the
+    zeros of term 0."""
+    await replica_loads(dut, CROSS_PAIRINGS[CROSS_TERMS][-1:])
+
+
+async def replica_loads(dut, terms):
     bench = Bench(dut)
     await bench.start()
-    terms = CROSS_PAIRINGS[CROSS_TERMS]
     x, y = capture("pa_cross", seed=7)
     bench.correlator = Correlator(x, y, terms)
     status, _, _, _, _ = await bench.run_job(JOB_SOLVE, channel=0, pairing=pairing_word(terms))
@@ -634,7 +645,7 @@ async def replica_loads_active_cross_bank(dut):
 
     await FallingEdge(dut.clk)
     dut.bank_poly_active.value = 1  # the staged copy of channel 0 is now the active one
-    other = [terms[0]]
+    other = CROSS_PAIRINGS[CROSS_TERMS][:1]
     bench.correlator = Correlator(x, y, other)
     since = bench.cycle
     status, _, _, _, _ = await bench.run_job(JOB_SOLVE, channel=0, pairing=pairing_word(other))
