@@ -1524,6 +1524,10 @@ were proved again the same way, with their controls refused, in 71 s, 245 s and 
 not rerun there, and their recorded verdict reads ``proved before the cross terms``, which CI does not
 accept.
 
+Twelve rows (M54 to M65) were drawn from the lines that the cross terms added or changed and run with
+``make mutants MUTANT_IDS=...`` and ``JOBS=4``. Eleven are killed, M57 by a solver test added for it
+(``test_solve.replica_loads_cross_bank_after_gap``). M63 survives, as ``dv/mutants.rst`` explains.
+
 .. list-table::
    :header-rows: 1
    :widths: 8 30 62
