@@ -1522,7 +1522,8 @@ with ``MUTANT_IDS`` and a time-out of 900 s for the equivalence checker and 2,40
 on the shared 8-core machine at a load of 30 to 40. On the design with the cross terms M04, M28 and M46
 were proved again the same way, with their controls refused, in 71 s, 245 s and 63 s. The eqy rows were
 not rerun there, and their recorded verdict reads ``proved before the cross terms``, which CI does not
-accept.
+accept. Since then ``make mutant-proofs`` has proved M01 in 789 s and M03 in 946 s on the design with
+the cross terms, each with its control refused.
 
 Twelve rows (M54 to M65) were drawn from the lines that the cross terms added or changed and run with
 ``make mutants MUTANT_IDS=...`` and ``JOBS=4``. Eleven are killed, M57 by a solver test added for it
