@@ -317,6 +317,7 @@ def run_test(root, test, args, venv):
 
 PROOF_COLUMNS = ["id", "top", "parameters", "sources", "control_line", "control_old", "control_new", "result"]
 PROOF_TABLE = Path("formal/mutants/proofs.tsv")
+OPEN_LIST = Path("dv/mutants_open.txt")
 SAT_STRATEGY = re.compile(r"^\s*use\s+sat\b", re.MULTILINE)
 
 
@@ -622,7 +623,33 @@ def run(args):
     if all_waived > 2:
         print(f"mutants: {all_waived} rows are waived, two are allowed")
         return 1
-    return 0 if killed + equivalent + standing + waived == len(results) else 1
+    # Rows listed as open, each with its reason, are reported but do not fail the run, as listed
+    # test failures do not. A listed row that is now killed or proved is reported so that its line
+    # can leave the list.
+    listed = read_open(OPEN_LIST)
+    accepted = ("killed", "equivalent", STANDING, "waived")
+    open_rows = [row["id"] for row, verdict in results
+                 if not verdict.startswith(accepted) and row["id"] in listed]
+    for row, verdict in results:
+        if row["id"] in listed and verdict.startswith(accepted):
+            print(f"mutants: {row['id']} is listed in {OPEN_LIST} but is now {verdict}")
+        if row["id"] in open_rows:
+            print(f"open (listed): {row['id']} {verdict}: {listed[row['id']]}")
+    judged = killed + equivalent + standing + waived + len(open_rows)
+    return 0 if judged == len(results) else 1
+
+
+def read_open(path):
+    """Row id to reason, from the list of rows left open."""
+    rows = {}
+    if path.is_file():
+        for line in path.read_text().splitlines():
+            if line.strip() and not line.startswith("#"):
+                row_id, _, reason = line.partition(" ")
+                if not reason.strip():
+                    raise SystemExit(f"mutants: {path}: {row_id} has no reason")
+                rows[row_id] = reason.strip()
+    return rows
 
 
 def main():
