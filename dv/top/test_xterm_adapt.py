@@ -314,8 +314,12 @@ async def test_round_cycles(dut):
         # The round must have fitted the terms it was timed with
         word = gmp.pairing_word(terms)
         shadow = await bench.read(control.WIN_COEF + control.WIN_COEF_STRIDE * chan.ch + COEF_PAIRING_SHADOW)
-        _, cross = await staged_coefs(bench, chan.ch, structure)
+        coefs, cross = await staged_coefs(bench, chan.ch, structure)
         fitted = [j for j in range(count) if np.any(cross[j])]
+        bench.log.info(f"pairing {word:#010x}: staged coefficient 0 {coefs[0]:.4f}, largest cross coefficient "
+                       f"{np.max(np.abs(cross), initial=0.0):.4f}")
+        if not np.any(coefs):
+            errors.append(f"pairing {word:#010x}: every staged coefficient reads zero")
         if shadow != word or fitted != structure.enabled:
             errors.append(f"pairing {word:#010x}: the staged pairing reads {shadow:#010x} and terms {fitted} "
                           f"hold cross coefficients")
