@@ -16,7 +16,8 @@ Testbench
 The sample-path tests use the top ``hdp_tb_sample`` (``dv/tb/hdp_tb_sample.sv``). It contains
 ``hdp_top`` unchanged and has the same ports, plus inputs that stand in for three units:
 
-* the solver, whose shadow-table writes on ``tbl_wr`` are forced from the test,
+* the solver, whose shadow-table writes on ``tbl_wr`` are forced from the test, cross tables
+  (``cross``) and the pairing of the polynomial shadow bank (``pairing_wr``, ``pairing``) included,
 * the sequencer, whose commit arming on ``bank`` (``arm``, ``arm_at``, ``arm_sample``, ``arm_lut``,
   ``arm_poly``, ``disarm``, ``clear``) is forced from the test,
 * the registers, whose per-channel configuration ``cfg.chan`` and pulse writes ``pulse_wr`` can be
@@ -47,6 +48,14 @@ sample index and (with the register route) CFR disabled. For every cycle it pred
 ``tx_out_valid`` and ``tx_out_data`` of every channel, the cycles of ``tag_issued``, ``lut_swapped``
 and ``poly_swapped``, and the saturation and skipped-peak counts.
 
+The polynomial bank of the model holds the M memory taps, then the C cross tables, and a pairing word.
+A table event of M + C taps writes all of them, one of M taps leaves the cross tables and the identity
+record as they were, and a pairing event writes the pairing of the shadow bank. The latency, the read
+cycle of the polynomial tables and the capture limits come from the build (``model.build``), so the
+same tests run at every build. ``python -m model.check_model`` (with ``dv`` on the path) checks the
+cross terms against a sample-by-sample evaluation of the interface formula at every (d, l), the
+pairing fields and rules, the budgets of each build and the pairing per bank of the control model.
+
 Checks made by every test
 ~~~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -55,7 +64,8 @@ Checks made by every test
   (ready, valid, sample data, gap data) in the log.
 * No output bit is unknown.
 * Where the test has no reset, the output valid pattern equals the accepted input pattern shifted by
-  exactly 126 cycles and by no other shift from 106 to 146.
+  exactly the latency of the build (127 cycles by default, 126 without cross terms) and by no other
+  shift within 20 cycles of it.
 * Where the test swaps, the swap pulses are in the cycles the model gives, the bank that every valid
   sample reads in each stage (the select monitor XOR its tag, in its read cycle) equals the model, and
   the first output that departs from a run of the model without that swap is the tagged sample.
@@ -74,7 +84,7 @@ Tests
      - Cover points
    * - ``test_sample_path.random_traffic_identity``
      - Identity tables and CFR disabled: every accepted sample, each with a unique value, leaves
-       unchanged exactly 126 cycles later on all channels, under five gap patterns.
+       unchanged exactly the latency of the build later on all channels, under five gap patterns.
      - gap patterns none, random 20 %, bursts, alternate, sparse 70 %
    * - ``test_sample_path.random_traffic``
      - Both CFR stages (sinc pulse in stage 1, identity pulse in stage 2), random gain and polynomial
@@ -128,6 +138,29 @@ Tests
        their tables within about 20 cycles of the clear are not compared, because the cycle in which
        it acts is not specified at the ports.
      - clear with tables active
+   * - ``test_cross_terms.every_pairing_swaps``
+     - Every legal (d, l) of the build, the lead l = −1 included, enabled in some channel and round.
+       Each round writes new memory taps, cross tables and pairing into the shadow bank of every
+       channel and commits them at a sample index under gaps, and a last swap returns the previous
+       bank as a rollback does. Every output is bit-exact, the first output off the old bank is the
+       tagged one (DR-12), and the latency is the build's.
+     - 
+   * - ``test_cross_terms.lead_term_gaps``
+     - Terms at l = −1 looking ahead onto single gaps, a 40-cycle gap and a burst of gaps.
+     - 
+   * - ``test_cross_terms.pairing_only_swap``
+     - The shadow bank gets the tables of the active bank and another pairing, so only the cross
+       terms tell the banks apart, and the first output off the old bank is the tagged one.
+     - 
+   * - ``test_cross_terms.clear_with_cross_terms``
+     - ``clear`` with enabled terms active. Around it every output equals the model with the old
+       bank or the model after the clear, with one change from the first to the second, and a pairing
+       written into the cleared shadow and swapped in leaves the channel passing through.
+     - 
+   * - ``test_cross_terms.reset_during_cross_swap``
+     - Reset with the tag of a bank with enabled terms in the tagged cycle, at the polynomial read,
+       one cycle behind the look-ahead and at the output. Afterwards the output passes through.
+     - 
    * - ``test_table_storage.reset_during_stage_swap``
      - A swap of the gain table alone, then of the polynomial alone, with reset one cycle before the
        stage reads its table, in that cycle, one cycle after the select flipped and with the tag half
@@ -285,6 +318,15 @@ Points the specification leaves open
   the sample registers unreset, so the samples in flight can show on ``tx_out_data`` with
   ``tx_out_valid`` low for a few cycles after a reset edge. The model follows the interface
   specification.
+* Cross terms. Until the actuator note gives the cross taps bit for bit, the model forms each
+  enabled term as a memory tap is formed (interpolation, exact product, one sum with the memory taps
+  and one rounding), reads the polynomial tables and their bank select in the same cycle as a build
+  without cross terms (the look-ahead delays the output only, which the select monitors confirm),
+  lands a pairing write of ``tbl_wr`` as a table word lands, and stages the PAIRING word as it was
+  copied, fields of disabled terms included. After a rollback the shadow holds the rejected bank,
+  so its window shows the rejected pairing. The window after a rollback is checked in the control
+  model only, because a deliberately worse bank at the top level needs the closed loop. The swap back
+  itself is checked on the sample path.
 * The actuator note lets the polynomial taps of the first M − 1 samples after a reset reach back to
   whatever the pipeline held. Because reset also sets the identity flags and a bank leaves identity
   only once all 64·M of its nodes are written, no polynomial can be in use within M − 1 samples of a
@@ -293,12 +335,14 @@ Points the specification leaves open
 Build parameters
 ----------------
 
-Four top-level benches under ``dv/params/`` build ``hdp_top`` at other parameters, so that every value
+Five top-level benches under ``dv/params/`` build ``hdp_top`` at other parameters, so that every value
 of the interface specification is simulated at least once: (NUM_CHANNELS, POLY_ORDER, MEMORY_DEPTH,
-LUT_NODES) = (1, 7, 3, 64), (2, 6, 2, 16), (8, 3, 1, 32) and (1, 4, 4, 16), beside the default
-(4, 5, 3, 32) of ``dv/top``. The closed loop drives every channel with independent samples whose
-envelope is uniform up to 0.97 of full scale, because that keeps the equilibrated basis of every
-order and depth well conditioned.
+LUT_NODES, CROSS_TERMS) = (1, 7, 3, 64, 2), (1, 7, 4, 64, 4), (2, 6, 2, 16, 0), (8, 3, 1, 32, 2) and
+(1, 4, 4, 16, 1), beside the default (4, 5, 3, 32, 2) of ``dv/top``. The build without cross terms
+must behave as release 1.0, so it runs the release tests unchanged at 126 cycles.
+
+The closed loop drives every channel with independent samples whose envelope is uniform up to 0.97
+of full scale, because that keeps the equilibrated basis of every order and depth well conditioned.
 
 .. list-table::
    :header-rows: 1
@@ -307,23 +351,34 @@ order and depth well conditioned.
    * - Test
      - What it checks
      - Builds
+   * - ``build_latency``
+     - Identity traffic under gaps leaves every channel at the specified latency of the build: 126
+       cycles without cross terms and 127 with them.
+     - all five
    * - ``random_traffic``
      - The test of the same name on 1,500 random cycles: bit-exact against the model under gaps, both
-       stages committed at a sample index and one swapped back, latency 126 cycles.
-     - all four
+       stages committed at a sample index and one swapped back, at the latency of the build.
+     - all five
+   * - ``every_pairing_swaps``
+     - The test of the same name: every legal (d, l) of the build, bit-exact, with the boundary
+       output of every swap checked.
+     - the four with cross terms
+   * - ``reset_during_cross_swap``
+     - The test of the same name.
+     - the four with cross terms
    * - ``swap_at_sample``
      - The test of the same name: swaps of both stages and of each alone, each on its tagged sample.
-     - all four
+     - all five
    * - ``full_scale_last_node``
      - The test of the same name: envelopes at and above full scale use node N-1 exactly.
-     - all four
+     - all five
    * - ``reset_during_stage_swap``
      - The test of the same name: reset with the swap tag of one stage at that stage, a transfer in
        the first cycle after it, and identity in both banks afterwards.
-     - all four
+     - all five
    * - ``last_node_gaps_and_swaps``
      - The test of the same name: node N-1 of both banks of both stages read under gaps and swaps.
-     - all four
+     - all five
    * - ``ila_round``
      - BUILD reads the build. CAPTURE (512), ALIGN, SOLVE, COMMIT and VERIFY of the highest channel.
        Both capture memories are read through the window and aligned with the observation model, and
@@ -331,12 +386,12 @@ order and depth well conditioned.
        The staged coefficients match within 1e-3 relative error, the equilibrated condition number is
        at most 1e3, EP matches the lane sums within 1e-4, and the active copy after COMMIT is the
        staged one.
-     - all four
+     - all five
    * - ``lms_round``
      - Polynomial rounds until the channel has converged, then CAPTURE (256), ALIGN, LMS (mu 2^-9,
        two sweeps). The staged table equals a softfloat reference of the update loop bit for bit,
        differs from the start table, becomes active on COMMIT and puts the channel in TABLE.
-     - all four
+     - all five
    * - ``all_channels_adapt``
      - A round of all eight channels queued at once, each on a memoryless PA of its own drive. Every
        command completes with OK in channel order, ``orx_sel`` stays below NUM_CHANNELS, every capture
@@ -402,6 +457,19 @@ test_regs: access_in_and_after_reset      no ready and no register change in res
                                           the first cycle after reset complete with no wait state
 test_regs: reset_in_traffic               reset with a capture waiting and commands queued leaves empty
                                           queues, reset registers, the switch off and no late record
+test_pairing: pairing_registers          BUILD[22:20], PAIRING of eight channels (absent channels and
+                                          bytes of absent terms read zero, bit 7 of each byte reads zero),
+                                          pairing and cross coefficients of both copies zero after reset
+test_pairing: pairing_bad_command        SOLVE with two equal enabled terms, d from M to 7, l of 0, −2,
+                                          −3, −4 completes BAD_COMMAND; equal terms with one disabled and
+                                          out-of-range fields of a disabled term pass to NO_CAPTURE
+test_pairing: pairing_held_for_solve     DR-11: a PAIRING write with the SOLVE of its channel queued behind
+                                          another channel's round, and one while it runs, complete with
+                                          PSLVERR and change nothing; a write to another channel completes.
+                                          The staged pairing (0x804) is the pushed one, memory and cross
+                                          coefficients match lstsq on its basis within 1e-3, the lock ends
+                                          with the record, COMMIT makes the pairing active and CLEAR zeroes
+                                          both copies but not the register
 test_commands: dispatch_errors            BAD_COMMAND for every opcode and field range, BAD_CHANNEL with the
                                           low channel bits, STATE, NOT_CONVERGED, NO_CAPTURE,
                                           NOTHING_STAGED, STATUS snapshots, CLEAR
