@@ -1,14 +1,12 @@
-import os
 import struct
 from dataclasses import dataclass
 
 import numpy as np
 
-from .build import EP_PEAK_RESET
+from .build import EP_PEAK_RESET, XTERM_LAG_MAX, simulated_build
 from .fixed import saturate
 
 A0_BASE = 68  # 65 search lags and three Farrow or memory taps ahead of n = 0
-XTERM_LAG_MAX = 3
 
 
 def analysis_start(cross_terms):
@@ -16,12 +14,7 @@ def analysis_start(cross_terms):
     return A0_BASE + (XTERM_LAG_MAX if cross_terms else 0)
 
 
-def bench_cross_terms(default=2):
-    settings = dict(word.partition("=")[::2] for word in os.environ.get("HDP_PARAMETERS", "").split())
-    return int(os.environ.get("HDP_CROSS_TERMS", settings.get("CROSS_TERMS", default)))
-
-
-A0 = analysis_start(bench_cross_terms())
+A0 = analysis_start(simulated_build().cross_terms)
 THIRD_Q16 = 10923
 PROBE_STEP = 32
 VERTEX_BITS = 58

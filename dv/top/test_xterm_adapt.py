@@ -53,8 +53,10 @@ def padded(terms, count):
     return tuple(terms + [Term()] * (count - len(terms)))
 
 
-async def write_pairing(bench, channel, terms):
-    await bench.write(PAIRING_BASE + 4 * channel, gmp.pairing_word(terms))
+async def write_pairing(bench, model, channel, terms):
+    word = gmp.pairing_word(terms)
+    await bench.write(PAIRING_BASE + 4 * channel, word)
+    model.write_pairing(channel, word)
 
 
 async def read_pairs(bench, channel, offset, count):
@@ -222,7 +224,7 @@ async def lstsq_cases(dut, every_only=False):
     for terms in pairings[-1:] if every_only else pairings:
         structure = Structure(bench.order, bench.depth, terms)
         word = gmp.pairing_word(terms)
-        await write_pairing(bench, ch, terms)
+        await write_pairing(bench, model, ch, terms)
         record = await chan.step(control.solve(ch, LAMBDA_EXP))
         if record.status != Status.OK:
             errors.append(f"pairing {word:#010x}: SOLVE {Status(record.status).name}")
@@ -270,7 +272,7 @@ async def test_solve_matches_lstsq(dut):
 async def round_cycles(bench, chan, terms):
     """Cycles from the push of CAPTURE to the record of SOLVE, with the completion FIFO polled every 16."""
     ch = chan.ch
-    await write_pairing(bench, ch, terms)
+    await write_pairing(bench, chan.model, ch, terms)
     commands = [control.capture(ch, CAPTURE_LEN, trig_tdd=True), control.align(ch, WIN),
                 control.solve(ch, LAMBDA_EXP)]
     chan.capture_pushed = chan.loop.cycle
@@ -368,7 +370,7 @@ class Comparison:
 
     async def start(self):
         for chan, _, terms in self.lanes.values():
-            await write_pairing(self.bench, chan.ch, terms)
+            await write_pairing(self.bench, self.model, chan.ch, terms)
 
     async def poly_round(self):
         verdicts = {}
