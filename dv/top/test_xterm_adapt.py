@@ -16,6 +16,7 @@ COEF_PAIRING_SHADOW = 0x804
 CAPTURE_LEN = 1024
 WIN = 64
 LAMBDA_EXP = 20
+FULL_SCALE = 0x8000
 SOURCE_LEN = 16384
 MODEL_MARGIN = 16  # source rows ahead of a capture that fill the history of the float model
 ACLR_WINDOW = 8192
@@ -209,9 +210,12 @@ async def lstsq_cases(dut, every_only=False):
     loop = disc_loop(bench, ch)
     loop.start()
     await configure_channels(bench)
+
+    # Nearly every disc sample lies above the reset EP_PEAK, which would leave EP at 0/0
+    await bench.write_reg("EP_PEAK", FULL_SCALE)
     await wait_loop(bench, loop, 3000)
     model = ControlModel(bench.channels, nodes=bench.nodes)
-    chan = AdaptingChannel(bench, loop, model, ch)
+    chan = AdaptingChannel(bench, loop, model, ch, ep_peak=FULL_SCALE)
     await chan.step(control.capture(ch, CAPTURE_LEN))
     await chan.step(control.align(ch, WIN))
     assert chan.aligned is not None, "the model finds no alignment of the disc capture"
