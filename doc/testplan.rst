@@ -710,6 +710,23 @@ rounds, gives these figures. The model's gain from the cross terms (0.2 dB on th
 that fitted no cross terms would therefore pass that comparison, which is why the runs also read the
 active banks, and why the solver check against lstsq carries the proof that the cross terms are fitted.
 
+Measured on the simulator at the default build, with ``make test``:
+
+=====================================================  ==============  ======================================
+Result                                                 Target          Measured
+=====================================================  ==============  ======================================
+CAPTURE to commit-ready, PAIRING 0 (n = 15)            under 60,000    56,678 cycles (round_cycles)
+CAPTURE to commit-ready, two terms enabled (n = 23)    under 120,000   109,634 cycles (round_cycles)
+Solver against lstsq, pairing 0x00007111               1e-3 relative   1.00, every staged coefficient reads
+                                                                       zero (solve_matches_lstsq)
+=====================================================  ==============  ======================================
+
+Both rounds of ``round_cycles`` completed SOLVE with OK and staged the pairing that was written, but
+every memory and cross coefficient of the shadow copy read zero through the coefficient window, also
+with PAIRING 0 on the loop's 16-QAM. Both tests are listed in ``dv/known_failures.txt``. The
+linearization runs have not been run to their end. At the 150 to 270 simulated cycles per second of
+the shared machine, ``xterm_three_rounds`` needs about two hours and each long run more than three.
+
 ===================================  ================  ===========  ================
 ACLR (dB)                            No predistortion  Memory only  With cross terms
 ===================================  ================  ===========  ================
