@@ -723,7 +723,10 @@ Solver against lstsq, pairing 0x00007111               1e-3 relative   1.00, eve
 
 Both rounds of ``round_cycles`` completed SOLVE with OK and staged the pairing that was written, but
 every memory and cross coefficient of the shadow copy read zero through the coefficient window, also
-with PAIRING 0 on the loop's 16-QAM. Both tests are listed in ``dv/known_failures.txt``. The
+with PAIRING 0 on the loop's 16-QAM. Both tests are listed in ``dv/known_failures.txt``. The check
+at K = 7, M = 4, C = 4 (``dv/params/c1_k7_m4_n64``, test_xterm_lstsq) has not run to its end, because
+its first run waited 400,000 cycles for a SOLVE of n = 52, which takes about 447,000. The
+limit is now 700,000 cycles. The
 linearization runs have not been run to their end. At the 150 to 270 simulated cycles per second of
 the shared machine, ``xterm_three_rounds`` needs about two hours and each long run more than three.
 

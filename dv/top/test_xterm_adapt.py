@@ -26,6 +26,7 @@ LSTSQ_TOLERANCE = 1e-3
 CONDITION_MAX = 1e3
 ROUND_BUDGET = 60000
 XTERM_ROUND_BUDGET = 120000
+SOLVE_TIMEOUT = 700000  # the solve of n = 52 takes about 447,000 cycles
 
 # Pairing of the linearization runs: the lead and the first lag around the newest sample
 LINEARIZATION_TERMS = (Term(True, 0, 1), Term(True, 0, -1))
@@ -229,7 +230,7 @@ async def lstsq_cases(dut, every_only=False):
         structure = Structure(bench.order, bench.depth, terms)
         word = gmp.pairing_word(terms)
         await write_pairing(bench, model, ch, terms)
-        record = await chan.step(control.solve(ch, LAMBDA_EXP))
+        record = await chan.step(control.solve(ch, LAMBDA_EXP), timeout_cycles=SOLVE_TIMEOUT)
         if record.status != Status.OK:
             errors.append(f"pairing {word:#010x}: SOLVE {Status(record.status).name}")
             continue
