@@ -120,4 +120,5 @@ README.
 * DR-13: test_xterm_adapt_long.test_xterm_table_aclr and test_xterm_table_aclr_prefilter (ACLR with and
   without cross terms against the float model of the same structure), test_xterm_adapt.test_xterm_three_rounds
   (the same after three polynomial rounds), test_xterm_adapt.test_solve_matches_lstsq (lstsq with cross terms
-  enabled). Open until these have run against the design with cross terms.
+  enabled). Open: the lstsq check fails because the staged copy reads zero, and the ACLR runs have not
+  run to their end.
