@@ -16,6 +16,7 @@ COEF_PAIRING_SHADOW = 0x804
 CAPTURE_LEN = 1024
 WIN = 64
 LAMBDA_EXP = 20
+FULL_SCALE = 0x8000
 SOURCE_LEN = 16384
 MODEL_MARGIN = 16  # source rows ahead of a capture that fill the history of the float model
 ACLR_WINDOW = 8192
@@ -25,6 +26,7 @@ LSTSQ_TOLERANCE = 1e-3
 CONDITION_MAX = 1e3
 ROUND_BUDGET = 60000
 XTERM_ROUND_BUDGET = 120000
+SOLVE_TIMEOUT = 700000  # the solve of n = 52 takes about 447,000 cycles
 
 # Pairing of the linearization runs: the lead and the first lag around the newest sample
 LINEARIZATION_TERMS = (Term(True, 0, 1), Term(True, 0, -1))
@@ -53,8 +55,10 @@ def padded(terms, count):
     return tuple(terms + [Term()] * (count - len(terms)))
 
 
-async def write_pairing(bench, channel, terms):
-    await bench.write(PAIRING_BASE + 4 * channel, gmp.pairing_word(terms))
+async def write_pairing(bench, model, channel, terms):
+    word = gmp.pairing_word(terms)
+    await bench.write(PAIRING_BASE + 4 * channel, word)
+    model.write_pairing(channel, word)
 
 
 async def read_pairs(bench, channel, offset, count):
@@ -207,9 +211,12 @@ async def lstsq_cases(dut, every_only=False):
     loop = disc_loop(bench, ch)
     loop.start()
     await configure_channels(bench)
+
+    # Nearly every disc sample lies above the reset EP_PEAK, which would leave EP at 0/0
+    await bench.write_reg("EP_PEAK", FULL_SCALE)
     await wait_loop(bench, loop, 3000)
     model = ControlModel(bench.channels, nodes=bench.nodes)
-    chan = AdaptingChannel(bench, loop, model, ch)
+    chan = AdaptingChannel(bench, loop, model, ch, ep_peak=FULL_SCALE)
     await chan.step(control.capture(ch, CAPTURE_LEN))
     await chan.step(control.align(ch, WIN))
     assert chan.aligned is not None, "the model finds no alignment of the disc capture"
@@ -222,8 +229,8 @@ async def lstsq_cases(dut, every_only=False):
     for terms in pairings[-1:] if every_only else pairings:
         structure = Structure(bench.order, bench.depth, terms)
         word = gmp.pairing_word(terms)
-        await write_pairing(bench, ch, terms)
-        record = await chan.step(control.solve(ch, LAMBDA_EXP))
+        await write_pairing(bench, model, ch, terms)
+        record = await chan.step(control.solve(ch, LAMBDA_EXP), timeout_cycles=SOLVE_TIMEOUT)
         if record.status != Status.OK:
             errors.append(f"pairing {word:#010x}: SOLVE {Status(record.status).name}")
             continue
@@ -270,7 +277,7 @@ async def test_solve_matches_lstsq(dut):
 async def round_cycles(bench, chan, terms):
     """Cycles from the push of CAPTURE to the record of SOLVE, with the completion FIFO polled every 16."""
     ch = chan.ch
-    await write_pairing(bench, ch, terms)
+    await write_pairing(bench, chan.model, ch, terms)
     commands = [control.capture(ch, CAPTURE_LEN, trig_tdd=True), control.align(ch, WIN),
                 control.solve(ch, LAMBDA_EXP)]
     chan.capture_pushed = chan.loop.cycle
@@ -314,8 +321,12 @@ async def test_round_cycles(dut):
         # The round must have fitted the terms it was timed with
         word = gmp.pairing_word(terms)
         shadow = await bench.read(control.WIN_COEF + control.WIN_COEF_STRIDE * chan.ch + COEF_PAIRING_SHADOW)
-        _, cross = await staged_coefs(bench, chan.ch, structure)
+        coefs, cross = await staged_coefs(bench, chan.ch, structure)
         fitted = [j for j in range(count) if np.any(cross[j])]
+        bench.log.info(f"pairing {word:#010x}: staged coefficient 0 {coefs[0]:.4f}, largest cross coefficient "
+                       f"{np.max(np.abs(cross), initial=0.0):.4f}")
+        if not np.any(coefs):
+            errors.append(f"pairing {word:#010x}: every staged coefficient reads zero")
         if shadow != word or fitted != structure.enabled:
             errors.append(f"pairing {word:#010x}: the staged pairing reads {shadow:#010x} and terms {fitted} "
                           f"hold cross coefficients")
@@ -364,7 +375,7 @@ class Comparison:
 
     async def start(self):
         for chan, _, terms in self.lanes.values():
-            await write_pairing(self.bench, chan.ch, terms)
+            await write_pairing(self.bench, self.model, chan.ch, terms)
 
     async def poly_round(self):
         verdicts = {}
