@@ -84,9 +84,10 @@ lint: lists
 # scripts/run_tests.py finds the benches, calls bench-build once per bench and bench-run once per
 # test, and compares the results with $(KNOWN_FAILURES).
 # Statistical runs that take longer than the rest of the suite stay out of make test and run with
-# make test-long: every module named test_*_long and the tests below.
+# make test-long: every module named test_*_long and the tests below. The three-round cross-term
+# comparison joins them, because it takes over half an hour on its own.
 LONG_TESTS ?= test_*_long test_ep_accuracy test_recovery.test_ten_rounds_no_fault \
-  test_fault_recovery.test_trip_sweep_over_solve
+  test_fault_recovery.test_trip_sweep_over_solve test_xterm_adapt.test_xterm_three_rounds
 comma := ,
 empty :=
 space := $(empty) $(empty)
