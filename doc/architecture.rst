@@ -28,7 +28,8 @@ hdp_ingress    input register, TDD sampling, valid-sample index, commit tagger  
 hdp_cfr        two peak-cancellation stages with four pulse generators each         units/cfr
 hdp_mag        pipelined CORDIC envelope to table index and fraction                units/actuator
 hdp_lut        interpolated complex gain table, two banks                          units/actuator
-hdp_mpoly      memory polynomial as M interpolated 64-node tables, two banks       units/actuator
+hdp_mpoly      memory polynomial as M interpolated 64-node tables and up to four   units/actuator
+               cross-term tables, two banks with their pairing
 hdp_prot       TDD gating, power limit and ramp, meters, saturation count          units/actuator
 hdp_cap        observation grant, switch control, capture into two RAMs            units/observation
 hdp_align      delay search, fractional delay, Farrow filters, gain, replica       units/observation
@@ -56,13 +57,14 @@ ingress register       1
 hdp_cfr stage 1        44
 hdp_cfr stage 2        44
 hdp_lut                15
-hdp_mpoly              17
+hdp_mpoly              18 (17 without cross terms)
 hdp_prot               4
 egress register        1
-total, port to port    126
+total, port to port    127 (126 without cross terms)
 =====================  ======
 
-The requirement is at most 128 cycles, so two cycles remain.
+The requirement is at most 128 cycles, so one cycle remains in a build with cross terms. The extra
+cycle is the look-ahead of the leading cross term.
 
 Memories
 --------
@@ -104,7 +106,11 @@ j = (k−1)·M + m and
 
    q_k(r) = \sum_{l=1}^{k} (-1)^{l+k} \frac{(k+l)!}{(l-1)!\,(l+1)!\,(k-l)!} r^{l-1}
 
-so q_1 = 1, q_2 = 4r − 3 and q_3 = 15r² − 20r + 6. These are the polynomials orthogonal for an envelope
+so q_1 = 1, q_2 = 4r − 3 and q_3 = 15r² − 20r + 6. A cross term j adds the columns
+s(n−d_j) q_k(|s(n−d_j−l_j)|) for k = 2 .. K. It leaves out k = 1, whose column is already the linear
+column of memory tap d_j. The structure follows the generalized memory polynomial (A Generalized Memory
+Polynomial Model for Digital Predistortion of RF Power Amplifiers), and its term set and ranges are this
+block's own (``interface.rst``, cross terms). These are the polynomials orthogonal for an envelope
 uniformly distributed on [0, 1]. They span the same space as the plain powers s|s|^(k−1), but the
 equilibrated normal equations are orders of magnitude better conditioned, which binary32 needs. The
 conversion to tables evaluates the same q_k at the 64 nodes r_j = j/63 of every tap.
@@ -136,5 +142,6 @@ conversion of 3 x 64 nodes, shadow writes    3,000
 total, CAPTURE to commit-ready               56,600
 ===========================================  ==========
 
-The requirement is under 60,000 cycles. The measured figure is reported in the README with the make
-target that measured it.
+The requirement is under 60,000 cycles. With two cross terms enabled (n = 23) the round needs about 75
+correlation passes and is budgeted at under 120,000 cycles. The measured figures are reported in the
+README with the make target that measured each.

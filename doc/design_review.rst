@@ -69,7 +69,7 @@ DR-11  pairing B written while the SOLVE of pairing A    high      the SOLVE cop
        waits or runs: R mixes the columns of both and A's            and uses only the copy; PAIRING writes
        coefficients are staged under B                               with a SOLVE of the channel queued or
                                                                      running complete with PSLVERR
-DR-12  with l = −1 the bank flips when the tag reaches     medium    bank and pairing taken at the output        open, see below
+DR-12  with l = −1 the bank flips when the tag reaches     medium    bank and pairing taken at the output        see below
        the look-ahead head, so u(T − 1) already uses the             sample, one behind the look-ahead; u(T)
        new bank                                                      is the first new output in every build
 DR-13  the cross-term structure was attributed to the      medium    the specification defines the structure as  open, see below
@@ -116,7 +116,8 @@ README.
 * DR-11: test_pairing.pairing_held_for_solve, test_pairing.pairing_bad_command.
 * DR-12: test_cross_terms.every_pairing_swaps, pairing_only_swap, clear_with_cross_terms and
   reset_during_cross_swap, with every_pairing_swaps, reset_during_cross_swap and build_latency in the
-  benches of ``dv/params`` up to (1, 7, 4, 64, 4).
+  benches of ``dv/params`` up to (1, 7, 4, 64, 4). The bank-swap proof ``bank_swap`` task ``mpoly_cross``
+  (k-induction at M = 2, C = 2) states atomicity on the output sample with tables and pairing.
 * DR-13: test_xterm_adapt_long.test_xterm_table_aclr and test_xterm_table_aclr_prefilter (ACLR with and
   without cross terms against the float model of the same structure), test_xterm_adapt.test_xterm_three_rounds
   (the same after three polynomial rounds), test_xterm_adapt.test_solve_matches_lstsq (lstsq with cross terms
