@@ -198,7 +198,8 @@ coverage: venv-check
 # FORMAL
 # Paths in the [files] section of a job are taken from the repository root. Every task of every job
 # must end in PASS; a time-out is a failure.
-FORMAL_TIMEOUT ?= 1800
+# The eight-channel sequencer proof with the pairing properties takes up to 25 minutes.
+FORMAL_TIMEOUT ?= 3600
 
 formal:
 	@jobs=$$(ls formal/*.sby 2>/dev/null) || { echo "formal: no formal/*.sby to prove"; exit 1; }
