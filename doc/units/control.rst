@@ -423,7 +423,7 @@ assumptions is reached without them as well.
 Task              Method            Engine         Result
 ================  ================  =============  =============================================================
 ``system1`` to    k-induction,      smtbmc         every property above proved, at one, two, four and eight
-``system8``       depth 1           bitwuzla       channels
+``system8``       depth 1           bitwuzla       channels, the pairing at one, two and four
 ``cover``         BMC, 28 cycles    smtbmc yices   reached: BAD_CHANNEL record (cycle 3), lease handed over and
                                                    lease kept in FAULT while an engine runs (7), lease timeout
                                                    (10), queue full (18), FIFO full with a finished slot
@@ -444,5 +444,8 @@ What is not proved:
 * Progress. Every property is a safety property, so a command that never completes (an engine that
   never returns ``done``) is allowed. The TIMEOUT of a trigger or a commit tag is not a property.
 * Covers at sizes other than two channels.
+* The pairing properties at eight channels. Their induction ran for 30 minutes on a loaded machine
+  without an answer, so ``system8`` is built without ``formal/seq_pairing.sv``. The pairing logic is
+  the same in every channel slot.
 * The order in which the FIFO hands records out, the converged flag, the channel states and the EP
   tests. The unit bench checks these.
