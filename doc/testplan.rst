@@ -964,8 +964,8 @@ The window start is the source row at capture address 0 of channel 1, and the be
 fraction 0 on this loop. The last column repeats the probe round, centred on the last fraction, for
 as long as the vertex offset is clamped at 32 (at most four more rounds, so that -160 .. 160 is
 covered), and gives the EP over the least EP in parentheses. This change to the alignment and its
-model would remove the misaligned captures. It adds three probe passes, about 1,000 cycles, to each
-capture that needs it, and was not made in this release.
+model removes the misaligned captures. It adds three probe passes, about 1,000 cycles, to each
+repeated round, and the alignment now makes it (``units/observation.rst``, repeated rounds).
 
 ``test_verify_trace.verify_alignment_at_traced_windows`` is the directed case, with the stimulus of the
 refit tests. After one bring-up round at lambda 2^-16 it places four VERIFYs with the TDD flag, so that
@@ -978,7 +978,7 @@ Its run on the design before the cross terms placed every window on the intended
 tag, and the block's lag, coarse fraction, fraction and EP equalled the model's on all four. After the
 block's own bring-up round the best delay of this loop lies at 46/256, not at 0 as in the model's
 bank, so the coarse misses differ from the table above but have the same source. The test fails on
-the first three windows and is listed as failing:
+the first three windows:
 
 ==========  ===============  ==========  ===========  ================  ===============
 Row         Coarse fraction  mu          EP           Least EP (mu)     Over least EP
@@ -989,7 +989,10 @@ Row         Coarse fraction  mu          EP           Least EP (mu)     Over lea
 1092        49               46          2.289e-5     2.29e-5 (46)      1.00
 ==========  ===============  ==========  ===========  ================  ===============
 
-The block therefore does what the alignment note specifies. A VERIFY capture like the first three rolls
+With the repeated probe rounds, on the design with the cross terms built, the test passes. The
+windows at rows 6468, 4804 and 3268 align at mu 46, 45 and 46 from coarse fractions 116, −10 and 94,
+with EPs of 5.23e-5, 3.92e-5 and 2.71e-5, at most 1.00 times the least EP of each capture, and equal
+to the model's. Before that change the block did what the alignment note then specified. A VERIFY capture like the first three rolls
 back a good refit, and a SOLVE capture like them gives a baseline too high, so a worse refit can be
 kept. The factor of 11.2 in the twenty-refit run fits such a capture. The factors of 2.40 and 2.00 fit
 either a capture aligned a few 1/256 off or the spread of the windows, since the model's refits reached
