@@ -161,10 +161,10 @@ the requirement.
 | Timing, four channels, through the clock tree, WC and BC | no negative slack | on the design before the cross terms: WC setup +408.1 ps, hold +24.8 ps, BC setup +669.5 ps, hold +15.0 ps after the tree and its repair, tree latency 555 to 575 ps; not one clean invocation, see known issues | `make pnr-place PLACE_STAGE=cts` |
 | Layout, one channel, WC and BC | routed, no DRC violation, no negative slack | die 399.0 x 399.0 um, 41.9% utilization, 323,119 cells, 53 macros, GDS written; WC setup +419.6 ps, hold +27.9 ps; BC setup +805.7 ps, hold +10.6 ps; 54 router DRC violations at the macro pins: missed, see known issues | `make pnr` |
 | Equivalence, routed one-channel netlist against the RTL | proved | no answer within the one-hour budget (exit 2), so not proved: missed, see known issues | `make equivalence` (within `make pnr`) |
-| Routed netlist from X | control outputs known after reset, one top-level test passes | on the routed netlist of the shipped design (one channel), test_gate_reset passes: every control output known after reset; the second test, test_sample_path.random_traffic_identity, had not finished when this was written | `make gate-sim` |
+| Routed netlist from X | control outputs known after reset, one top-level test passes | on the routed netlist of the shipped design (one channel), test_gate_reset (every control output known after reset) and test_sample_path.random_traffic_identity pass | `make gate-sim` |
 | Line and branch coverage by unit, unit and top-level benches | 90% of lines and of branches per unit, every exclusion with a reason | not measured on this design; release 1.0 gave every unit at or above 90% after 15 waivers, see known issues | `make coverage` |
 | Functional coverage | every cover point of the test plan | not measured on this design; the state tests reach 99 of the 152 command cells that the specification allows, see known issues | `make coverage` |
-| Tests | every unit and top-level test passes, failures only as listed | one run of every bench on the design as it lands, in parts: 107 top-level tests passed and 5 failed, all five listed (test_adapt.test_three_rounds, the two crest-factor cases, test_pairing.pairing_held_for_solve, test_verify_stats.verify_keeps_good_bank); 75 unit and parameter-build tests passed and none failed, with the last parameter-build tests still running when this was written; the cross-term fits of the parameter builds passed in a separate run | `make test` |
+| Tests | every unit and top-level test passes, failures only as listed | one run of every bench on the design as it lands, in parts: 107 top-level tests passed and 5 failed, all five listed (test_adapt.test_three_rounds, the two crest-factor cases, test_pairing.pairing_held_for_solve, test_verify_stats.verify_keeps_good_bank); 113 unit and parameter-build tests passed and none failed, with the last of them still running when this was written; the cross-term fits of the parameter builds passed in a separate run | `make test` |
 | Mutants, one-line test bugs | each killed, or proved equivalent, at most two waived | 62 rows, 12 of them drawn from the cross-term lines: 49 killed, 5 proved equivalent by eqy or the equivalence checker with a control mutant refused, 2 waived, and 6 open (M06, M17, M27, M42, M51 not proved on this design, M63 survived), see known issues | `make mutants`, `make mutant-proofs` |
 | Formal | bank-swap atomicity, exclusive observation grant | bank_swap proved by k-induction (depth 8) on the register-file tables for the polynomial stage at depth 1 and 3, with two cross terms at depth 2 (output sample, tables and pairing together), and for the gain table; obs_grant proved (PDR) and BMC to depth 40; sequencer proved without a depth bound (k-induction) at 1, 2, 4 and 8 channels: queue order, one record per command in push order, queue and FIFO bounds, lease exclusivity and ending, commit and rollback bank state, with covers, and the PAIRING lock and the SOLVE's copy of it at one, two and four channels; progress by BMC to 80 cycles at one channel (no slot holds a command for 64 cycles with engines that answer within bounds) | `make formal` |
 
