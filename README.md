@@ -164,7 +164,7 @@ the requirement.
 | Routed netlist from X | control outputs known after reset, one top-level test passes | on the routed netlist of the shipped design (one channel), test_gate_reset (every control output known after reset) and test_sample_path.random_traffic_identity pass | `make gate-sim` |
 | Line and branch coverage by unit, unit and top-level benches | 90% of lines and of branches per unit, every exclusion with a reason | not measured on this design; release 1.0 gave every unit at or above 90% after 15 waivers, see known issues | `make coverage` |
 | Functional coverage | every cover point of the test plan | not measured on this design; the state tests reach 99 of the 152 command cells that the specification allows, see known issues | `make coverage` |
-| Tests | every unit and top-level test passes, failures only as listed | one run of every bench on the design as it lands, in parts: 107 top-level tests passed and 5 failed, all five listed (test_adapt.test_three_rounds, the two crest-factor cases, test_pairing.pairing_held_for_solve, test_verify_stats.verify_keeps_good_bank); of the unit and parameter-build tests 113 passed and test_c8_k3_m1_n32.all_channels_adapt failed (listed), with the last of them still running when this was written; the cross-term fits of the parameter builds passed in a separate run | `make test` |
+| Tests | every unit and top-level test passes, failures only as listed | one run of every bench on the design as it lands, in parts: 107 top-level tests passed and 5 failed, all five listed (test_adapt.test_three_rounds, the two crest-factor cases, test_pairing.pairing_held_for_solve, test_verify_stats.verify_keeps_good_bank); of the unit and parameter-build tests 172 passed and 2 failed, both listed (test_c8_k3_m1_n32.all_channels_adapt, test_solve_km28.two_pass_matches_numpy); the cross-term fits of the parameter builds passed in a separate run | `make test` |
 | Mutants, one-line test bugs | each killed, or proved equivalent, at most two waived | 62 rows, 12 of them drawn from the cross-term lines: 49 killed, 5 proved equivalent by eqy or the equivalence checker with a control mutant refused, 2 waived, and 6 open (M06, M17, M27, M42, M51 not proved on this design, M63 survived), see known issues | `make mutants`, `make mutant-proofs` |
 | Formal | bank-swap atomicity, exclusive observation grant | bank_swap proved by k-induction (depth 8) on the register-file tables for the polynomial stage at depth 1 and 3, with two cross terms at depth 2 (output sample, tables and pairing together), and for the gain table; obs_grant proved (PDR) and BMC to depth 40; sequencer proved without a depth bound (k-induction) at 1, 2, 4 and 8 channels: queue order, one record per command in push order, queue and FIFO bounds, lease exclusivity and ending, commit and rollback bank state, with covers, and the PAIRING lock and the SOLVE's copy of it at one, two and four channels; progress by BMC to 80 cycles at one channel (no slot holds a command for 64 cycles with engines that answer within bounds) | `make formal` |
 
