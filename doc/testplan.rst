@@ -449,6 +449,40 @@ of full scale, because that keeps the equilibrated basis of every order and dept
        floating-point fit and at least twice as far from every other channel's.
      - (8, 3, 1, 32)
 
+Eight channels and the own-fit tolerance
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``all_channels_adapt`` fails on channel 7, whose fit lies 0.0117 from its own model fit against the
+0.01 allowed. We traced it to the check, not the design. The model fit normalises the PA output by
+the least-squares gain of the whole 8,192-sample record, while ALIGN normalises by the gain of the 512
+captured rows, as the observation note specifies. On a compressive PA that gain depends on the
+envelopes of the rows, and the fit moves with it.
+
+When a channel misses, the test now finds the capture window behind its fit in the loop records,
+aligns it with the observation model and fits it again. The figures below come from ``make bench-run
+BENCH=dv/params/c8_k3_m1_n32 SIM=poppy MODULE=test_c8_k3_m1_n32 TEST_FILTER=all_channels_adapt``, in a
+run that logged every channel this way (33 minutes).
+
+* Every channel's staged fit equals lstsq of the model on its own captured rows within 2.3e-8 to
+  1.2e-6. The model aligns each capture at lag 0 and fraction 0 (1/256 on channel 5) in one probe
+  round, and a fit that close means the design aligned it alike.
+* Channel 7's capture holds source rows 7262 to 7773, whose least-squares gain is 0.48% below that of
+  the record. The floating-point PA on those rows lies 0.0117 from the own model fit when normalised
+  by the gain of the rows, and 0.0008 when normalised by the gain of the record.
+* The other channels lie 0.0006 to 0.0085 from their own fits, so channel 6 keeps a margin of only
+  15%. The same split holds for each of them: normalised by the gain of its rows, the floating-point
+  PA lands within 0.0012 of the design's distance.
+* The cross terms play no part. Every channel solves with PAIRING 0 (n = 3). The build's cross terms
+  widen the capture window by four words, and together with the changed ALIGN timing this moves every
+  later capture to other source rows.
+
+With the floating-point model alone, a fit normalised over one window of 512 rows (every 32 rows of
+the source) lies more than 0.01 from the own model fit in 20% of the windows on channel 7, 17% on
+channel 6, 12% on channel 4 and 5% on channel 5, and never on channels 0 to 3. A pass therefore
+depends on where the captures land. The test stays listed as failing. A check that met its premise
+would compare each channel with the floating-point fit of its own captured rows, normalised as ALIGN
+normalises, with the capture located from the specified capture timing rather than from the fit.
+
 Commands, registers and the observation loop
 --------------------------------------------
 
