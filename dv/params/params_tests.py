@@ -52,10 +52,10 @@ OTHER_FIT_MARGIN = 2.0  # every other channel's model fit must be at least this 
 
 
 # STIMULUS
-def white_signal(samples, seed):
-    """Independent samples, envelope uniform on [0, ENVELOPE_TOP], uniform phase."""
+def white_signal(samples, seed, top=ENVELOPE_TOP):
+    """Independent samples, envelope uniform on [0, top], uniform phase."""
     rng = np.random.default_rng(seed)
-    return rng.uniform(0.0, ENVELOPE_TOP, samples) * np.exp(2j * np.pi * rng.uniform(0.0, 1.0, samples))
+    return rng.uniform(0.0, top, samples) * np.exp(2j * np.pi * rng.uniform(0.0, 1.0, samples))
 
 
 def channel_pa(channel):

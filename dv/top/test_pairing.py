@@ -21,18 +21,25 @@ from params_tests import (  # noqa: E402
     CONDITION_MAX,
     LAMBDA_EXP,
     LSTSQ_TOLERANCE,
+    SOURCE_LEN,
     as_complex,
     equilibrated_lstsq,
     read_capture,
     read_coefficients,
     relative_error,
     started,
+    white_signal,
 )
 from tb_control import Bench  # noqa: E402
 
 CHANNELS_MAX = 8
 # A PA with more memory than the loop's own gives cross coefficients that tell pairings apart
 DR11_TAPS = (1.0, 0.3 - 0.15j, 0.12 + 0.08j)
+DR11_CONDITION = 467.0  # pushed pairing of pairing_held_for_solve on its capture
+DR11_BAND = (DR11_CONDITION / 1.5, DR11_CONDITION * 1.5)  # equal conditioning within a factor 1.5
+CAPTURE_TRIES = 8
+# A white envelope up to 0.88 gives the memory columns alone a condition number near DR11_CONDITION
+MEMORY_ONLY_TOP = 0.88
 
 
 def word(*terms):
@@ -136,11 +143,12 @@ def cross_stream(ref, obs, length, win, corr_len, min_peak, depth):
     return obs_model.stream(ref, obs, ref, alignment, first, length + back + XTERM_LEAD), back
 
 
-def cross_problem(stream, back, length, order, depth, word_value, cross_terms):
+def cross_problem(stream, back, length, order, depth, word_value, cross_terms, clamp=True):
     """Basis of the memory taps and of the enabled cross terms on y~, and the target r_al.
 
     Cross term (j, d, l), order k = 2 .. K, is s(n - d) q_k(|s(n - d - l)|), rounded as the memory
-    columns are, and sits at column K M + its cross index."""
+    columns are, and sits at column K M + its cross index. With clamp set it is saturated to 18 bits
+    as a memory column is."""
     terms = pairing.enabled(word_value, cross_terms)
     rows = [obs_model.basis_row(sample[2], order) for sample in stream]
     envelopes = [obs_model.envelope_q15(*sample[2]) for sample in stream]
@@ -156,16 +164,18 @@ def cross_problem(stream, back, length, order, depth, word_value, cross_terms):
             s = stream[here - d][2]
             for k in range(2, order + 1):
                 q = obs_model.horner(k, envelopes[here - d - l])
-                part = [obs_model.sat((value * q + (1 << 15)) >> 16, 18) for value in s]
+                part = [(value * q + (1 << 15)) >> 16 for value in s]
+                if clamp:
+                    part = [obs_model.sat(value, 18) for value in part]
                 psi[n, order * depth + j * (order - 1) + k - 2] = complex(*part) / 32768.0
     used = [c for c in range(count) if np.any(psi[:, c])]
     target = np.array([complex(*sample[1]) for sample in stream[back:back + length]]) / 32768.0
     return psi[:, used], target, used
 
 
-def full_fit(stream, back, order, depth, word_value, cross_terms):
+def full_fit(stream, back, order, depth, word_value, cross_terms, clamp=True):
     """lstsq of one pairing, placed at the memory and cross indices of the window (zero where unused)."""
-    psi, target, used = cross_problem(stream, back, CAPTURE_LEN, order, depth, word_value, cross_terms)
+    psi, target, used = cross_problem(stream, back, CAPTURE_LEN, order, depth, word_value, cross_terms, clamp)
     solution, condition = equilibrated_lstsq(psi, target, 2.0 ** -LAMBDA_EXP)
     full = np.zeros(order * depth + (order - 1) * cross_terms, dtype=complex)
     full[used] = solution
@@ -295,3 +305,82 @@ async def pairing_held_for_solve(dut):
     for error in errors:
         bench.log.error(error)
     assert not errors
+
+
+# DR-11: THE SAME CHECK AT EQUAL CONDITIONING
+async def staged_against_lstsq(dut, value, top=None, condition_band=None):
+    """CAPTURE, ALIGN and SOLVE of channel 2 with PAIRING value, on the stimulus and PA of
+    pairing_held_for_solve, and the staged coefficients against lstsq on the floating-point basis.
+
+    A capture whose condition number lies outside condition_band is captured again, up to
+    CAPTURE_TRIES times, before the SOLVE is pushed."""
+    bench, loop = await started(dut)
+    order, depth, cross_terms = bench.order, bench.depth, bench.cross_terms
+    assert cross_terms >= 1
+    model = ControlModel(bench.channels, depth=depth, cross_terms=cross_terms)
+    channel = 2
+    loop.set_pa(channel, taps=DR11_TAPS)
+    if top is not None:
+        loop.source.set_channel(channel, white_signal(SOURCE_LEN, 500 + 17 * channel, top))
+        loop.words, loop.valid_words, loop.tdd_words = loop.source.words()
+    await bench.cycles(2000)
+
+    await bench.write(control.pairing_addr(channel), value)
+    model.write_pairing(channel, value)
+
+    async def step(cmd):
+        record = await bench.run(cmd, 400000)
+        outcome = Outcome()
+        if cmd.op == control.Op.SOLVE:
+            outcome.ep = await bench.ep(channel)
+        expected = model.execute(cmd, outcome)
+        assert record.status == expected, f"{record}, model {Status(expected).name}"
+
+    conditions = []
+    for _ in range(CAPTURE_TRIES):
+        await step(control.capture(channel, CAPTURE_LEN))
+        await step(control.align(channel, ALIGN_WIN))
+        ref, obs = await read_capture(bench, CAPTURE_LEN)
+        corr_len = await bench.read_reg("ALIGN_CORR_LEN")
+        min_peak = await bench.read_reg("ALIGN_MIN_PEAK")
+        stream, back = cross_stream(ref, obs, CAPTURE_LEN, ALIGN_WIN, corr_len, min_peak, depth)
+        expected, used, condition = full_fit(stream, back, order, depth, value, cross_terms)
+        conditions.append(condition)
+        if condition_band is None or condition_band[0] <= condition <= condition_band[1]:
+            break
+    bench.log.info(f"condition numbers of the captures: {', '.join(f'{c:.0f}' for c in conditions)}")
+    if condition_band is not None:
+        assert condition_band[0] <= condition <= condition_band[1], (
+            f"no capture within condition {condition_band[0]:.0f} to {condition_band[1]:.0f} in {CAPTURE_TRIES} tries")
+    assert condition <= CONDITION_MAX, f"capture not well conditioned ({condition:.1f})"
+
+    await step(control.solve(channel, LAMBDA_EXP))
+    memory = await read_coefficients(bench, channel, control.COEF_POLY_SHADOW, order * depth)
+    cross = await read_coefficients(bench, channel, control.COEF_CROSS_SHADOW, (order - 1) * cross_terms)
+    seen = np.concatenate([as_complex(memory), as_complex(cross)])
+    error = relative_error(seen, expected)
+    unclamped, _, _ = full_fit(stream, back, order, depth, value, cross_terms, clamp=False)
+    count = order * depth
+    bench.log.info(f"PAIRING {value:#010x}, n = {len(used)}: condition {condition:.1f}, relative error {error:.2e} "
+                   f"(memory taps {relative_error(seen[:count], expected[:count]):.2e}); against lstsq with the "
+                   f"cross columns not saturated {relative_error(seen, unclamped):.2e}, which lies "
+                   f"{relative_error(expected, unclamped):.2e} from the checked lstsq; largest memory coefficient "
+                   f"{np.abs(expected[:count]).max():.3e}, largest cross coefficient {np.abs(expected[count:]).max():.3e}")
+    unused = [c for c in range(len(seen)) if c not in used and seen[c] != 0]
+    loop.stop()
+    assert not unused, f"cross coefficients of disabled terms are not zero: {unused}"
+    assert error <= LSTSQ_TOLERANCE, f"staged coefficients differ from lstsq by {error:.2e}"
+
+
+@cocotb.test(timeout_time=3000, timeout_unit="ms")
+async def pairing_zero_at_dr11_condition(dut):
+    """PAIRING 0 on a capture whose memory columns alone have about the condition number of the DR-11 check."""
+    await staged_against_lstsq(dut, 0, top=MEMORY_ONLY_TOP, condition_band=DR11_BAND)
+
+
+@cocotb.test(timeout_time=3000, timeout_unit="ms")
+async def pairing_well_scaled(dut):
+    """One lead term on tap 0 on the stimulus of the DR-11 check, on a capture of about its condition number.
+    Of the legal pairings, the model finds its fit on the shifted cross columns nearest to the fit on
+    unshifted, unsaturated ones."""
+    await staged_against_lstsq(dut, word((True, 0, -1)), condition_band=DR11_BAND)
