@@ -379,8 +379,14 @@ async def pairing_zero_at_dr11_condition(dut):
 
 
 @cocotb.test(timeout_time=3000, timeout_unit="ms")
+async def pairing_pushed_at_dr11_condition(dut):
+    """The pushed pairing of pairing_held_for_solve alone, on a capture of about its condition number."""
+    await staged_against_lstsq(dut, word((True, 0, 1), (True, 0, -1)), condition_band=DR11_BAND)
+
+
+@cocotb.test(timeout_time=3000, timeout_unit="ms")
 async def pairing_well_scaled(dut):
-    """One lead term on tap 0 on the stimulus of the DR-11 check, on a capture of about its condition number.
-    Of the legal pairings, the model finds its fit on the shifted cross columns nearest to the fit on
-    unshifted, unsaturated ones."""
-    await staged_against_lstsq(dut, word((True, 0, -1)), condition_band=DR11_BAND)
+    """One term at d = 1 with l = +3 on the stimulus of the DR-11 check, on a capture of about its
+    condition number. On two captures of the model's loop, of all legal pairings its fit on the shifted
+    cross columns lay nearest to the fit on unshifted, unsaturated ones."""
+    await staged_against_lstsq(dut, word((True, 1, 3)), condition_band=DR11_BAND)
