@@ -113,7 +113,9 @@ README.
   test_table_abort.lms_trip_in_table_writes (trips in the table writes and in the store writes).
 * R4-1: CFR bench test_pulse_written_under_traffic, with the checker assertions on the written-tap record.
 * R4-2: make synth-units area report of hdp_cfr against the macro footprint.
-* DR-11: test_pairing.pairing_held_for_solve, test_pairing.pairing_bad_command.
+* DR-11: test_pairing.pairing_held_for_solve, test_pairing.pairing_bad_command, and the fit check at
+  equal conditioning in test_pairing.pairing_zero_at_dr11_condition, pairing_pushed_at_dr11_condition
+  and pairing_well_scaled.
 * DR-12: test_cross_terms.every_pairing_swaps, pairing_only_swap, clear_with_cross_terms and
   reset_during_cross_swap, with every_pairing_swaps, reset_during_cross_swap and build_latency in the
   benches of ``dv/params`` up to (1, 7, 4, 64, 4). The bank-swap proof ``bank_swap`` task ``mpoly_cross``

@@ -553,6 +553,13 @@ test_pairing: pairing_held_for_solve     DR-11: a PAIRING write with the SOLVE o
                                           coefficients match lstsq on its basis within 1e-3, the lock ends
                                           with the record, COMMIT makes the pairing active and CLEAR zeroes
                                           both copies but not the register
+test_pairing: pairing_zero_at_dr11_...    DR-11 at equal conditioning: PAIRING 0 on channel 2 with the
+                                          envelope of the stimulus up to 0.88, recaptured until the memory
+                                          columns reach condition 311 to 700; the staged coefficients match
+                                          lstsq on the basis of pairing_held_for_solve within 1e-3
+test_pairing: pairing_pushed_at_dr11_...  the same check with the pushed pairing of pairing_held_for_solve
+                                          on its own stimulus
+test_pairing: pairing_well_scaled         the same check with one term at d = 1, l = +3
 test_commands: dispatch_errors            BAD_COMMAND for every opcode and field range, BAD_CHANNEL with the
                                           low channel bits, STATE, NOT_CONVERGED, NO_CAPTURE,
                                           NOTHING_STAGED, STATUS snapshots, CLEAR
@@ -821,6 +828,44 @@ Requirements' PA, with tables        35.0              59.1         59.3
 Filter on each side, three rounds    35.0              57.3         58.1
 Filter on each side, with tables     35.0              57.4         58.2
 ===================================  ================  ===========  ================
+
+DR-11 fit check at equal conditioning
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``pairing_held_for_solve`` compares the staged coefficients with lstsq on a basis that the test builds
+itself. Its memory columns are those of the correlator. Its cross columns are formed at Q15 without
+the order shift t_k and saturated to 18 bits, as a memory column is. We ran the same check, with the
+same capture length, lambda, PA and white stimulus, on captures whose condition number lies within a
+factor 1.5 of the 467 of that test: with PAIRING 0 (the envelope reaching only 0.88, so that the memory
+columns alone are as badly conditioned), with the pushed pairing alone and with one term at d = 1,
+l = +3. The new cases also log the distance from lstsq on cross columns that are not saturated.
+
+Each row is one ``make bench-run BENCH=dv/top SIM=poppy MODULE=test_pairing`` run of the named test
+(4 to 20 minutes of wall time each on the shared machine). The lead term was run by an earlier version of
+``pairing_well_scaled`` that did not log the unsaturated fit.
+
+================================  ==========  ==  =========  ===================  ===================
+Test                              PAIRING     n   Condition  Check's lstsq        Unsaturated lstsq
+================================  ==========  ==  =========  ===================  ===================
+pairing_held_for_solve            0x00007111  23  467        2.3e-3 (fails)       not logged
+pairing_pushed_at_dr11_condition  0x00007111  23  641        3.1e-3 (fails)       5.3e-5
+pairing_zero_at_dr11_condition    0           15  471        4.8e-6 (passes)      4.8e-6
+pairing_well_scaled               0x00000033  19  473        5.2e-3 (fails)       4.7e-5
+lead term d = 0, l = -1           0x00000071  19  208        1.6e-3 (fails)       not logged
+================================  ==========  ==  =========  ===================  ===================
+
+Against the check's own lstsq the cross-term fits are several hundred times worse than the memory-only
+fit at the same conditioning. The cause is the check's basis and not the correlator's scaling. With
+independent neighbours, ``|q_4|`` and ``|q_5|`` reach 10 and 15 where the neighbour envelope is small,
+so the unshifted product leaves the 18-bit range and is clamped at 4.0. In the model's loop this hits
+0.15 to 0.44% of the cross values, and it moves the check's lstsq 3.1e-3 and 5.2e-3 away from lstsq on
+the unsaturated columns. The correlator's order shifts keep those values, and the staged coefficients
+lie within 5.3e-5 of that lstsq. The shifts therefore cost the cross-term fit about ten times the
+error of the memory-only fit, which is still twenty times inside the 1e-3 of the requirement.
+
+The checks stay as written, so the three cross-term cases are listed as failing. A check against
+lstsq on unsaturated cross columns, or on the correlator's integer basis as
+``test_xterm_adapt.test_solve_matches_lstsq`` does, would measure the solver.
 
 Error power and VERIFY
 ~~~~~~~~~~~~~~~~~~~~~~
