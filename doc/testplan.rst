@@ -458,10 +458,12 @@ the least-squares gain of the whole 8,192-sample record, while ALIGN normalises 
 captured rows, as the observation note specifies. On a compressive PA that gain depends on the
 envelopes of the rows, and the fit moves with it.
 
-When a channel misses, the test now finds the capture window behind its fit in the loop records,
-aligns it with the observation model and fits it again. The figures below come from ``make bench-run
-BENCH=dv/params/c8_k3_m1_n32 SIM=poppy MODULE=test_c8_k3_m1_n32 TEST_FILTER=all_channels_adapt``, in a
-run that logged every channel this way (33 minutes).
+When a channel misses, the test now rebuilds from the loop records every capture window that the
+channel's grants allow, aligns each with the observation model, fits it and logs the window whose fit
+lies nearest to the staged one. This only locates the capture and is not a check. The figures below
+come from ``make bench-run BENCH=dv/params/c8_k3_m1_n32 SIM=poppy MODULE=test_c8_k3_m1_n32
+TEST_FILTER=all_channels_adapt``, in a run that logged every channel this way (33 minutes), and a
+second run with the committed test gave the same figures for channel 7 (32 minutes).
 
 * Every channel's staged fit equals lstsq of the model on its own captured rows within 2.3e-8 to
   1.2e-6. The model aligns each capture at lag 0 and fraction 0 (1/256 on channel 5) in one probe
@@ -470,14 +472,15 @@ run that logged every channel this way (33 minutes).
   the record. The floating-point PA on those rows lies 0.0117 from the own model fit when normalised
   by the gain of the rows, and 0.0008 when normalised by the gain of the record.
 * The other channels lie 0.0006 to 0.0085 from their own fits, so channel 6 keeps a margin of only
-  15%. The same split holds for each of them: normalised by the gain of its rows, the floating-point
-  PA lands within 0.0012 of the design's distance.
+  15%. The same split holds for each of them. Recomputed with the model on the logged rows and
+  normalised by the gain of those rows, the floating-point PA lands within 0.0012 of the design's
+  distance.
 * The cross terms play no part. Every channel solves with PAIRING 0 (n = 3). The build's cross terms
   widen the capture window by four words, and together with the changed ALIGN timing this moves every
   later capture to other source rows.
 
-With the floating-point model alone, a fit normalised over one window of 512 rows (every 32 rows of
-the source) lies more than 0.01 from the own model fit in 20% of the windows on channel 7, 17% on
+With the floating-point model alone, outside the testbench, a fit normalised over one window of 512
+rows (every 32 rows of the source) lies more than 0.01 from the own model fit in 20% of the windows on channel 7, 17% on
 channel 6, 12% on channel 4 and 5% on channel 5, and never on channels 0 to 3. A pass therefore
 depends on where the captures land. The test stays listed as failing. A check that met its premise
 would compare each channel with the floating-point fit of its own captured rows, normalised as ALIGN
