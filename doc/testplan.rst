@@ -860,11 +860,12 @@ lead term d = 0, l = -1           0x00000071  19  208        1.6e-3 (fails)     
 Against the check's own lstsq the cross-term fits are several hundred times worse than the memory-only
 fit at the same conditioning. The cause is the check's basis and not the correlator's scaling. With
 independent neighbours, ``|q_4|`` and ``|q_5|`` reach 10 and 15 where the neighbour envelope is small,
-so the unshifted product leaves the 18-bit range and is clamped at 4.0. In the model's loop this hits
-0.15 to 0.44% of the cross values, and it moves the check's lstsq 3.1e-3 and 5.2e-3 away from lstsq on
-the unsaturated columns. The correlator's order shifts keep those values, and the staged coefficients
-lie within 5.3e-5 of that lstsq. The shifts therefore cost the cross-term fit about ten times the
-error of the memory-only fit, which is still twenty times inside the 1e-3 of the requirement.
+so the unshifted product leaves the 18-bit range and is clamped at 4.0. In a model of the loop run
+outside the testbench this hits 0.15 to 0.44% of the cross values. On the testbench captures the
+check's lstsq lies 3.1e-3 and 5.2e-3 from lstsq on the unsaturated columns. The correlator's order
+shifts keep those values, and the staged coefficients lie within 5.3e-5 of that lstsq. The shifts
+therefore cost the cross-term fit about ten times the error of the memory-only fit, which is still
+twenty times inside the 1e-3 of the requirement.
 
 The checks stay as written, so the three cross-term cases are listed as failing. A check against
 lstsq on unsaturated cross columns, or on the correlator's integer basis as
