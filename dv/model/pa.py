@@ -62,6 +62,62 @@ class PowerAmplifier:
         return 2.0 * self.drive * self.taps.sum() * self.pre_taps.sum()
 
 
+class SupplyLineAmplifier:
+    """TWT whose gain and phase follow its supply line, then the three-tap memory filter.
+
+    The line droops with the change of the drive envelope around each sample, a short FIR of |x| whose
+    taps sum to zero, so the static AM/AM and AM/PM stay those of the TWT."""
+
+    LINE_TAPS = (0.6, 0.0, -0.4, -0.2)  # |x| at n+1, n, n-1 and n-2
+    GAIN_DROOP = 0.3
+    PHASE_TURN = 0.6  # rad
+
+    def __init__(self, drive, taps=MEMORY_TAPS):
+        self.drive = drive
+        self.taps = np.asarray(taps, dtype=complex)
+        self.line = np.asarray(self.LINE_TAPS)
+        self.envelope_history = np.zeros(2)
+        self.pending = 0.0j
+        self.history = np.zeros(len(self.taps) - 1, dtype=complex)
+
+    def modulate(self, driven, envelope):
+        """TWT output of the driven samples, where envelope holds |driven| from two samples before the first
+        to one after the last."""
+        line = np.convolve(envelope, self.line, mode="valid")
+        return twt(driven) * (1.0 - self.GAIN_DROOP * line) * np.exp(1j * self.PHASE_TURN * line)
+
+    def core(self, x):
+        driven = self.drive * np.asarray(x, dtype=complex)
+        return self.modulate(driven, np.concatenate([[0.0, 0.0], np.abs(driven), [0.0]]))
+
+    def block(self, x):
+        """Stateless response to a whole record, with a zero history and silence after it."""
+        return np.convolve(self.core(x), self.taps)[:len(x)]
+
+    def stream(self, x):
+        """Response to the next samples of a continuous stream. It comes one sample late, because the line
+        reads one sample ahead."""
+        driven = np.concatenate([[self.pending], self.drive * np.asarray(x, dtype=complex)])
+        envelope = np.concatenate([self.envelope_history, np.abs(driven)])
+        compressed = np.concatenate([self.history, self.modulate(driven[:-1], envelope)])
+        self.pending = driven[-1]
+        self.envelope_history = envelope[-3:-1]
+        out = np.convolve(compressed, self.taps, mode="valid")
+        self.history = compressed[len(compressed) - len(self.history):]
+        return out
+
+
+def supply_line_drive(x, obo_db=2.0, probability=1e-3):
+    """Drive that puts the peak output power of SupplyLineAmplifier obo_db below saturation, as obo_drive."""
+    target = 10.0 ** (-obo_db / 10.0)
+    x = np.asarray(x, dtype=complex)
+
+    def excess(scale):
+        return np.quantile(np.abs(SupplyLineAmplifier(scale, (1.0,)).core(x)) ** 2, 1.0 - probability) - target
+
+    return brentq(excess, 1e-3, 1.0 / np.abs(x).max())
+
+
 # CONVERTERS AND DELAY
 
 
