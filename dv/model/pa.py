@@ -69,8 +69,8 @@ class SupplyLineAmplifier:
     taps sum to zero, so the static AM/AM and AM/PM stay those of the TWT."""
 
     LINE_TAPS = (0.6, 0.0, -0.4, -0.2)  # |x| at n+1, n, n-1 and n-2
-    GAIN_DROOP = 0.3
-    PHASE_TURN = 0.6  # rad
+    GAIN_DROOP = 0.5
+    PHASE_TURN = 1.0  # rad
 
     def __init__(self, drive, taps=MEMORY_TAPS):
         self.drive = drive
