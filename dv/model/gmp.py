@@ -216,24 +216,51 @@ def lstsq_fixed(s_i, s_q, t_i, t_q, rows, structure, lam):
 # CLOSED LOOP
 
 
+def delayed_record(x, fraction):
+    """A periodic record delayed by a fraction of a sample."""
+    frequency = np.fft.fftfreq(len(x))
+    return np.fft.ifft(np.fft.fft(x) * np.exp(-2j * np.pi * frequency * fraction))
+
+
+def best_fraction(x, y, window, steps=256):
+    """Delay of x, in steps of 1/steps of a sample within half a sample, that leaves the least error after
+    the gain normalization."""
+    def residual(fraction):
+        reference = delayed_record(x, fraction)[window]
+        return np.sum(np.abs(reference - y[window] * lsq.normalise(reference, y[window])) ** 2)
+
+    coarse = min(np.arange(-steps // 2, steps // 2 + 1, 16), key=lambda step: residual(step / steps))
+    fine = min(np.arange(coarse - 15, coarse + 16), key=lambda step: residual(step / steps))
+    return fine / steps
+
+
 class GmpLoop(lsq.JointLoop):
     """Polynomial rounds by ILA on the structure with the table at unity, then LMS rounds of the table.
 
     The basis of a round is built on the whole record and taken over the capture window, so every row
     reads real samples on both sides, as the correlator does."""
 
-    def __init__(self, pa_block, structure, lam=2.0 ** -20, capture=1024, nodes=32, ep_peak=lsq.EP_PEAK):
+    def __init__(self, pa_block, structure, lam=2.0 ** -20, capture=1024, nodes=32, ep_peak=lsq.EP_PEAK,
+                 fractional=False):
         super().__init__(pa_block, structure.order, structure.depth, lam, capture, nodes, ep_peak)
         self.structure = structure
         self.coefs = identity_coefs(structure)
+        self.fractional = fractional
+        self.fractions = []
 
     def actuate(self, x):
         return actuator(lsq.gain_table(x, self.table), self.coefs, self.structure)
 
     def round(self, x, start=0, two_pass=False):
+        """One ILA round. With fractional set, the record is taken as periodic and the reference is delayed
+        by the fraction of a sample that best maps the PA output onto it, as ALIGN does before SOLVE."""
+        window = slice(start, start + self.capture)
         u = self.actuate(x)
         y = self.pa_block(u)
-        window = slice(start, start + self.capture)
+        if self.fractional:
+            self.fractions.append(best_fraction(x, y, window))
+            x = delayed_record(x, self.fractions[-1])
+            u = self.actuate(x)
         y_tilde = y * lsq.normalise(x[window], y[window])
         self.eps.append(lsq.error_power(x[window], y_tilde[window], self.ep_peak))
         post = fit_rows(y_tilde, u, window, self.structure, self.lam)
