@@ -31,7 +31,11 @@ def supply_line_loop(bench, seed=3):
 
 class StagedComparison(Comparison):
     """One channel adapted first with no cross term and then with the linearization pairing, each stage
-    beside its own float model on the rows the block captured."""
+    beside its own float model on the rows the block captured.
+
+    The models align each capture by its fractional delay as ALIGN does, because this PA delays its output
+    by about 0.2 of a sample, which the causal memory taps of a model fitted at zero delay follow only in
+    part."""
 
     def __init__(self, bench, loop, count, channel):
         self.bench = bench
@@ -43,7 +47,7 @@ class StagedComparison(Comparison):
         for name, terms in (("plain", padded((), count)), ("cross", self.terms)):
             structure = Structure(bench.order, bench.depth, terms)
             reference = gmp.GmpLoop(loop.paths[channel].pa.block, structure, 2.0 ** -LAMBDA_EXP, CAPTURE_LEN,
-                                    bench.nodes)
+                                    bench.nodes, fractional=True)
             self.stages[name] = (chan, reference, terms)
         self.lanes = {}
         self.aclr = {}
