@@ -716,10 +716,11 @@ and PA, so the two differ only by the structure, and each has its own float mode
 rows of its kept rounds. The second PA puts the filter 1, 0.3+0.15j, −0.1+0.08j ahead of the TWT and
 keeps the usual filter behind it, with the drive again set for 2 dB peak backoff.
 
-On these two PAs the float model gains only 0.2 to 1.7 dB from the cross terms, which lies inside the
-1.5 dB tolerance of the gain comparison. A block whose cross terms added nothing would pass there, so
-those runs also read the active banks. The small gains are a property of the two PAs, whose memory
-the memory columns already follow, and not a pass of the feature.
+On these two PAs the cross terms gain little: 0.7 to 1.5 dB in the block after the table rounds and
+1.6 to 3.0 dB in the float model, close to the 1.5 dB tolerance of the gain comparison. A block whose
+cross terms added nothing could pass there, so those runs also read the active banks. The small gains
+are a property of the two PAs, whose memory the memory columns already follow, and not a pass of the
+feature.
 
 Supply-line PA
 ^^^^^^^^^^^^^^
@@ -824,7 +825,7 @@ Test                        PA                   No DPD        No term       Two
 xterm_memory_aclr           supply line          30.7 (30.8)   44.6 (44.7)   53.6 (53.4)   +9.0 (+8.7)
 xterm_three_rounds          requirements'        34.7 (34.8)   59.8 (58.2)   60.6 (60.0)   +0.9 (+1.7)
 xterm_table_aclr            requirements'        34.7 (34.8)   59.7 (58.4)   60.5 (60.0)   +0.7 (+1.6)
-xterm_table_aclr_prefilter  filter on each side  not run to its end
+xterm_table_aclr_prefilter  filter on each side  34.3 (34.4)   59.2 (56.5)   60.4 (59.5)   +1.2 (+3.0)
 ==========================  ===================  ============  ============  ============  ===========
 
 The supply-line comparison passes. With the terms the block lies 0.2 dB from its model and its gain
@@ -836,8 +837,31 @@ at zero delay has to follow that delay with causal memory taps, which is why the
 align each capture.
 
 The comparisons on the requirements' PA passed, and both channels reached TRACKING after two table
-rounds in ``xterm_table_aclr``. These tests keep the zero-delay model, and the channel without cross
-terms lands 1.3 to 1.6 dB above it.
+rounds in ``xterm_table_aclr``. The prefilter run also reached TRACKING on both channels, but failed
+its gain check (+1.2 dB against the model's +3.0 dB). These three tests keep the zero-delay model.
+Their channel without cross terms lands 1.3 to 2.7 dB above it, and the one with the terms 0.5 to
+0.9 dB, with ALIGN at 41/256 to 47/256 on the requirements' PA and
+75/256 to 80/256 on the prefilter PA. The larger delay of the prefilter PA widens the gap on the channel
+without terms, which lowers the measured gain against the model's.
+
+Solver and round time
+^^^^^^^^^^^^^^^^^^^^^
+
+Measured on the simulator at the default build by ``test_xterm_adapt`` in ``make test``:
+
+===================================================  ==============  ========================================
+Result                                               Target          Measured
+===================================================  ==============  ========================================
+CAPTURE to commit-ready, PAIRING 0 (n = 15)          under 60,000    56,678 cycles (round_cycles)
+CAPTURE to commit-ready, two terms enabled (n = 23)  under 120,000   109,634 cycles (round_cycles)
+Solver against lstsq, three pairings                 1e-3 relative   2.2e-7, 8.3e-8 and 8.7e-8 for
+                                                                     0x00007111, 0x00007535 and 0x00002300
+                                                                     at condition 22, 53 and 26
+                                                                     (solve_matches_lstsq)
+===================================================  ==============  ========================================
+
+Both rounds of ``round_cycles`` staged the pairing that was written. The round with the two terms read
+cross coefficients up to 0.195 in magnitude on both, and the round with PAIRING 0 read none.
 
 Error power and VERIFY
 ~~~~~~~~~~~~~~~~~~~~~~
