@@ -837,12 +837,12 @@ at zero delay has to follow that delay with causal memory taps, which is why the
 align each capture.
 
 The comparisons on the requirements' PA passed, and both channels reached TRACKING after two table
-rounds in ``xterm_table_aclr``. The prefilter run also reached TRACKING on both channels, but failed
-its gain check (+1.2 dB against the model's +3.0 dB). These three tests keep the zero-delay model.
-Their channel without cross terms lands 1.3 to 2.7 dB above it, and the one with the terms 0.5 to
-0.9 dB, with ALIGN at 41/256 to 47/256 on the requirements' PA and
-75/256 to 80/256 on the prefilter PA. The larger delay of the prefilter PA widens the gap on the channel
-without terms, which lowers the measured gain against the model's.
+rounds in ``xterm_table_aclr``. The prefilter run also reached TRACKING on both channels, but failed its
+gain check (+1.2 dB against the model's +3.0 dB). These three tests keep the zero-delay model. Their
+channel without cross terms lands 1.3 to 2.7 dB above it, and the one with the terms 0.5 to 0.9 dB, with
+ALIGN at 41/256 to 47/256 on the requirements' PA and 75/256 to 80/256 on the prefilter PA. The larger
+delay of the prefilter PA widens the gap on the channel without terms, which lowers the measured gain
+against the model's.
 
 Solver and round time
 ^^^^^^^^^^^^^^^^^^^^^
