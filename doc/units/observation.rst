@@ -435,7 +435,8 @@ use 512 samples, lambda 2^-20 and the pairing d = 0 with l = +1 and l = -1 (n = 
 compared with lstsq on the double-precision basis of the same y~, built from the exact envelope and
 polynomials.
 
-On the capture that the bench aligns, the stored words of tap 0 and of the first cross term are these:
+On the capture that the bench aligns, the stored words of tap 0 and of the first cross term are
+these:
 
 =========================  =====  ==================================  ===================
 Columns                    Shift  rms in LSB (bits)                   Peak, of 131,071
@@ -446,9 +447,10 @@ chi of order 3             3      3,826 (11.9)                        17,499
 chi of orders 4 and 5      4      2,194 and 2,399 (11.1 and 11.2)     13,791 and 19,271
 =========================  =====  ==================================  ===================
 
-A cross column therefore keeps 11 to 12.6 significant bits, against 13.2 to 13.9 for a memory column.
-Its peak stays below 15% of the format, because t_k is sized for ``|s| = 1`` at a neighbour envelope of
-zero, which the signal does not reach together, and the format keeps two bits above full scale.
+A cross column therefore keeps 11 to 12.6 significant bits, against 13.2 to 13.9 for a memory
+column. Its peak stays below 15% of the format, because t_k is sized for ``|s| = 1`` at a neighbour
+envelope of zero, which the signal does not reach together, and the format keeps two bits above full
+scale.
 
 The fits below give the distance of the coefficients from lstsq on the double-precision basis, and
 the distance of the fitted output (the double-precision basis times the coefficients) from that of
@@ -457,42 +459,43 @@ other rows are model fits of four more captures of the same stimulus, of capture
 reaches only 0.8 (so that the memory columns alone reach a similar condition number), and of
 band-limited 16-QAM at eight samples per symbol.
 
-==============================================  ==  ================  =================  ===============
+==============================================  ==  ================  =================  =================
 Fit                                             n   Condition number  Coefficients       Output
-==============================================  ==  ================  =================  ===============
+==============================================  ==  ================  =================  =================
 Correlator sums, memory columns                 15  35                7.3e-6             \-
 Correlator sums, with the cross columns         23  1,366             3.2e-5             \-
-Model, memory columns                           15  26 and 27         3.9e-6 and 7.9e-6  1.7e-6, 2.3e-6
+Model, memory columns                           15  27 and 26         3.9e-6 and 7.9e-6  1.7e-6 and 2.3e-6
 Model, with the cross columns                   23  603 to 1,917      5.3e-5 to 3.2e-4   7.6e-6 to 3.0e-5
 Same, cross columns unshifted                   23  603 to 1,917      7.6e-6 to 3.7e-5   2.3e-6 to 4.6e-6
 Same, unshifted and saturated to 18 bits        23  603 to 1,917      7.1e-3 to 1.5e-2   1.6e-3 to 3.1e-3
-Model, memory columns, envelope up to 0.8       15  2,407 and 4,419   1.7e-4 and 2.5e-4  6.7e-6, 8.2e-6
-16-QAM, memory columns                          15  8.3e8 and 1.4e9   1.2e-3 and 1.5e-3  1.9e-6, 2.2e-6
-16-QAM, with the cross columns                  23  9.9e9 and 2.4e10  1.5e-2 and 2.1e-2  1.2e-5, 1.7e-5
-16-QAM, cross columns unshifted                 23  9.9e9 and 2.4e10  1.8e-3 and 2.4e-3  2.9e-6, 3.6e-6
-==============================================  ==  ================  =================  ===============
+Model, memory columns, envelope up to 0.8       15  2,407 and 4,419   1.7e-4 and 2.5e-4  6.7e-6 and 8.2e-6
+16-QAM, memory columns                          15  8.3e8 and 1.4e9   1.2e-3 and 1.5e-3  1.9e-6 and 2.2e-6
+16-QAM, with the cross columns                  23  9.9e9 and 2.4e10  1.5e-2 and 2.1e-2  1.2e-5 and 1.7e-5
+16-QAM, cross columns unshifted                 23  9.9e9 and 2.4e10  1.8e-3 and 2.4e-3  2.9e-6 and 3.6e-6
+==============================================  ==  ================  =================  =================
 
 We draw these conclusions:
 
-* The shifts cost precision. The cross-term fits lie 2 to 14 times further from lstsq than they
+* The shifts cost precision. The cross-term fits lie 2 to 11 times further from lstsq than they
   would with unshifted columns.
 * On the pairing stimulus that cost is at most 3.2e-4, a third of the 1e-3 that the requirement
   allows, and a memory-only fit of similar condition number lies as far from lstsq. The cross-term
   fit is therefore not worse than the memory-only fit at the same conditioning, and we keep the
   fixed shifts.
 * The pairing check at the top level forms its reference cross columns at Q15 without a shift and
-  saturates them to 18 bits, as in the sixth row. With independent neighbours, ``|q_4|`` and ``|q_5|`` reach
-  10 and 15 where the neighbour envelope is small, so values up to 14.5 are clamped at 4.0 (0.4 to
-  0.7% of the cross values on these captures). That reference lies 7e-3 to 1.5e-2 from lstsq on the
-  double-precision basis, so a miss of a few 1e-3 against it says nothing about the correlator.
+  saturates them to 18 bits, as in the sixth row. With independent neighbours, ``|q_4|`` and
+  ``|q_5|`` reach 10 and 15 where the neighbour envelope is small, so values up to 14.5 are clamped
+  at 4.0 (0.4 to 0.7% of the cross values on these captures). That reference lies 7e-3 to 1.5e-2
+  from lstsq on the double-precision basis, so a miss of a few 1e-3 against it says nothing about
+  the correlator.
 
 On 16-QAM the envelope of a neighbour follows the sample's own, so a cross column with d = 0 and
 l = +1 or -1 stays within ``|s|`` and the shift discards bits that the values do not need. There the
 cross-term coefficients lie about ten times further from lstsq than the memory-only ones, while the
 unshifted columns would match them. Those captures are far outside the well-conditioned range of the
 requirement, because such columns nearly repeat the memory columns of tap 0, and the fitted output
-still lies within 1.7e-5 of that of lstsq. A scale per column chosen from the data would recover those
-bits. We have not built it.
+still lies within 1.7e-5 of that of lstsq. A scale per column chosen from the data would recover
+those bits. We have not built it.
 
 ``make test`` measures every figure here in ``dv/unit/obs_xt`` (``test_cross_fit_precision``). The
 test runs all 299 R and P sums of the n = 23 problem through the correlator, checks them bit for bit
