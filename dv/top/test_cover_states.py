@@ -65,7 +65,9 @@ class StateRun:
         self.model.conv_threshold = value
 
     def fit(self):
-        return control.solve(self.ch) if self.state == State.POLY else control.lms(self.ch, MU_EXP, SWEEPS)
+        if self.state in (State.IDLE, State.POLY):
+            return control.solve(self.ch)
+        return control.lms(self.ch, MU_EXP, SWEEPS)
 
     # REACHING A STATE
 
