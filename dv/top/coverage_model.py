@@ -70,8 +70,75 @@ def command_bins():
     return bins
 
 
+# EXCLUDED CELLS
+# Every other cell of command by state by status, with the rule of doc/interface.rst that rules it out.
+# A sampled excluded cell is illegal and fails the test that reached it.
+FIELDS = ["CAPTURE", "ALIGN", "SOLVE", "LMS", "COMMIT"]
+OWN_STATUSES = {
+    "CAPTURE": ["CAPTURE_ABORT", "TIMEOUT"],
+    "ALIGN": ["NO_CAPTURE", "ALIGN_RANGE"],
+    "SOLVE": ["ROLLED_BACK", "STATE", "NO_CAPTURE", "NOT_ALIGNED", "STALE_CAPTURE", "SINGULAR"],
+    "LMS": ["ROLLED_BACK", "STATE", "NOT_CONVERGED", "NO_CAPTURE", "NOT_ALIGNED", "STALE_CAPTURE", "SINGULAR"],
+    "COMMIT": ["NOTHING_STAGED", "LATE", "TIMEOUT"],
+    "VERIFY": ["ROLLED_BACK", "STATE", "NO_CAPTURE", "NOT_ALIGNED", "ALIGN_RANGE", "CAPTURE_ABORT", "TIMEOUT"],
+    "STATUS": [],
+    "CLEAR": [],
+}
+
+
+def excluded(op, state, status):
+    """The rule that rules the cell out, or None for a cell the specification allows."""
+    if status == "BAD_CHANNEL":
+        return "BAD_CHANNEL needs no slot and has no channel state (Dispatch); control.bad_channel samples it"
+    if op in ("STATUS", "CLEAR"):
+        return None if status == "OK" else f"{op} is allowed in every state and completes with OK"
+    if status == "BAD_COMMAND":
+        return None if op in FIELDS else "VERIFY has no fields, and unused bits are ignored"
+    if state == "FAULT":
+        return None if status == "FAULT" else "in FAULT every command but STATUS and CLEAR completes with FAULT"
+    if status != "OK" and status != "FAULT" and status not in OWN_STATUSES[op]:
+        return f"{status} is not a status of {op} (Status codes, Command behaviour)"
+    if op == "VERIFY" and state == "IDLE" and status != "STATE":
+        return "VERIFY is allowed in POLY, TABLE and TRACKING, else STATE, checked at dispatch"
+    if op == "LMS" and state == "IDLE" and status != "NOT_CONVERGED":
+        return "LMS in IDLE completes with NOT_CONVERGED at dispatch"
+    if op == "SOLVE" and state in ("TABLE", "TRACKING") and status != "STATE":
+        return "SOLVE is allowed in IDLE and POLY, else STATE, checked at dispatch"
+    if op == "VERIFY" and status == "STATE" and state != "IDLE":
+        return "VERIFY is allowed in POLY, TABLE and TRACKING"
+    if op == "VERIFY" and status in ("NO_CAPTURE", "NOT_ALIGNED"):
+        return ("a channel leaves IDLE only by committing a SOLVE of an aligned capture, and CLEAR keeps the "
+                "CAPTURE and ALIGN settings, so VERIFY outside IDLE always has both")
+    if status == "ROLLED_BACK" and state == "IDLE":
+        return "IDLE has no unverified commit: a rollback of the only polynomial commit returns POLY to IDLE"
+    if status == "NOT_CONVERGED" and state in ("TABLE", "TRACKING"):
+        return "TABLE and TRACKING follow a table commit, which needs a converged polynomial stage"
+    if op == "LMS" and status == "STATE" and state in ("TABLE", "TRACKING"):
+        return ("LMS gives STATE only with a polynomial candidate staged, which SOLVE cannot stage in TABLE and "
+                "TRACKING and no table commit leaves behind, since a commit swaps every staged stage")
+    if op == "SOLVE" and status == "STATE" and state == "IDLE":
+        return "SOLVE gives STATE in IDLE only with a table candidate staged, and LMS stages none in IDLE"
+    return None
+
+
+def _check_exclusions():
+    bins = set(command_bins())
+    wrong = []
+    for op in OPS:
+        for state in STATES:
+            for status in STATUSES:
+                cell = f"{op} {state} {status}"
+                if (cell in bins) == (excluded(op, state, status) is not None):
+                    wrong.append(f"{cell} is {'both a bin and excluded' if cell in bins else 'neither'}")
+    if wrong:
+        raise RuntimeError("; ".join(wrong))
+
+
 LMS_REFUSALS = ["BAD_COMMAND", "NOT_CONVERGED in IDLE", "NOT_CONVERGED in POLY", "STATE", "NO_CAPTURE",
                 "NOT_ALIGNED", "STALE_CAPTURE", "FAULT"]
+
+
+_check_exclusions()
 
 
 # COVER POINTS
@@ -244,6 +311,9 @@ class Monitor:
         if dispatched is None or dispatched[1] is None:
             return
         state = dispatched[1]
+        reason = excluded(op, state, status)
+        if reason is not None:
+            raise AssertionError(f"illegal command cell {op} {state} {status}: {reason}")
         cover_command(f"{op} {state} {status}")
         if op == "LMS" and status not in ("OK", "SINGULAR", "ROLLED_BACK"):
             cover_lms_refusal(f"{status} in {state}" if status == "NOT_CONVERGED" else status)
