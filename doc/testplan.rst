@@ -1327,9 +1327,9 @@ bin that no run reached as a hole in ``build/coverage/functional.txt``.
      - Sampled
    * - ``control.command``
      - every command by the channel state at dispatch by its completion status, for the statuses that
-       the dispatch checks and the engines can give in that state (152 bins). LMS refused with STATE in
-       TABLE and TRACKING is left out, because it needs a polynomial candidate staged in those states,
-       which SOLVE cannot stage there and no table commit leaves behind
+       the dispatch checks and the engines can give in that state (152 bins). The other 488 cells of
+       the cross are excluded in ``excluded()``, each with the rule of ``interface.rst`` that rules it
+       out, and a run that samples one of them fails
      - state of the channel slot at dispatch, status as the record enters the completion FIFO
    * - ``control.bad_channel``
      - every command with a channel that is not built
@@ -1358,6 +1358,63 @@ bin that no run reached as a hole in ``build/coverage/functional.txt``.
      - sample-path runs, the pattern told from the channel's valid flags
 
 An envelope at full scale on the last node is the point ``sample.last_node`` of the sample-path tests.
+
+The excluded cells fall into a few rules. STATUS and CLEAR complete with OK in every state, VERIFY has
+no fields, and in FAULT every other command completes with FAULT or BAD_COMMAND. A status that is not
+one of the command's own (Status codes) is excluded, and so is any status but the dispatch refusal
+for VERIFY in IDLE, LMS in IDLE and SOLVE in TABLE and TRACKING. VERIFY outside IDLE always has a
+CAPTURE and an ALIGN behind it, because a channel leaves IDLE only by committing a SOLVE of an aligned
+capture and CLEAR keeps both settings. IDLE has no unverified commit, so nothing rolls back there.
+TABLE and TRACKING follow a converged polynomial stage, so NOT_CONVERGED is excluded there. LMS gives
+STATE only with a polynomial candidate staged, which SOLVE cannot stage in TABLE and TRACKING and no
+table commit leaves behind, and SOLVE gives STATE in IDLE only with a table candidate, which no LMS
+stages in IDLE. A BAD_CHANNEL command has no channel state and is sampled by ``control.bad_channel``.
+``coverage_model.py`` checks at import that every one of the 640 cells is either a bin or excluded.
+
+Holes
+~~~~~
+
+The table below lists, for every point, the tests that sample its bins. It was drawn from the bins of
+``coverage_model.py`` and ``tb_cover_sample.py`` and from what each test drives, before the new tests
+of this section were written. The bins marked new were holes until then.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Point (bins)
+     - Tests that reach the bins
+   * - ``control.command`` (152)
+     - ``test_cover_states`` for POLY, TABLE, TRACKING and FAULT. New: ``test_cover_outcomes`` for the
+       28 cells of IDLE, ROLLED_BACK and SINGULAR in POLY, TABLE and TRACKING, the LMS refusals in POLY
+       and CLEAR in POLY, TABLE and TRACKING
+   * - ``control.bad_channel`` (8)
+     - ``test_cover_commands.bad_channel_every_command``
+   * - ``control.lms_refusal`` (8)
+     - ``test_cover_states``. New: NOT_CONVERGED in IDLE and in POLY by ``test_cover_outcomes``
+   * - ``corner.tdd_off_mid_capture`` (3)
+     - ``test_capture.test_capture_aborts``
+   * - ``corner.delay_at_window_edge`` (4)
+     - ``test_capture.test_alignment_lags`` (lags of ±64 and ±65 with win 64)
+   * - ``corner.singular`` (3)
+     - New: ``test_cover_outcomes`` (SOLVE and LMS, each followed by a COMMIT). SOLVE also in
+       ``test_singular_capture``
+   * - ``corner.reset_during_swap`` (2)
+     - ``test_sample_swap.reset_during_swap``
+   * - ``cfr.generators`` (4)
+     - stage 1 by ``test_sample_cfr.cfr_clustered_peaks``. New: stage 2 by
+       ``test_cover_cfr.stage_two_generators``, since in the clustered test stage 2 only gets the
+       peaks that stage 1 skipped
+   * - ``sample.gap_pattern`` (5)
+     - ``test_sample_path.random_traffic_identity`` gives each channel the pattern of its number modulo
+       five, so the four channels of the default build never get the sparse one. New: sparse by
+       ``test_cover_gaps.swap_under_sparse_gaps``, named from its valid flags
+   * - ``sample.swap.gap_pattern`` (5)
+     - ``test_sample_swap``, and sparse by ``test_cover_gaps.swap_under_sparse_gaps``
+   * - other ``sample.*`` points (27)
+     - the sample-path tests that assert them covered: ``test_sample_path`` (saturation, skipped peak,
+       last node, TDD off length, reset length), ``test_sample_swap`` (stages, mode, swap on a gap,
+       reset position) and ``test_sample_cfr`` (window code, disabled threshold)
 
 Saturation and clamps
 ~~~~~~~~~~~~~~~~~~~~~
@@ -1398,8 +1455,48 @@ Tests written for coverage are named ``test_cover_*``.
        with the model after each group, and the state must not change within a group.
    * - ``test_cover_gaps.swap_under_sparse_gaps``
      - Both stages swap at a sample index on every channel of the default build while fewer than a third
-       of the cycles carry a sample, bit-exact with the channel model (the sparse bin of
-       ``sample.swap.gap_pattern``).
+       of the cycles carry a sample, bit-exact with the channel model (the sparse bins of
+       ``sample.swap.gap_pattern`` and ``sample.gap_pattern``).
+   * - ``test_cover_cfr.stage_two_generators``
+     - Stage 1 is disabled and stage 2 gets three clusters of six peaks ten samples apart. The output is
+       bit-exact with the channel model, and the skipped count equals the model's, at least one a
+       cluster.
+   * - ``test_cover_outcomes.idle_outcomes``
+     - The IDLE cells on channel 0: STATUS, BAD_COMMAND for each opcode, NOTHING_STAGED, STATE of
+       VERIFY, NO_CAPTURE of ALIGN and SOLVE, NOT_CONVERGED, ALIGN_RANGE and NOT_ALIGNED with
+       ALIGN_MIN_PEAK at 1.0, TIMEOUT and CAPTURE_ABORT of CAPTURE, a candidate committed LATE, with
+       TIMEOUT and with OK, CLEAR in POLY, and SINGULAR from the tone described below. A trip during
+       CAPTURE, ALIGN, SOLVE and a waiting COMMIT of channel 1, each followed by CLEAR.
+   * - ``test_cover_outcomes.poly_outcomes``
+     - NOT_CONVERGED of LMS after one round, ROLLED_BACK of VERIFY (back to IDLE, after which SOLVE
+       finds the capture stale) and of SOLVE, then two kept rounds. Once converged, LMS gives NO_CAPTURE
+       after another channel's capture, NOT_ALIGNED, STALE_CAPTURE after a commit and ROLLED_BACK.
+       SINGULAR of LMS and of SOLVE, each followed by a COMMIT with nothing staged, and a trip during
+       LMS.
+   * - ``test_cover_outcomes.table_outcomes``, ``tracking_outcomes``
+     - In the state, a table commit rolled back by the next LMS and another by VERIFY, an LMS that
+       leaves the table range (SINGULAR) with a COMMIT after it, and CLEAR.
+
+``test_cover_outcomes`` runs channel 0 on a source of its own. Rows 0 to 11263 are the QAM of the other
+tests. Rows 11264 to 13311 hold a white signal of amplitude 0.5 to 0.8 with a full-scale corner every
+256 rows, rows 13312 to 14335 have TDD low, and a tone is switched on 171 rows later. Each CAPTURE and
+VERIFY is pushed when the presented row keeps its window inside one segment. The stimulus of each cell
+is as follows.
+
+* ROLLED_BACK: the PA drive is doubled after the commit, and VERIFY_MARGIN is at its reset value for
+  that command only (1024 elsewhere, so that no other commit rolls back).
+* SOLVE SINGULAR: a 1,024-sample ``tdd_on`` capture pushed while TDD is low starts on the zeros, so the
+  tone comes on at analysis sample 100. The expected status comes from the equilibrated pivots of the
+  captured memories, as in ``test_singular_capture``.
+* LMS SINGULAR: while the corners pass, the observation of each corner is inverted and scaled by 10,
+  and the ADC scale is lowered from 0.7 to 0.1 to hold it. The corners carry too little energy to turn
+  the gain normalisation, so their aligned ratio y~/x_al is about -2.7 and the LMS target at the last
+  node is about 3.7 above the start. A 1,024-sample capture with mu 2^-4 and eight sweeps takes the
+  node past 4 in the model. ALIGN_MIN_PEAK is 0 for this ALIGN. The expected status is the model's LMS
+  of the aligned capture. A top-level LMS cannot diverge, because x_al stays below about 1.5 while the
+  loop diverges only above about 2.1 at mu 2^-4 (``units/lms.rst``), so only a target outside the
+  range can end it SINGULAR.
+
    * - ``test_cover_states.poly_trips``, ``table_trips_in_jobs``, ``table_trips_in_waits``,
        ``tracking_trips_in_jobs``, ``tracking_trips_in_waits``
      - A trip during ALIGN, during the fit (SOLVE in POLY, LMS in TABLE and TRACKING), during a COMMIT
