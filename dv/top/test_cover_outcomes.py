@@ -1,7 +1,7 @@
 import cocotb
 import numpy as np
 
-from model import align, control, pa, signals
+from model import align, control, lms, pa, signals
 from model.control import At, ControlModel, Outcome, State, Status
 from tb_control import Bench
 from tb_loop import LAT_PORT, AdaptingChannel, Loop, Source, configure_channels, read_capture, wait_loop
@@ -33,8 +33,10 @@ SPIKE_PERIOD = 256
 SPIKE_GAIN = -10.0 * np.exp(-0.35j)
 SPIKE_ADC_SCALE = 0.1
 SPIKE_LEN = 1024
-SPIKE_SWEEPS = 8
 SPIKE_MU_EXP = 4
+SPIKE_SWEEPS_POLY = 8  # POLY has one try, since a kept table commit leaves it
+SPIKE_SWEEPS_TABLE = 4
+SPIKE_ROUNDS_TABLE = 3
 
 TONE_LEN = 1024
 WORSE_DRIVE = 2.0  # PA drive factor that makes every bank of the tests worse than its baseline
@@ -214,20 +216,31 @@ class CellRun(StateRun):
 
     # SINGULAR
 
-    async def lms_singular(self):
-        """A capture of the spike segment, whose LMS leaves the table range, then a COMMIT with nothing staged."""
+    async def lms_singular(self, rounds, sweeps):
+        """LMS on captures of the spike segment, each kept result committed, until one leaves the table
+        range, then a COMMIT with nothing staged."""
         path = self.loop.paths[self.ch]
-        inner, scale = path.pa, path.adc_scale
-        path.pa, path.adc_scale = SpikeAmplifier(self.loop, inner), SPIKE_ADC_SCALE
-        self.chan.window = SPIKE_PUSH
-        await self.step(control.capture(self.ch, SPIKE_LEN))
-        path.pa, path.adc_scale = inner, scale
-        self.chan.window = QAM_PUSH
-        await self.min_peak(PEAK_ANY)
-        await self.step(control.align(self.ch, WIN))
-        await self.min_peak(control.GLOBAL["ALIGN_MIN_PEAK"].reset)
-        await self.step(control.lms(self.ch, SPIKE_MU_EXP, SPIKE_SWEEPS))
-        await self.step(control.commit(self.ch))
+        for number in range(rounds):
+            inner, scale = path.pa, path.adc_scale
+            path.pa, path.adc_scale = SpikeAmplifier(self.loop, inner), SPIKE_ADC_SCALE
+            self.chan.window = SPIKE_PUSH
+            await self.step(control.capture(self.ch, SPIKE_LEN))
+            path.pa, path.adc_scale = inner, scale
+            self.chan.window = QAM_PUSH
+            await self.min_peak(PEAK_ANY)
+            await self.step(control.align(self.ch, WIN))
+            await self.min_peak(control.GLOBAL["ALIGN_MIN_PEAK"].reset)
+            record = await self.step(control.lms(self.ch, SPIKE_MU_EXP, sweeps))
+            result = self.model.chan[self.ch].last_lms
+            if result is not None:
+                last = lms.words_to_complex(result.table[-2:])
+                self.bench.log.info(f"ch{self.ch} spike round {number + 1}: model table at the last two nodes "
+                                    f"{last[0]:.3f}, {last[1]:.3f}")
+            if record.status != Status.OK or number == rounds - 1:
+                break
+            await self.step(control.commit(self.ch))
+        if record.status == Status.SINGULAR:
+            await self.step(control.commit(self.ch))
 
     async def solve_singular(self):
         """A tdd_on capture that starts on the zeros ahead of the tone, so the tone comes on inside the
@@ -426,8 +439,8 @@ async def poly_outcomes(dut):
     await run.check_live("POLY LMS refusals")
 
     # SINGULAR
-    await run.lms_singular()
     await run.solve_singular()
+    await run.lms_singular(1, SPIKE_SWEEPS_POLY)
     await run.check_live("POLY singular")
 
     # Trip during LMS
@@ -457,7 +470,7 @@ async def run_table_state(dut, state):
     await run.check_live(f"{state.name} rollbacks")
     assert run.state == state, f"ch0 left {state.name}: {State(run.state).name}"
 
-    await run.lms_singular()
+    await run.lms_singular(SPIKE_ROUNDS_TABLE, SPIKE_SWEEPS_TABLE)
     await run.check_live(f"{state.name} singular")
     assert run.state == state, f"ch0 left {state.name}: {State(run.state).name}"
     await run.step(control.clear(0))
