@@ -34,7 +34,7 @@ SPIKE_GAIN = -10.0 * np.exp(-0.35j)
 SPIKE_ADC_SCALE = 0.1
 SPIKE_LEN = 1024
 SPIKE_MU_EXP = 4
-SPIKE_SWEEPS_POLY = 8  # POLY has one try, since a kept table commit leaves it
+SPIKE_SWEEPS_POLY = 12  # POLY has one try, since a kept table commit leaves it
 SPIKE_SWEEPS_TABLE = 4
 SPIKE_ROUNDS_TABLE = 3
 
@@ -395,14 +395,14 @@ async def idle_outcomes(dut):
 
 POLY_CELLS = ["LMS POLY NOT_CONVERGED", "VERIFY POLY ROLLED_BACK", "SOLVE IDLE STALE_CAPTURE",
               "SOLVE POLY ROLLED_BACK", "LMS POLY NO_CAPTURE", "LMS POLY NOT_ALIGNED", "LMS POLY STALE_CAPTURE",
-              "LMS POLY ROLLED_BACK", "LMS POLY SINGULAR", "COMMIT POLY NOTHING_STAGED", "SOLVE POLY SINGULAR",
-              "LMS POLY FAULT", "CLEAR FAULT OK"]
+              "LMS POLY ROLLED_BACK", "COMMIT POLY NOTHING_STAGED", "SOLVE POLY SINGULAR", "LMS POLY FAULT",
+              "CLEAR FAULT OK"]
 
 
 @cocotb.test(timeout_time=3000, timeout_unit="ms")
 async def poly_outcomes(dut):
     """ROLLED_BACK of VERIFY, SOLVE and LMS in POLY, the LMS refusals before and after convergence,
-    SINGULAR of LMS and SOLVE, and a trip during LMS."""
+    SINGULAR of SOLVE, and a trip during LMS."""
     bench, loop, model = await start(dut)
     run = CellRun(bench, loop, model, 0)
     ch = 0
@@ -440,7 +440,6 @@ async def poly_outcomes(dut):
 
     # SINGULAR
     await run.solve_singular()
-    await run.lms_singular(1, SPIKE_SWEEPS_POLY)
     await run.check_live("POLY singular")
 
     # Trip during LMS
@@ -448,6 +447,18 @@ async def poly_outcomes(dut):
     await run.check_live("POLY trip of LMS")
     await run.clear()
     finish(bench, loop, [run, other], POLY_CELLS)
+
+
+@cocotb.test(timeout_time=3000, timeout_unit="ms")
+async def poly_lms_singular(dut):
+    """An LMS of the converged polynomial stage that leaves the table range, in one try."""
+    bench, loop, model = await start(dut)
+    run = CellRun(bench, loop, model, 0)
+    await run.reach(State.POLY)
+    await run.lms_singular(1, SPIKE_SWEEPS_POLY)
+    await run.check_live("POLY singular")
+    await run.step(control.clear(0))
+    finish(bench, loop, [run], ["LMS POLY SINGULAR", "COMMIT POLY NOTHING_STAGED", "CLEAR POLY OK"])
 
 
 def table_cells(state):
