@@ -398,10 +398,20 @@ class Monitor:
         from cocotb.triggers import ValueChange
 
         unit = self.top.g_channel[channel].u_cfr.g_stage[stage].u_stage
-        width = len(unit.busy)
+        full = (1 << len(unit.busy)) - 1
+        freed = 0
         while True:
             await ValueChange(unit.busy)
-            if self.live() and self.value(unit.busy) == (1 << width) - 1:
+            busy = self.value(unit.busy)
+            if not self.live() or busy is None:
+                freed = 0
+                continue
+
+            # The busy flags start from the random state, so a generator counts only once it has been
+            # seen free out of reset. Without this the first cycles after reset gave all-busy hits on
+            # channels whose stage was disabled.
+            freed |= full & ~busy
+            if busy == full and freed == full:
                 cover_generators(f"stage {stage + 1} all busy")
 
 
