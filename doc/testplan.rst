@@ -1528,6 +1528,53 @@ ROLLED_BACK and SINGULAR of SOLVE, LMS and VERIFY, the LMS refusals in POLY and 
 three states. On the design with the cross terms ``poly_outcomes`` also reaches the five BAD_COMMAND cells of
 FAULT and CLEAR in FAULT.
 
+The tests added for the command cells were run on the design with the cross terms under Verilator
+with line coverage and the functional monitor (``make bench-run BENCH=dv/top SIM=verilator
+LINE_COVERAGE=1``), one or two at a time on the shared machine at a load of 22 to 33. They were not run
+to their end under the simulator of ``make test``, which managed 37 cycles a second at that load
+against 130 to 230 for Verilator. The bound checker assertion ``a_commit_result`` did not fire in any
+of these runs, so the commits of ``test_cover_outcomes`` complete under Verilator. ``test_cover_states``
+and ``test_cover_saturation`` were not rerun.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 12 16 32
+
+   * - Test
+     - Result
+     - Simulated cycles
+     - Notes
+   * - ``test_cover_commands.bad_channel_every_command``
+     - pass
+     - 680
+     -
+   * - ``test_cover_cfr.stage_two_generators``
+     - pass
+     - 2,470
+     - 24 skipped peaks, as the model gives
+   * - ``test_cover_gaps.swap_under_sparse_gaps``
+     - pass
+     - 3,880
+     -
+   * - ``test_cover_outcomes.idle_outcomes``
+     - pass
+     - 155,800
+     - 29 cells, least pivot of the tone 1.24e-6 against 1.53e-5
+   * - ``test_cover_outcomes.poly_outcomes``
+     - fail
+     - 479,500
+     - run with the LMS of the spike segment inside it, at eight sweeps, where the model's table at
+       the last node ended at 3.96, so LMS ended OK. Every other cell of the test was reached. That LMS
+       now has its own test (``poly_lms_singular``) with twelve sweeps
+   * - ``test_cover_outcomes.table_outcomes``
+     - fail
+     - 290,900
+     - run with one LMS of eight sweeps, which ended OK. The test now commits each kept spike round
+   * - ``test_cover_outcomes.tracking_outcomes``
+     - pass
+     - 327,700
+     - the first spike round left the last node at 3.44, the second ended SINGULAR
+
 The run before it, the source of the figures in the table below, ran all 203 tests of the selection with
 3 jobs on an 8-core machine that other jobs kept at a load of 25 to 29. Builds and tests took 71 minutes. Eight of the 16 benches had
 been built by an earlier, interrupted run, among them the top-level bench, whose instrumented build

@@ -310,10 +310,17 @@ with its reason. Test cases that fail for a listed reason are also in `dv/known_
 - `make coverage` was not run on this design. A run on the design before the cross terms was stopped
   after 132 minutes on the loaded machine with 100 test runs done, which gave 96.6% of lines and 97.1%
   of branches after waivers but left cap below 90% and 45 of 223 functional bins, so no figure of it is
-  quoted above. The new state tests (`test_cover_states`) reach 99 of the 152 command cells that the
-  specification allows. ROLLED_BACK and SINGULAR in POLY, TABLE and TRACKING, the LMS refusals in POLY
-  and CLEAR in those three states are not reached. Under Verilator, `test_adapt.test_rollback_rules`
-  gets ROLLED_BACK where the model and the simulator run give OK, which was not traced.
+  quoted above. The state tests (`test_cover_states`) reach 99 of the 152 command cells that the
+  specification allows, and `test_cover_outcomes` adds the IDLE cells, ROLLED_BACK and SINGULAR in POLY,
+  TABLE and TRACKING, the LMS refusals in POLY and CLEAR in those states (test plan, coverage). Those
+  tests were run under Verilator only, because the simulator of `make test` managed 37 cycles a second
+  on the loaded machine. Under Verilator, `test_adapt.test_rollback_rules` gets ROLLED_BACK where the
+  model and the simulator run give OK, which was not traced.
+- An LMS at the top level leaves the table range only when the aligned observation of one node is
+  about twice the reference and inverted, which the gain normalisation allows only for a node that
+  holds little of the capture's energy, so that node adapts slowly. The tests reach it with full-scale
+  corners whose observation the testbench inverts, and need 8,192 sample updates (about 160,000
+  cycles) in one LMS, or two kept rounds of 4,096.
 - Mutants: six rows are open and listed in `dv/mutants_open.txt`, so `make mutants` reports them
   without failing. M17, M27, M42 and M51 were proved with eqy's pdr strategy and a refused control on
   the design before the cross terms (26 to 43 minutes each), and `make mutant-proofs` was not run on
