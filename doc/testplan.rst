@@ -1471,11 +1471,13 @@ Tests written for coverage are named ``test_cover_*``.
      - NOT_CONVERGED of LMS after one round, ROLLED_BACK of VERIFY (back to IDLE, after which SOLVE
        finds the capture stale) and of SOLVE, then two kept rounds. Once converged, LMS gives NO_CAPTURE
        after another channel's capture, NOT_ALIGNED, STALE_CAPTURE after a commit and ROLLED_BACK.
-       SINGULAR of LMS and of SOLVE, each followed by a COMMIT with nothing staged, and a trip during
-       LMS.
+       SINGULAR of SOLVE followed by a COMMIT with nothing staged, and a trip during LMS.
+   * - ``test_cover_outcomes.poly_lms_singular``
+     - Two kept rounds, then an LMS that leaves the table range (SINGULAR), a COMMIT with nothing
+       staged and CLEAR in POLY.
    * - ``test_cover_outcomes.table_outcomes``, ``tracking_outcomes``
-     - In the state, a table commit rolled back by the next LMS and another by VERIFY, an LMS that
-       leaves the table range (SINGULAR) with a COMMIT after it, and CLEAR.
+     - In the state, a table commit rolled back by the next LMS and another by VERIFY, LMS rounds on
+       the spike segment until one leaves the table range (SINGULAR) with a COMMIT after it, and CLEAR.
 
 ``test_cover_outcomes`` runs channel 0 on a source of its own. Rows 0 to 11263 are the QAM of the other
 tests. Rows 11264 to 13311 hold a white signal of amplitude 0.5 to 0.8 with a full-scale corner every
@@ -1491,9 +1493,11 @@ is as follows.
 * LMS SINGULAR: while the corners pass, the observation of each corner is inverted and scaled by 10,
   and the ADC scale is lowered from 0.7 to 0.1 to hold it. The corners carry too little energy to turn
   the gain normalisation, so their aligned ratio y~/x_al is about -2.7 and the LMS target at the last
-  node is about 3.7 above the start. A 1,024-sample capture with mu 2^-4 and eight sweeps takes the
-  node past 4 in the model. ALIGN_MIN_PEAK is 0 for this ALIGN. The expected status is the model's LMS
-  of the aligned capture. A top-level LMS cannot diverge, because x_al stays below about 1.5 while the
+  node is about 3.7 above the start. In POLY one LMS must do it, since a kept table commit leaves
+  POLY, and a 1,024-sample capture with mu 2^-4 and twelve sweeps takes the node to 4.06. In TABLE and
+  TRACKING each round has four sweeps and is committed while it stays in range, and the second round
+  ends SINGULAR. ALIGN_MIN_PEAK is 0 for these ALIGNs. The expected status is the model's LMS of the
+  aligned capture. A top-level LMS cannot diverge, because x_al stays below about 1.5 while the
   loop diverges only above about 2.1 at mu 2^-4 (``units/lms.rst``), so only a target outside the
   range can end it SINGULAR.
 
@@ -1567,9 +1571,15 @@ and ``test_cover_saturation`` were not rerun.
        the last node ended at 3.96, so LMS ended OK. Every other cell of the test was reached. That LMS
        now has its own test (``poly_lms_singular``) with twelve sweeps
    * - ``test_cover_outcomes.table_outcomes``
-     - fail
-     - 290,900
-     - run with one LMS of eight sweeps, which ended OK. The test now commits each kept spike round
+     - pass
+     - 311,300
+     - the first spike round left the last node at 3.50, the second ended SINGULAR at 6.00. An earlier
+       run with one LMS of eight sweeps ended OK
+   * - ``test_cover_outcomes.poly_lms_singular``
+     - pass
+     - 319,400
+     - twelve sweeps leave the last node at 4.06 in the model, only 1.6 % past the range, so a change
+       of the loop can take it back below 4
    * - ``test_cover_outcomes.tracking_outcomes``
      - pass
      - 327,700
