@@ -319,8 +319,9 @@ with its reason. Test cases that fail for a listed reason are also in `dv/known_
 - An LMS at the top level leaves the table range only when the aligned observation of one node is
   about twice the reference and inverted, which the gain normalisation allows only for a node that
   holds little of the capture's energy, so that node adapts slowly. The tests reach it with full-scale
-  corners whose observation the testbench inverts, and need 8,192 sample updates (about 160,000
-  cycles) in one LMS, or two kept rounds of 4,096.
+  corners whose observation the testbench inverts, and need 12,288 sample updates (about 234,000
+  cycles) in one LMS in POLY, which leaves the last node at 4.06, or two kept rounds of 4,096 in TABLE
+  and TRACKING.
 - Mutants: six rows are open and listed in `dv/mutants_open.txt`, so `make mutants` reports them
   without failing. M17, M27, M42 and M51 were proved with eqy's pdr strategy and a refused control on
   the design before the cross terms (26 to 43 minutes each), and `make mutant-proofs` was not run on
