@@ -1565,11 +1565,10 @@ and ``test_cover_saturation`` were not rerun.
      - 155,800
      - 29 cells, least pivot of the tone 1.24e-6 against 1.53e-5
    * - ``test_cover_outcomes.poly_outcomes``
-     - fail
-     - 479,500
-     - run with the LMS of the spike segment inside it, at eight sweeps, where the model's table at
-       the last node ended at 3.96, so LMS ended OK. Every other cell of the test was reached. That LMS
-       now has its own test (``poly_lms_singular``) with twelve sweeps
+     - pass
+     - 309,700
+     - an earlier run held the LMS of the spike segment at eight sweeps, where the model's table at the
+       last node ended at 3.96 and LMS ended OK. That LMS now has its own test with twelve sweeps
    * - ``test_cover_outcomes.table_outcomes``
      - pass
      - 311,300
@@ -1584,6 +1583,14 @@ and ``test_cover_saturation`` were not rerun.
      - pass
      - 327,700
      - the first spike round left the last node at 3.44, the second ended SINGULAR
+
+The functional report of these runs (``coverage_model.py --report`` over their folder) hits 94 of the
+223 bins. ``control.command`` has 66 of its 152 cells, every cell of the table of holes that is marked
+new among them, and no excluded cell was sampled. The other 86 are the cells of POLY, TABLE, TRACKING
+and FAULT that ``test_cover_states`` drives, and the other sample-path and corner bins belong to the
+tests of the table of holes, none of which was rerun. The first runs also showed a false hit: the
+monitor counted all four generators busy on stages that were disabled, from the busy flags of the
+random start state. It now counts a generator only once it has been seen free out of reset.
 
 The run before it, the source of the figures in the table below, ran all 203 tests of the selection with
 3 jobs on an 8-core machine that other jobs kept at a load of 25 to 29. Builds and tests took 71 minutes. Eight of the 16 benches had
