@@ -1585,7 +1585,8 @@ and ``test_cover_saturation`` were not rerun.
      - the first spike round left the last node at 3.44, the second ended SINGULAR
 
 The functional report of these runs (``coverage_model.py --report`` over their folder) hits 94 of the
-223 bins. ``control.command`` has 66 of its 152 cells, every cell of the table of holes that is marked
+223 bins, one of them (stage 1 all busy) a false hit of the monitor described below, so 93 stand.
+``control.command`` has 66 of its 152 cells, every cell of the table of holes that is marked
 new among them, and no excluded cell was sampled. The other 86 are the cells of POLY, TABLE, TRACKING
 and FAULT that ``test_cover_states`` drives, and the other sample-path and corner bins belong to the
 tests of the table of holes, none of which was rerun. The first runs also showed a false hit: the
