@@ -1433,8 +1433,8 @@ and taken by a test whose expected values come from a model:
 
 By the arithmetic of ``units/observation.rst`` the 18-bit clamp of x_al cannot be reached from 16-bit
 capture words, since the Farrow weights sum to at most 1.25 in magnitude, and the 18-bit clamp of y~
-needs a weak observation with outliers (the spike captures of ``test_cover_outcomes`` reach 96,000 of
-131,071). The Farrow and stream waivers therefore rest on the counts of the run they name, which must
+needs a weak observation with outliers (the spike segment of ``test_cover_outcomes``, modelled on an
+identity channel, reaches about 96,000 of 131,071). The Farrow and stream waivers therefore rest on the counts of the run they name, which must
 come from a clamp that the note does not give, such as the 16-bit saturation ahead of ``hdp_mag``.
 Those counts were not rechecked on this design.
 
