@@ -1541,11 +1541,11 @@ FAULT and CLEAR in FAULT.
 
 The tests added for the command cells were run on the design with the cross terms under Verilator
 with line coverage and the functional monitor (``make bench-run BENCH=dv/top SIM=verilator
-LINE_COVERAGE=1``), one or two at a time on the shared machine at a load of 22 to 33. They were not run
-to their end under the simulator of ``make test``, which managed 37 cycles a second at that load
-against 130 to 230 for Verilator. The bound checker assertion ``a_commit_result`` did not fire in any
+LINE_COVERAGE=1``), one or two at a time on the shared machine at a load of 22 to 33. Most were not run to
+their end under the simulator of ``make test``, which managed 37 cycles a second at that load against
+130 to 230 for Verilator. The bound checker assertion ``a_commit_result`` did not fire in any
 of these runs, so the commits of ``test_cover_outcomes`` complete under Verilator. ``test_cover_states``
-and ``test_cover_saturation`` were not rerun.
+was not rerun.
 
 .. list-table::
    :header-rows: 1
@@ -1590,9 +1590,17 @@ and ``test_cover_saturation`` were not rerun.
      - pass
      - 327,700
      - the first spike round left the last node at 3.44, the second ended SINGULAR
+   * - ``test_cover_saturation.cfr_output_saturates``, ``full_scale_observation``
+     - pass
+     - 3,100 and 224,900
+     - with the monitor that counts a generator only once it was seen free
 
-The functional report of these runs (``coverage_model.py --report`` over their folder) hits 94 of the
-223 bins, one of them (stage 1 all busy) a false hit of the monitor described below, so 93 stand.
+Under the simulator of ``make test``, ``test_cover_commands``, ``test_cover_cfr``, ``test_cover_gaps``
+and ``test_cover_outcomes.idle_outcomes`` pass. The other tests of ``test_cover_outcomes`` were not run
+there to their end.
+
+The functional report of these runs (``coverage_model.py --report`` over their folder) hits 96 of the
+223 bins, one of them (stage 1 all busy) a false hit of the monitor described below, so 95 stand.
 ``control.command`` has 66 of its 152 cells, every cell of the table of holes that is marked
 new among them, and no excluded cell was sampled. The other 86 are the cells of POLY, TABLE, TRACKING
 and FAULT that ``test_cover_states`` drives, and the other sample-path and corner bins belong to the
