@@ -1541,9 +1541,9 @@ FAULT and CLEAR in FAULT.
 
 The tests added for the command cells were run on the design with the cross terms under Verilator
 with line coverage and the functional monitor (``make bench-run BENCH=dv/top SIM=verilator
-LINE_COVERAGE=1``), one or two at a time on the shared machine at a load of 22 to 33. Most were not run to
-their end under the simulator of ``make test``, which managed 37 cycles a second at that load against
-130 to 230 for Verilator. The bound checker assertion ``a_commit_result`` did not fire in any
+LINE_COVERAGE=1``), one or two at a time on the shared machine at a load of 17 to 33. Most were not
+run to their end under the simulator of ``make test``, which managed 37 cycles a second at that load
+against 130 to 650 for Verilator. The bound checker assertion ``a_commit_result`` did not fire in any
 of these runs, so the commits of ``test_cover_outcomes`` complete under Verilator. ``test_cover_states``
 was not rerun.
 

@@ -312,9 +312,9 @@ with its reason. Test cases that fail for a listed reason are also in `dv/known_
   of branches after waivers but left cap below 90% and 45 of 223 functional bins, so no figure of it is
   quoted above. The state tests (`test_cover_states`) reach 99 of the 152 command cells that the
   specification allows, and `test_cover_outcomes` adds the IDLE cells, ROLLED_BACK and SINGULAR in POLY,
-  TABLE and TRACKING, the LMS refusals in POLY and CLEAR in those states (test plan, coverage). Those
-  tests were run under Verilator only, because the simulator of `make test` managed 37 cycles a second
-  on the loaded machine. Under Verilator, `test_adapt.test_rollback_rules` gets ROLLED_BACK where the
+  TABLE and TRACKING, the LMS refusals in POLY and CLEAR in those states (test plan, coverage). Of
+  those tests only `idle_outcomes` was also run under the simulator of `make test`, which managed 37
+  cycles a second on the loaded machine, and `test_cover_states` was not rerun on this design. Under Verilator, `test_adapt.test_rollback_rules` gets ROLLED_BACK where the
   model and the simulator run give OK, which was not traced.
 - An LMS at the top level leaves the table range only when the aligned observation of one node is
   about twice the reference and inverted, which the gain normalisation allows only for a node that
