@@ -1,3 +1,5 @@
+import pickle
+
 import cocotb
 import numpy as np
 
@@ -5,6 +7,7 @@ from model import align, control, lsq, pa, signals, verify_stats
 from model.control import At, ControlModel, Outcome, Status
 from tb_control import Bench
 from tb_loop import LAT_PORT, LAT_TAP, LOOP_DELAY, configure_channels, qam_loop, read_capture
+from tb_verify_trace import CaptureTracer, trace_folder
 
 CAPTURE_LEN = 1024
 ROUND_BUDGET = 60000
@@ -21,12 +24,14 @@ class Channel:
         self.bench = bench
         self.model = model
         self.ch = channel
+        self.last_ep = None
 
     async def step(self, cmd, outcome=None, timeout_cycles=300000, next_index=None):
         record = await self.bench.run(cmd, timeout_cycles)
         outcome = outcome or Outcome()
         if cmd.op in (control.Op.SOLVE, control.Op.VERIFY, control.Op.LMS):
             outcome.ep = await self.bench.ep(self.ch)
+            self.last_ep = outcome.ep
         expected = self.model.execute(cmd, outcome, next_index)
         assert record.status == expected, (f"ch{self.ch} {control.Op(cmd.op).name}: seen {Status(record.status).name}, "
                                            f"model {Status(expected).name}")
@@ -74,6 +79,10 @@ async def test_three_rounds(dut):
     ch = 2 % bench.channels
     chan = Channel(bench, model, ch)
 
+    # The tracer reads no register, so a traced run keeps the command timing of an untraced one
+    tracer = CaptureTracer(bench, loop, ch)
+    traced = []
+
     # Floating-point model of the same structure on the same signal and PA. Each round fits on the
     # source rows that the block captured, because a fit on another window lands up to 3 dB away.
     x = loop.source.x[:, ch]
@@ -103,16 +112,27 @@ async def test_three_rounds(dut):
             await bench.cycles(32)
         cycles.append(bench.cycle - start)
         records = [await bench.pop() for _ in commands]
+        solve_ep = None
         for cmd, record in zip(commands, records):
             outcome = Outcome(ep=await bench.ep(ch)) if cmd.op == control.Op.SOLVE else None
+            if outcome is not None:
+                solve_ep = outcome.ep
             expected = model.execute(cmd, outcome)
             assert record.tag == cmd.tag and record.status == expected, f"round {round_number}: {record}"
+        solve_block = tracer.block_alignment()
         _, c0 = await read_capture(bench, loop, ch, CAPTURE_LEN, since=pushed_at)
         row = loop.input_index(c0 + align.A0 - LAT_TAP)
 
         target = loop.cycle + 3000
         await chan.step(control.commit(ch, At.SAMPLE, target), next_index=loop.cycle)
         record = await chan.step(control.verify(ch))
+        traced.append({"round": round_number, "status": record.status, "solve_ep": solve_ep,
+                       "verify_ep": chan.last_ep, "solve_block": solve_block,
+                       "verify_block": tracer.block_alignment(), "capture_start": c0, "row": row,
+                       "commit_sample": target})
+        bench.log.info(f"round {round_number}: VERIFY {Status(record.status).name}, baseline {solve_ep:.3e}, "
+                       f"EP {chan.last_ep:.3e}, SOLVE alignment {solve_block[:3]}, "
+                       f"VERIFY alignment {traced[-1]['verify_block'][:3]}")
         if record.status == Status.ROLLED_BACK:
             rolled_back.append(round_number)
         else:
@@ -130,6 +150,11 @@ async def test_three_rounds(dut):
                        f"capture from source row {row}")
 
     bench.log.info(f"ACLR without predistortion {aclr[0]:.1f} dB (model {model_aclr[0]:.1f} dB)")
+    tracer.stop()
+    saved = {"rounds": traced, "heads": tracer.heads, "obs_sent": loop.obs_sent, "tx_raw": loop.tx_raw,
+             "tdd_override": dict(loop.tdd_override), "input_offset": loop.input_offset}
+    with open(trace_folder() / "three_rounds.pickle", "wb") as file:
+        pickle.dump(saved, file)
     errors = []
     if rolled_back:
         errors.append(f"VERIFY rolled back round {rolled_back}, every round must be kept")
