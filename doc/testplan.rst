@@ -689,16 +689,18 @@ Measured on channel 2 of the default build, on the simulator, with default regis
 ========================================================  ==============  ===================================
 Result                                                    Target          Measured
 ========================================================  ==============  ===================================
-CAPTURE to commit-ready (1,024 samples, 15 coefficients)  under 60,000    56,216 cycles at most
+CAPTURE to commit-ready (1,024 samples, 15 coefficients)  under 60,000    56,692 cycles at most
 ACLR without predistortion (three_rounds, table_aclr)                     35.7, 35.3 dB (model 35.6, 35.2 dB)
-ACLR after three polynomial rounds (three_rounds)         20 dB better    58.0 dB (model 56.9 dB)
+ACLR after three polynomial rounds (three_rounds)         20 dB better    59.9 dB (model 59.0 dB)
 ACLR after table adaptation (table_aclr)                  20 dB better    61.6 dB, 26.3 dB better
 Difference from the floating-point model after table      1.5 dB or less  1.1 dB (model 60.5 dB)
 adaptation
 LMS, 1,024 samples, 4 sweeps, 32 nodes                                    79,548 cycles from push to record
 ========================================================  ==============  ===================================
 
-All three rounds of ``three_rounds`` were kept. In ``table_aclr`` two table rounds reached TRACKING.
+The ``three_rounds`` figures are from one run on the design as it lands, in which VERIFY rolled back
+round 2, so the ACLR after round 3 comes from two kept rounds (rollback in the three-round test,
+below). The ``table_aclr`` figures are older, and in that run two table rounds reached TRACKING.
 
 Cross terms in adaptation
 ~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1014,6 +1016,73 @@ The last runs shared eight cores with about twenty other simulations. There, a t
 16 minutes for the unchanged bank and 35 to 50 minutes for refits on 1,024-sample captures, the ten
 refits on 3,960-sample captures 62 minutes, and the short tests 9 to 14 minutes each. A round on the longest
 capture takes about three times the simulated time of a round on 1,024 samples.
+
+Rollback in the three-round test
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+``test_adapt.test_three_rounds`` is listed as failing because VERIFY rolls back its round 2 on the
+design with the cross terms built. We traced one run (``make bench-run BENCH=dv/top SIM=poppy
+MODULE=test_adapt TEST_FILTER=test_three_rounds``) through both captures of every round. The trace
+reads no register, so the run kept the command timing of an untraced one, and it gave the listed
+figures again: a VERIFY EP of 5.301e-6 in round 2 and 59.9 dB of ACLR after round 3. The test saves
+its loop records as ``three_rounds.pickle`` in the run folder, and ``dv/top/three_rounds_replay.py
+--windows`` repeats the analysis below without the simulator.
+
+The capture path did what the interface specification asks in all six captures. Every analysis window
+started on the source row that the test reads back through the window, and none of its samples had
+the TDD flag low or a wrong tag. The block's lag, coarse fraction, fraction, gain and EP equalled the
+model's on the same buffers. Every capture of rounds 2 and 3 was aligned at mu 47, which is the
+fraction of least EP of that capture, and the captures of round 1 measured within 6 % of their least
+EP. The analysis start, the capture margin, the repeated probe
+rounds and the EP of VERIFY are therefore not the cause.
+
+The rise test of round 2 compares two windows that lie far apart in the source:
+
+=====================================  ===============  ===============
+Round 2                                SOLVE capture    VERIFY capture
+=====================================  ===============  ===============
+First source row                       5548             146
+Bank on air                            round 1          round 2
+Block EP                               2.672e-6         5.301e-6
+Float EP of the bank on air            2.61e-6          5.45e-6
+Float EP of the round 1 bank           2.61e-6          8.46e-6
+=====================================  ===============  ===============
+
+The limit is 2.672e-6 · 1.875 + 1e-7 = 5.11e-6, so VERIFY followed the rule. The refit itself is
+better. On the VERIFY rows it gives 0.64 times the EP of the round 1 bank. We recovered both banks
+from tx_out by least squares (1.1e-4 rms residual), and their long-run EPs are 5.78e-6 for round 1
+and 3.67e-6 for round 2, a ratio of 0.64 against the rule's threshold of 1.89. The model's round 2,
+fitted from the model's round 1 bank on the same captured rows, gives 0.71. The model would roll it
+back as well, since its baseline on the SOLVE rows is 2.38e-6 and its EP on the VERIFY rows 6.06e-6.
+
+The cause is the window spread of a bank that is one round old. VERIFY_MARGIN was set from a
+converged bank, whose 1,024-sample windows range from 2.7e-6 to 5.0e-6 (``units/observation.rst``,
+error power accuracy). Over the 256 windows that start on every 64th row, the round 1 bank ranges
+from 2.16e-6 to 1.38e-5, and two of its windows lie up to 6.4 times apart (2.33 at the 95th
+percentile). Only 3.1 % of its windows lie below the baseline window of round 2, and only 11.3 % of
+the refit's windows lie above its VERIFY window. Over all pairs of windows, the rise test rolls this
+refit back in 1.6 % of them, and the model's pair of banks in 3.8 %. The three captures of the round 1
+bank in this run measured 6.53e-6, 2.67e-6 and 1.24e-5. Round 3 refitted from that bank again and was
+kept, at 0.56 by the long-run EP. On 3,956-sample windows the round 1 bank ranges from 3.8e-6 to
+8.4e-6, at most 2.2 times apart, and no pair of windows rolls the refit back.
+
+The test runs on fixed seeds, and the listed run and ours drew the same windows and figures. Each
+capture starts at the first TDD on-time after its CAPTURE is dispatched, so a change in round timing
+can move the windows to other rows. A pass on an earlier design therefore says nothing about the rule
+on this one.
+
+Neither the interface specification nor a unit note says what firmware does after a ROLLED_BACK in
+bring-up, so the test keeps its check that every round is kept, and it stays listed. We propose this
+text for the verification rules of the interface specification:
+
+   Before convergence the EP of one bank can differ between two 1,024-sample captures by more than
+   VERIFY_MARGIN allows, so VERIFY can roll back a refit that is better than the bank it replaced.
+   After ROLLED_BACK the previous bank is active again, and firmware repeats the round (CAPTURE,
+   ALIGN, SOLVE, COMMIT and VERIFY), which refits from that bank. Bring-up on the longest capture
+   makes such rollbacks rarer, at about three times the time of a round.
+
+With that text in place, the test would repeat a rolled-back round and require three kept rounds,
+with the other checks unchanged.
 
 Protection and review cases
 ---------------------------
