@@ -1,14 +1,20 @@
 import logging
+import os
 
-import cocotb
-import numpy as np
-from scipy.optimize import minimize_scalar
+from model.build import simulated_build
 
-from model import control, lsq
-from model.control import ControlModel, Op, Outcome, Status
-from tb_control import Bench
-from tb_loop import LAT_TAP, LAT_TAP_TO_OUT, LOOP_DELAY, configure_channels, qam_loop
-from unit.obs import obs_model
+# The observation model reads the build's cross terms at import, and they move the analysis start
+os.environ.setdefault("OBS_CROSS_TERMS", str(simulated_build().cross_terms))
+
+import cocotb  # noqa: E402
+import numpy as np  # noqa: E402
+from scipy.optimize import minimize_scalar  # noqa: E402
+
+from model import control, lsq  # noqa: E402
+from model.control import ControlModel, Op, Outcome, Status  # noqa: E402
+from tb_control import Bench  # noqa: E402
+from tb_loop import LAT_TAP, LAT_TAP_TO_OUT, LOOP_DELAY, configure_channels, qam_loop  # noqa: E402
+from unit.obs import obs_model  # noqa: E402
 
 CAPTURE_LEN = 1024
 WIDTH = CAPTURE_LEN + control.CAP_MARGIN
@@ -143,7 +149,7 @@ def analyse(truth, c0, ref_words, obs_words, block_ep):
     ref, obs = obs_model.capture_memories(ref_words, obs_words)
     alignment = obs_model.align(ref, obs, CAPTURE_LEN, CORR_LEN, WIN, MIN_PEAK)
     assert alignment.status == obs_model.ST_OK, f"model alignment status {alignment.status}"
-    samples = obs_model.stream(ref, obs, ref, alignment, 3, CAPTURE_LEN)
+    samples = obs_model.stream(ref, obs, ref, alignment, obs_model.STREAM_LEAD, CAPTURE_LEN)
     x_al = np.array([complex(*s[0]) for s in samples])
     y_al = np.array([complex(*s[2]) for s in samples])
     keep = kept(samples)
