@@ -3,5 +3,5 @@ SOURCES := rtl/hdp_top.f
 BENCH_SOURCES := dv/tb/hdp_tb_sample.sv
 DUT := hdp_top
 # A SOLVE with cross terms takes about twice the cycles of one without, and n = 52 ten times
-TIMEOUT := 3600
+TIMEOUT ?= 3600
 export HDP_PARAMETERS := $(PARAMETERS)

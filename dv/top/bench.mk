@@ -3,4 +3,4 @@ SOURCES := rtl/hdp_top.f
 BENCH_SOURCES := dv/tb/hdp_tb_sample.sv
 DUT := hdp_top
 # A SOLVE with cross terms takes about twice the cycles of one without
-TIMEOUT := 3600
+TIMEOUT ?= 3600

@@ -1,4 +1,4 @@
 TOPLEVEL := hdp_obs_tb
 SOURCES := dv/unit/obs/hdp_obs.f
 DUT := hdp_obs_tb
-TIMEOUT := 1800
+TIMEOUT ?= 1800

@@ -1,4 +1,4 @@
 TOPLEVEL := hdp_solve_tb
 SOURCES := rtl/hdp_solve.f
 DUT := hdp_solve
-TIMEOUT := 2400
+TIMEOUT ?= 2400

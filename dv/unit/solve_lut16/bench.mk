@@ -3,4 +3,4 @@ SOURCES := rtl/hdp_solve.f
 BENCH_SOURCES := $(wildcard dv/unit/solve/*.sv)
 PARAMETERS := LUT_NODES=16
 DUT := hdp_solve
-TIMEOUT := 1200
+TIMEOUT ?= 1200
