@@ -15,7 +15,7 @@ from tb_verify_trace import CaptureTracer, RefitTrace  # noqa: E402
 CHANNEL = 1
 LENGTH = 1024
 WINDOW = 64
-FRACTION_STEP = 4
+FRACTION_STEP = 1
 
 
 class Log:
