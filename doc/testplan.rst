@@ -888,7 +888,7 @@ Results
    * - ``test_verify_accuracy_long.verify_refits_tracking_lambda_from_bring_up_20`` (lambda 2^-16 throughout)
      - 20
      - at least 19 agree
-     - 17 agree, 3 rolled back, listed as failing
+     - 19 agree, 2 rolled back, on the design as it lands
    * - ``test_verify_accuracy_long.verify_refits_longest_capture_10`` (3,960 samples)
      - 10
      - at least 9 agree
@@ -904,26 +904,33 @@ Results
    * - ``test_verify_stats_long.verify_keeps_good_bank_20`` (refits)
      - 20
      - at most one rollback
-     - 7 of 20, listed as failing
+     - 5 of 20, on the design as it lands, listed as failing
    * - ``test_verify_stats_long.verify_rolls_back_worse_bank_20``
      - 20
      - at least 19 rollbacks
      - 20 of 20
 
 The refit tests of ``test_verify_stats`` keep the target of an unchanged bank, although a refit is not
-an unchanged bank. The refits they roll back are about three times worse than the bank they replaced by
-the long-run EP, so the rule is right to roll them back. The floating-point model with the same
-procedure rolls back 1 to 10 of 20 such refits (median 5.5).
+an unchanged bank. On the design as it lands, ``verify_keeps_good_bank_20`` rolled back refits 3, 4,
+9, 10 and 16. Three of them are 2.58 to 2.96 times worse than the bank they replaced by the long-run
+EP, so the rule is right to roll them back, and refit 10 (1.62) lies in the band where either decision
+agrees. Refit 9 is a good refit rolled back: its long-run EP is 1.24 times the bank it replaced, but
+its baseline capture measured 2.12e-6 and its VERIFY 2.58 times that. The floating-point model with
+the same procedure rolls back 1 to 10 of 20 such refits (median 5.5).
 
 At lambda 2^-16 after bring-up at 2^-20, the first seven refits were rolled back against the 2^-20
 bank, the eighth was kept and none of the twelve after it was rolled back. The eighth is the one
 disagreement: its long-run EP is 3.03 times the bank it replaced, but its baseline was 8.9e-6, where
 the seven captures before it measured the same bank at 2.3e-6 to 3.3e-6, so VERIFY kept it.
 
-With lambda 2^-16 from bring-up, 3 of 20 refits were rolled back and none of the three should have
-been: their long-run EPs are 0.91, 0.89 and 1.24 times the bank they replaced, but their VERIFYs
-measured 2.40, 11.2 and 2.00 times the baseline. The other seventeen were kept at 0.56 to 1.29. That
-run was on the design before the register-file storage.
+With lambda 2^-16 from bring-up, on the design as it lands, 2 of 20 refits were rolled back and 19
+of 20 decisions agree with the long-run EP, which meets the target. Refit 9 is the one disagreement.
+Its VERIFY measured 2.30 times the baseline, while its long-run EP is 1.34 times the bank it
+replaced. Refit 17 measured 2.11 times its baseline and is 1.45 times worse by the long run, which
+lies in the band where either decision agrees. The other eighteen were kept at 0.48 to 1.58 times the
+bank they replaced. On the design before the register-file storage and the repeated probe rounds, the
+same run gave 17 of 20, with VERIFYs at 2.40, 11.2 and 2.00 times the baseline of refits that the
+long-run EP puts at 0.91, 0.89 and 1.24.
 
 Rollbacks from a misaligned capture
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
@@ -1000,12 +1007,30 @@ kept. The factor of 11.2 in the twenty-refit run fits such a capture. The factor
 either a capture aligned a few 1/256 off or the spread of the windows, since the model's refits reached
 2.48 over their baseline with every capture aligned, and only a trace of that run can tell them apart.
 
-The twenty-refit run was not repeated on this design, so its three rollbacks themselves were not
-traced. Its rounds need about 5 ms of simulated time, and the shared machine gave 6 to 24 us a minute
-on either simulator. The run now traces both captures of every refit without reading a register, so
-its decisions stay those of an untraced run. Each refit is saved as ``refit_NN.pickle`` in the run's
+The twenty-refit run traces both captures of every refit without reading a register, so its
+decisions stay those of an untraced run. Each refit is saved as ``refit_NN.pickle`` in the run's
 folder, and ``dv/top/verify_trace_replay.py`` repeats the trace and searches the best fraction of each
-capture without the simulator.
+capture without the simulator. The search steps by 1/256, because the EP of a capture can rise by a
+third one step away from its least.
+
+On the design as it lands the run had no misaligned capture. In every capture the block's lag,
+fraction, gain and EP equalled the model's. Both captures of refit 9 and the SOLVE capture of refit
+17 were aligned at the fraction of least EP, and the VERIFY capture of refit 17 at mu 46, 0.5 % above
+the least at mu 45. Both rollbacks come from the spread of the windows, as the float EPs of the traced
+rows show:
+
+=============================================  ===========  ===========
+Float EP on the traced rows                    Refit 9      Refit 17
+=============================================  ===========  ===========
+Kept bank, SOLVE rows                          1.06e-5      8.03e-6
+Kept bank, VERIFY rows                         1.74e-5      1.11e-5
+Refit, VERIFY rows                             2.47e-5      1.66e-5
+Block VERIFY EP over baseline                  2.30         2.11
+=============================================  ===========  ===========
+
+On the VERIFY rows refit 9 is 1.42 times the kept bank, and the kept bank is 1.64 times worse on
+those rows than on its SOLVE rows, so the two together cross the limit. The run took 83 minutes on
+the loaded machine.
 
 The 3,960-sample refits behave as the lambda 2^-16 refits after bring-up at 2^-20. The first five
 were 2.10 to 2.39 times worse than the bank from bring-up by the long-run EP and were rolled back, the
