@@ -1058,8 +1058,8 @@ started on the source row that the test reads back through the window, and none 
 the TDD flag low or a wrong tag. The block's lag, coarse fraction, fraction, gain and EP equalled the
 model's on the same buffers. Every capture of rounds 2 and 3 was aligned at mu 47, which is the
 fraction of least EP of that capture, and the captures of round 1 measured within 6 % of their least
-EP. The analysis start, the capture margin, the repeated probe
-rounds and the EP of VERIFY are therefore not the cause.
+EP. The analysis start, the capture margin, the repeated probe rounds and the EP of VERIFY are
+therefore not the cause.
 
 The rise test of round 2 compares two windows that lie far apart in the source:
 
@@ -1091,10 +1091,10 @@ bank in this run measured 6.53e-6, 2.67e-6 and 1.24e-5. Round 3 refitted from th
 kept, at 0.56 by the long-run EP. On 3,956-sample windows the round 1 bank ranges from 3.8e-6 to
 8.4e-6, at most 2.2 times apart, and no pair of windows rolls the refit back.
 
-The test runs on fixed seeds, and the listed run and ours drew the same windows and figures. Each
-capture starts at the first TDD on-time after its CAPTURE is dispatched, so a change in round timing
-can move the windows to other rows. A pass on an earlier design therefore says nothing about the rule
-on this one.
+The test runs on fixed seeds, and the traced run repeated the listed figures exactly. Each capture
+starts at the first TDD on-time after its CAPTURE is dispatched, so a change in round timing can
+move the windows to other rows. A pass on an earlier design therefore says nothing about the rule on
+this one.
 
 Neither the interface specification nor a unit note says what firmware does after a ROLLED_BACK in
 bring-up, so the test keeps its check that every round is kept, and it stays listed. We propose this
