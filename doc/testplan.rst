@@ -906,7 +906,7 @@ Results
    * - ``test_verify_accuracy_long.verify_decision_accuracy_20``
      - 20
      - at least 19 agree
-     - 20 agree, 6 rolled back
+     - 19 agree, 5 rolled back, on the design as it lands
    * - ``test_verify_accuracy_long.verify_refits_tracking_lambda_20`` (lambda 2^-16 after bring-up at 2^-20)
      - 20
      - at least 19 agree
@@ -943,6 +943,9 @@ EP, so the rule is right to roll them back, and refit 10 (1.62) lies in the band
 agrees. Refit 9 is a good refit rolled back: its long-run EP is 1.24 times the bank it replaced, but
 its baseline capture measured 2.12e-6 and its VERIFY 2.58 times that. The floating-point model with
 the same procedure rolls back 1 to 10 of 20 such refits (median 5.5).
+
+``verify_decision_accuracy_20`` runs the same refits from the same seed, and on the design as it lands
+it made the same twenty decisions, so refit 9 is its one disagreement (19 of 20 agree).
 
 At lambda 2^-16 after bring-up at 2^-20, the first seven refits were rolled back against the 2^-20
 bank, the eighth was kept and none of the twelve after it was rolled back. The eighth is the one
