@@ -898,7 +898,7 @@ Results
    * - ``test_verify_unchanged_long.verify_keeps_unchanged_bank_20``
      - 20
      - at most one rollback
-     - 0 of 20
+     - 0 of 20, on the design as it lands
    * - ``test_verify_accuracy.verify_decision_accuracy``
      - 3
      - 3 agree
