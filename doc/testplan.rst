@@ -1066,9 +1066,10 @@ were 2.10 to 2.39 times worse than the bank from bring-up by the long-run EP and
 sixth (1.86, close to the threshold) was kept, and the four after it were kept at 0.98 to 1.31 times
 the bank they replaced.
 
-The last runs shared eight cores with about twenty other simulations. There, a twenty-trial run took
-16 minutes for the unchanged bank and 35 to 50 minutes for refits on 1,024-sample captures, the ten
-refits on 3,960-sample captures 62 minutes, and the short tests 9 to 14 minutes each. A round on the longest
+The runs on the design as it lands shared the eight cores with other work, at a load of about 25 at
+first. A twenty-trial run took 30 minutes for the unchanged bank and 69 to 83 minutes for refits on
+1,024-sample captures, ``test_ep_accuracy`` 16 minutes and ``test_adapt.test_three_rounds`` 13. On
+the older design the ten refits on 3,960-sample captures took 62 minutes. A round on the longest
 capture takes about three times the simulated time of a round on 1,024 samples.
 
 Rollback in the three-round test
