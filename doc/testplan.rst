@@ -692,15 +692,16 @@ Result                                                    Target          Measur
 CAPTURE to commit-ready (1,024 samples, 15 coefficients)  under 60,000    56,692 cycles at most
 ACLR without predistortion (three_rounds, table_aclr)                     35.7, 35.3 dB (model 35.6, 35.2 dB)
 ACLR after three polynomial rounds (three_rounds)         20 dB better    59.9 dB (model 59.0 dB)
-ACLR after table adaptation (table_aclr)                  20 dB better    61.6 dB, 26.3 dB better
-Difference from the floating-point model after table      1.5 dB or less  1.1 dB (model 60.5 dB)
+ACLR after table adaptation (table_aclr)                  20 dB better    60.3 dB, 25.0 dB better
+Difference from the floating-point model after table      1.5 dB or less  0.2 dB (model 60.1 dB)
 adaptation
 LMS, 1,024 samples, 4 sweeps, 32 nodes                                    79,548 cycles from push to record
 ========================================================  ==============  ===================================
 
-The ``three_rounds`` figures are from one run on the design as it lands, in which VERIFY rolled back
-round 2, so the ACLR after round 3 comes from two kept rounds (rollback in the three-round test,
-below). The ``table_aclr`` figures are older, and in that run two table rounds reached TRACKING.
+Both tests ran once on the design as it lands. In ``three_rounds`` VERIFY rolled back round 2, so
+the ACLR after round 3 comes from two kept rounds (rollback in the three-round test, below). In
+``table_aclr`` VERIFY rolled back the third polynomial round, the two kept rounds gave 57.6 dB (model
+57.8 dB) and converged, and two table rounds reached TRACKING.
 
 Cross terms in adaptation
 ~~~~~~~~~~~~~~~~~~~~~~~~~
