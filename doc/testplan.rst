@@ -733,16 +733,19 @@ Measured on channel 2 of the default build, on the simulator, with default regis
 ========================================================  ==============  ===================================
 Result                                                    Target          Measured
 ========================================================  ==============  ===================================
-CAPTURE to commit-ready (1,024 samples, 15 coefficients)  under 60,000    56,216 cycles at most
+CAPTURE to commit-ready (1,024 samples, 15 coefficients)  under 60,000    56,692 cycles at most
 ACLR without predistortion (three_rounds, table_aclr)                     35.7, 35.3 dB (model 35.6, 35.2 dB)
-ACLR after three polynomial rounds (three_rounds)         20 dB better    58.0 dB (model 56.9 dB)
-ACLR after table adaptation (table_aclr)                  20 dB better    61.6 dB, 26.3 dB better
-Difference from the floating-point model after table      1.5 dB or less  1.1 dB (model 60.5 dB)
+ACLR after three polynomial rounds (three_rounds)         20 dB better    59.9 dB (model 59.0 dB)
+ACLR after table adaptation (table_aclr)                  20 dB better    60.3 dB, 25.0 dB better
+Difference from the floating-point model after table      1.5 dB or less  0.2 dB (model 60.1 dB)
 adaptation
 LMS, 1,024 samples, 4 sweeps, 32 nodes                                    79,548 cycles from push to record
 ========================================================  ==============  ===================================
 
-All three rounds of ``three_rounds`` were kept. In ``table_aclr`` two table rounds reached TRACKING.
+Both tests ran once on the design as it lands. In ``three_rounds`` VERIFY rolled back round 2, so
+the ACLR after round 3 comes from two kept rounds (rollback in the three-round test, below). In
+``table_aclr`` VERIFY rolled back the third polynomial round, the two kept rounds gave 57.6 dB (model
+57.8 dB) and converged, and two table rounds reached TRACKING.
 
 Cross terms in adaptation
 ~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -957,6 +960,32 @@ model's within 1e-4, lie within 25 % of the best EP of its capture and align at 
 PA must reach three times the steady long-run EP. The shares of delay, Farrow filter, gain, lane
 rounding and converter are logged, and the figures are in ``units/observation.rst``.
 
+On the design as it lands the test fails on its 25 % check. Measured with ``make test-long
+ONLY=test_ep_accuracy``:
+
+=========================================  ================  ==========================================
+Result                                     Required          Measured
+=========================================  ================  ==========================================
+SOLVE and VERIFY EP against the model      within 1e-4       equal to four digits in all 32
+Lag                                        0                 0 in every capture, mu 50 to 52
+Steady bank, 20 VERIFYs                                      2.22e-6 to 4.92e-6 (median 2.89e-6)
+Block EP over the best EP of the capture   at most 1.25      0.99 to 1.30 (mean 1.04), 1.30 and 1.25 in
+                                                             VERIFYs 8 and 4 of the steady bank
+Worse PA over the steady long-run EP       at least 3        4.40 (7.08 without the peaks)
+=========================================  ================  ==========================================
+
+The two misses come from the gain. Its share is 1.09e-6 of the 1.02e-6 that VERIFY 8 lies above the
+best EP, and 6.95e-7 in VERIFY 4, while the shares of delay, Farrow filter, lane rounding and
+converter lie within 5e-8 each. The gain pass sums every sample of the capture, but EP leaves out the
+samples near the peaks, where the PA compresses. The gain then no longer minimises the error over the
+samples that EP sums, which is the reason ``units/observation.rst`` (complex gain) gives for the pass.
+The block equals the model here, so the change belongs in the specification of the gain pass and in
+the alignment, and until then the test is listed.
+
+The first run on this design failed on every EP as well, by up to 6.9 %. The test's observation model
+read the build as one without cross terms, so it summed a window three samples ahead of the block's.
+The test now gives that model the cross terms of the build under test.
+
 VERIFY statistics
 ~~~~~~~~~~~~~~~~~
 
@@ -1028,7 +1057,7 @@ Results
    * - ``test_verify_unchanged_long.verify_keeps_unchanged_bank_20``
      - 20
      - at most one rollback
-     - 0 of 20
+     - 0 of 20, on the design as it lands
    * - ``test_verify_accuracy.verify_decision_accuracy``
      - 3
      - 3 agree
@@ -1036,7 +1065,7 @@ Results
    * - ``test_verify_accuracy_long.verify_decision_accuracy_20``
      - 20
      - at least 19 agree
-     - 20 agree, 6 rolled back
+     - 19 agree, 5 rolled back, on the design as it lands
    * - ``test_verify_accuracy_long.verify_refits_tracking_lambda_20`` (lambda 2^-16 after bring-up at 2^-20)
      - 20
      - at least 19 agree
@@ -1044,7 +1073,7 @@ Results
    * - ``test_verify_accuracy_long.verify_refits_tracking_lambda_from_bring_up_20`` (lambda 2^-16 throughout)
      - 20
      - at least 19 agree
-     - 17 agree, 3 rolled back, listed as failing
+     - 19 agree, 2 rolled back, on the design as it lands
    * - ``test_verify_accuracy_long.verify_refits_longest_capture_10`` (3,960 samples)
      - 10
      - at least 9 agree
@@ -1060,26 +1089,36 @@ Results
    * - ``test_verify_stats_long.verify_keeps_good_bank_20`` (refits)
      - 20
      - at most one rollback
-     - 7 of 20, listed as failing
+     - 5 of 20, on the design as it lands, listed as failing
    * - ``test_verify_stats_long.verify_rolls_back_worse_bank_20``
      - 20
      - at least 19 rollbacks
      - 20 of 20
 
 The refit tests of ``test_verify_stats`` keep the target of an unchanged bank, although a refit is not
-an unchanged bank. The refits they roll back are about three times worse than the bank they replaced by
-the long-run EP, so the rule is right to roll them back. The floating-point model with the same
-procedure rolls back 1 to 10 of 20 such refits (median 5.5).
+an unchanged bank. On the design as it lands, ``verify_keeps_good_bank_20`` rolled back refits 3, 4,
+9, 10 and 16. Three of them are 2.58 to 2.96 times worse than the bank they replaced by the long-run
+EP, so the rule is right to roll them back, and refit 10 (1.62) lies in the band where either decision
+agrees. Refit 9 is a good refit rolled back: its long-run EP is 1.24 times the bank it replaced, but
+its baseline capture measured 2.12e-6 and its VERIFY 2.58 times that. The floating-point model with
+the same procedure rolls back 1 to 10 of 20 such refits (median 5.5).
+
+``verify_decision_accuracy_20`` runs the same refits from the same seed, and on the design as it lands
+it made the same twenty decisions, so refit 9 is its one disagreement (19 of 20 agree).
 
 At lambda 2^-16 after bring-up at 2^-20, the first seven refits were rolled back against the 2^-20
 bank, the eighth was kept and none of the twelve after it was rolled back. The eighth is the one
 disagreement: its long-run EP is 3.03 times the bank it replaced, but its baseline was 8.9e-6, where
 the seven captures before it measured the same bank at 2.3e-6 to 3.3e-6, so VERIFY kept it.
 
-With lambda 2^-16 from bring-up, 3 of 20 refits were rolled back and none of the three should have
-been: their long-run EPs are 0.91, 0.89 and 1.24 times the bank they replaced, but their VERIFYs
-measured 2.40, 11.2 and 2.00 times the baseline. The other seventeen were kept at 0.56 to 1.29. That
-run was on the design before the register-file storage.
+With lambda 2^-16 from bring-up, on the design as it lands, 2 of 20 refits were rolled back and 19
+of 20 decisions agree with the long-run EP, which meets the target. Refit 9 is the one disagreement.
+Its VERIFY measured 2.30 times the baseline, while its long-run EP is 1.34 times the bank it
+replaced. Refit 17 measured 2.11 times its baseline and is 1.45 times worse by the long run, which
+lies in the band where either decision agrees. The other eighteen were kept at 0.48 to 1.58 times the
+bank they replaced. On the design before the register-file storage and the repeated probe rounds, the
+same run gave 17 of 20, with VERIFYs at 2.40, 11.2 and 2.00 times the baseline of refits that the
+long-run EP puts at 0.91, 0.89 and 1.24.
 
 Rollbacks from a misaligned capture
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
@@ -1156,22 +1195,108 @@ kept. The factor of 11.2 in the twenty-refit run fits such a capture. The factor
 either a capture aligned a few 1/256 off or the spread of the windows, since the model's refits reached
 2.48 over their baseline with every capture aligned, and only a trace of that run can tell them apart.
 
-The twenty-refit run was not repeated on this design, so its three rollbacks themselves were not
-traced. Its rounds need about 5 ms of simulated time, and the shared machine gave 6 to 24 us a minute
-on either simulator. The run now traces both captures of every refit without reading a register, so
-its decisions stay those of an untraced run. Each refit is saved as ``refit_NN.pickle`` in the run's
+The twenty-refit run traces both captures of every refit without reading a register, so its
+decisions stay those of an untraced run. Each refit is saved as ``refit_NN.pickle`` in the run's
 folder, and ``dv/top/verify_trace_replay.py`` repeats the trace and searches the best fraction of each
-capture without the simulator.
+capture without the simulator. The search steps by 1/256, because the EP of a capture can rise by a
+third one step away from its least.
+
+On the design as it lands the run had no misaligned capture. In every capture the block's lag,
+fraction, gain and EP equalled the model's. Both captures of refit 9 and the SOLVE capture of refit
+17 were aligned at the fraction of least EP, and the VERIFY capture of refit 17 at mu 46, 0.5 % above
+the least at mu 45. Both rollbacks come from the spread of the windows, as the float EPs of the traced
+rows show:
+
+=============================================  ===========  ===========
+Float EP on the traced rows                    Refit 9      Refit 17
+=============================================  ===========  ===========
+Kept bank, SOLVE rows                          1.06e-5      8.03e-6
+Kept bank, VERIFY rows                         1.74e-5      1.11e-5
+Refit, VERIFY rows                             2.47e-5      1.66e-5
+Block VERIFY EP over baseline                  2.30         2.11
+=============================================  ===========  ===========
+
+On the VERIFY rows refit 9 is 1.42 times the kept bank, and the kept bank is 1.64 times worse on
+those rows than on its SOLVE rows, so the two together cross the limit. The run took 83 minutes on
+the loaded machine.
 
 The 3,960-sample refits behave as the lambda 2^-16 refits after bring-up at 2^-20. The first five
 were 2.10 to 2.39 times worse than the bank from bring-up by the long-run EP and were rolled back, the
 sixth (1.86, close to the threshold) was kept, and the four after it were kept at 0.98 to 1.31 times
 the bank they replaced.
 
-The last runs shared eight cores with about twenty other simulations. There, a twenty-trial run took
-16 minutes for the unchanged bank and 35 to 50 minutes for refits on 1,024-sample captures, the ten
-refits on 3,960-sample captures 62 minutes, and the short tests 9 to 14 minutes each. A round on the longest
+The runs on the design as it lands shared the eight cores with other work, at a load of about 25 at
+first. A twenty-trial run took 30 minutes for the unchanged bank and 69 to 83 minutes for refits on
+1,024-sample captures, ``test_ep_accuracy`` 16 minutes and ``test_adapt.test_three_rounds`` 13. On
+the older design the ten refits on 3,960-sample captures took 62 minutes. A round on the longest
 capture takes about three times the simulated time of a round on 1,024 samples.
+
+Rollback in the three-round test
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+``test_adapt.test_three_rounds`` is listed as failing because VERIFY rolls back its round 2 on the
+design with the cross terms built. We traced one run (``make bench-run BENCH=dv/top SIM=poppy
+MODULE=test_adapt TEST_FILTER=test_three_rounds``) through both captures of every round. The trace
+reads no register, so the run kept the command timing of an untraced one, and it gave the listed
+figures again: a VERIFY EP of 5.301e-6 in round 2 and 59.9 dB of ACLR after round 3. The test saves
+its loop records as ``three_rounds.pickle`` in the run folder, and ``dv/top/three_rounds_replay.py
+--windows`` repeats the analysis below without the simulator.
+
+The capture path did what the interface specification asks in all six captures. Every analysis window
+started on the source row that the test reads back through the window, and none of its samples had
+the TDD flag low or a wrong tag. The block's lag, coarse fraction, fraction, gain and EP equalled the
+model's on the same buffers. Every capture of rounds 2 and 3 was aligned at mu 47, which is the
+fraction of least EP of that capture, and the captures of round 1 measured within 6 % of their least
+EP. The analysis start, the capture margin, the repeated probe rounds and the EP of VERIFY are
+therefore not the cause.
+
+The rise test of round 2 compares two windows that lie far apart in the source:
+
+=====================================  ===============  ===============
+Round 2                                SOLVE capture    VERIFY capture
+=====================================  ===============  ===============
+First source row                       5548             146
+Bank on air                            round 1          round 2
+Block EP                               2.672e-6         5.301e-6
+Float EP of the bank on air            2.61e-6          5.45e-6
+Float EP of the round 1 bank           2.61e-6          8.46e-6
+=====================================  ===============  ===============
+
+The limit is 2.672e-6 · 1.875 + 1e-7 = 5.11e-6, so VERIFY followed the rule. The refit itself is
+better. On the VERIFY rows it gives 0.64 times the EP of the round 1 bank. We recovered both banks
+from tx_out by least squares (1.1e-4 rms residual), and their long-run EPs are 5.78e-6 for round 1
+and 3.67e-6 for round 2, a ratio of 0.64 against the rule's threshold of 1.89. The model's round 2,
+fitted from the model's round 1 bank on the same captured rows, gives 0.71. The model would roll it
+back as well, since its baseline on the SOLVE rows is 2.38e-6 and its EP on the VERIFY rows 6.06e-6.
+
+The cause is the window spread of a bank that is one round old. VERIFY_MARGIN was set from a
+converged bank, whose 1,024-sample windows range from 2.7e-6 to 5.0e-6 (``units/observation.rst``,
+error power accuracy). Over the 256 windows that start on every 64th row, the round 1 bank ranges
+from 2.16e-6 to 1.38e-5, and two of its windows lie up to 6.4 times apart (2.33 at the 95th
+percentile). Only 3.1 % of its windows lie below the baseline window of round 2, and only 11.3 % of
+the refit's windows lie above its VERIFY window. Over all pairs of windows, the rise test rolls this
+refit back in 1.6 % of them, and the model's pair of banks in 3.8 %. The three captures of the round 1
+bank in this run measured 6.53e-6, 2.67e-6 and 1.24e-5. Round 3 refitted from that bank again and was
+kept, at 0.56 by the long-run EP. On 3,956-sample windows the round 1 bank ranges from 3.8e-6 to
+8.4e-6, at most 2.2 times apart, and no pair of windows rolls the refit back.
+
+The test runs on fixed seeds, and the traced run repeated the listed figures exactly. Each capture
+starts at the first TDD on-time after its CAPTURE is dispatched, so a change in round timing can
+move the windows to other rows. A pass on an earlier design therefore says nothing about the rule on
+this one.
+
+Neither the interface specification nor a unit note says what firmware does after a ROLLED_BACK in
+bring-up, so the test keeps its check that every round is kept, and it stays listed. We propose this
+text for the verification rules of the interface specification:
+
+   Before convergence the EP of one bank can differ between two 1,024-sample captures by more than
+   VERIFY_MARGIN allows, so VERIFY can roll back a refit that is better than the bank it replaced.
+   After ROLLED_BACK the previous bank is active again, and firmware repeats the round (CAPTURE,
+   ALIGN, SOLVE, COMMIT and VERIFY), which refits from that bank. Bring-up on the longest capture
+   makes such rollbacks rarer, at about three times the time of a round.
+
+With that text in place, the test would repeat a rolled-back round and require three kept rounds,
+with the other checks unchanged.
 
 Protection and review cases
 ---------------------------
