@@ -499,9 +499,8 @@ def run(args):
     # Rows run side by side and each takes what is left of the jobs, so two cores run two rows.
     side_by_side = max(1, min(args.jobs, len(rows)))
     args.inner_jobs = max(1, args.jobs // side_by_side)
-    # An equivalence proof runs its partitions in parallel. The longest proofs are left alone at the
-    # end of a run, so each may use every job.
-    proof_jobs = args.jobs
+    # An equivalence proof runs its partitions in parallel, on its share of the jobs.
+    proof_jobs = args.inner_jobs
     args.jobs = side_by_side
 
     def judge(row):
@@ -600,10 +599,10 @@ def run(args):
             times.append({"id": row["id"], "verdict": verdict, "seconds": seconds})
             print(f"{row['id']} {row['unit']:8} {row['file']}:{row['line']} {row['test']}: {verdict} "
                   f"({seconds:.0f} s)", flush=True)
-    # A proof run records each verdict in the result column of its proof, which is what a run without
-    # proofs accepts.
-    if args.proofs:
-        record_proofs(PROOF_TABLE, {row["id"]: verdict for row, verdict in results})
+            # A proof run records each verdict in the result column of its proof as it ends, which is
+            # what a run without proofs accepts.
+            if args.proofs:
+                record_proofs(PROOF_TABLE, {row["id"]: verdict})
 
     # A run without proofs keeps the times of the last proof run.
     kept = [entry for entry in history_entries(summary_file) if entry["id"] not in {row["id"] for row in rows}]
