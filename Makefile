@@ -36,7 +36,7 @@ MACRO_FILES = $(call list_files,$(MACRO_LIST))
 
 include tools/flow.mk
 
-.PHONY: help lists lint test test-long coverage formal mutants mutant-proofs mutants-check mutants-draw ci-mutant-units elab synth pnr clean
+.PHONY: help lists lint test test-long coverage formal mutants mutants-long mutant-proofs mutants-check mutants-draw ci-mutant-units elab synth pnr clean
 
 help:
 	@echo "make lint | test [SIM=$(SIM)|verilator] | test-long | elab | synth | pnr | gate-sim | coverage | formal | mutants"
@@ -225,16 +225,24 @@ formal:
 	exit $$status
 
 # MUTANTS
+mutant_options = --table $(MUTANT_TABLE) --sim $(SIM) --venv $(VENV) --jobs $(JOBS) \
+  --long '$(strip $(LONG_TESTS))' $(if $(MUTANT_UNITS),--units '$(MUTANT_UNITS)') \
+  $(if $(MUTANT_IDS),--ids '$(MUTANT_IDS)') $(if $(MUTANT_TEST),--test '$(MUTANT_TEST)')
+
 mutants: venv-check
-	@$(PYTHON) scripts/mutants.py run --table $(MUTANT_TABLE) --out $(BUILD)/mutants --sim $(SIM) \
-	  --venv $(VENV) --jobs $(JOBS) --timeout $(MUTANT_TIMEOUT) $(if $(MUTANT_UNITS),--units '$(MUTANT_UNITS)') \
-	  $(if $(MUTANT_IDS),--ids '$(MUTANT_IDS)')
+	@$(PYTHON) scripts/mutants.py run $(mutant_options) --out $(BUILD)/mutants --timeout $(MUTANT_TIMEOUT)
+
+# Rows judged by a make test-long test, each verdict recorded in dv/mutants_long.tsv. Not part of CI,
+# because one run takes tens of minutes.
+mutants-long: venv-check
+	@$(PYTHON) scripts/mutants.py run --long-runs $(mutant_options) --out $(BUILD)/mutants-long \
+	  --timeout $(LONG_TIMEOUT)
 
 # Equivalence rows only, each proof followed by its control. Not part of CI, because one proof takes
 # 10 to 45 minutes.
 mutant-proofs: venv-check
-	@$(PYTHON) scripts/mutants.py run --proofs --table $(MUTANT_TABLE) --out $(BUILD)/mutant-proofs --sim $(SIM) \
-	  --venv $(VENV) --jobs $(JOBS) --timeout $(MUTANT_PROOF_TIMEOUT) $(if $(MUTANT_IDS),--ids '$(MUTANT_IDS)')
+	@$(PYTHON) scripts/mutants.py run --proofs $(mutant_options) --out $(BUILD)/mutant-proofs \
+	  --timeout $(MUTANT_PROOF_TIMEOUT)
 
 mutants-check:
 	@$(PYTHON) scripts/mutants.py check --table $(MUTANT_TABLE)
@@ -248,5 +256,5 @@ mutants-draw:
 	  $(if $(MUTANT_SINCE),--since $(MUTANT_SINCE))
 
 clean:
-	rm -rf $(BUILD)/sim $(BUILD)/test $(BUILD)/coverage $(BUILD)/formal $(BUILD)/mutants $(BUILD)/mutant-proofs $(BUILD)/lint \
+	rm -rf $(BUILD)/sim $(BUILD)/test $(BUILD)/coverage $(BUILD)/formal $(BUILD)/mutants $(BUILD)/mutants-long $(BUILD)/mutant-proofs $(BUILD)/lint \
 	  $(BUILD)/elab $(BUILD)/synth $(BUILD)/pnr

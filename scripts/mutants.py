@@ -3,6 +3,7 @@
 
 import argparse
 import concurrent.futures
+import fnmatch
 import json
 import os
 import random
@@ -455,6 +456,55 @@ def standing_proof(row, proofs):
 
 STANDING = "equivalent (proved by make mutant-proofs)"
 
+LONG_COLUMNS = ["id", "file", "line", "old", "new", "test", "result", "seconds"]
+LONG_TABLE = Path("dv/mutants_long.tsv")
+LONG_STANDING = "killed (recorded by make mutants-long)"
+
+
+def is_long(row, patterns):
+    """True when the row's test is one of the make test-long selection."""
+    module, _, name = row["test"].partition(".")
+    for pattern in patterns:
+        module_pattern, _, test_pattern = pattern.partition(".")
+        if fnmatch.fnmatch(module, module_pattern) and (not test_pattern or fnmatch.fnmatch(name, test_pattern)):
+            return True
+    return False
+
+
+def read_long(path):
+    records = {}
+    if path.is_file():
+        for line in path.read_text().splitlines():
+            fields = line.split("\t")
+            if line.strip() and not line.startswith("#") and fields[0] != "id":
+                records[fields[0]] = dict(zip(LONG_COLUMNS, fields))
+    return records
+
+
+def record_long(path, row, verdict, seconds):
+    """Keeps one record per row, the last run's."""
+    records = read_long(path)
+    records[row["id"]] = dict({column: row[column] for column in LONG_COLUMNS[:6]}, result=verdict,
+                              seconds=f"{seconds:.0f}")
+    lines = ["\t".join(LONG_COLUMNS)]
+    lines += ["\t".join(record[column] for column in LONG_COLUMNS)
+              for _, record in sorted(records.items(), key=lambda item: int(item[0][1:]))]
+    path.write_text("\n".join(lines) + "\n")
+
+
+def standing_long(row, records):
+    """Verdict of a row judged by a long test in a run that leaves long tests out."""
+    if not line_holds(row):
+        return f"not judged (line {row['line']} no longer holds the old text)"
+    record = records.get(row["id"])
+    if record is None:
+        return "not judged (no run recorded by make mutants-long)"
+    if any(record[column] != row[column] for column in ("file", "line", "old", "new", "test")):
+        return "not judged (the row changed since make mutants-long recorded it)"
+    if not record["result"].startswith("killed"):
+        return f"not killed (make mutants-long recorded: {record['result']})"
+    return LONG_STANDING
+
 
 def check(args):
     rows, _ = read_table(Path(args.table))
@@ -484,6 +534,15 @@ def run(args):
     if args.ids:
         ids = args.ids.split()
         rows = [row for row in rows if row["id"] in ids]
+    # A row may be run against another test for a report. Such a verdict is not the row's, so it is
+    # not recorded.
+    if args.test:
+        rows = [dict(row, test=args.test) for row in rows if not is_proof(row) and row["test"] != "waived"]
+    # Rows judged by a long test run only in make mutants-long, which records each verdict. Any other
+    # run accepts that record while the row's line holds its old text.
+    long_patterns = args.long.replace(",", " ").split() if args.long else []
+    if args.long_runs:
+        rows = [row for row in rows if is_long(row, long_patterns)]
     # Proofs take up to 45 minutes a row, so they run only in make mutant-proofs. Any other run checks
     # that the line, the control and the job of a proved row are still those that were proved.
     if args.proofs:
@@ -495,6 +554,7 @@ def run(args):
     out = Path(args.out)
     out.mkdir(parents=True, exist_ok=True)
     proofs = read_proofs(PROOF_TABLE)
+    long_records = read_long(LONG_TABLE)
     venv = Path(args.venv).resolve()
     # Rows run side by side and each takes what is left of the jobs, so two cores run two rows.
     side_by_side = max(1, min(args.jobs, len(rows)))
@@ -507,6 +567,8 @@ def run(args):
         root = out / row["id"]
         if is_proof(row) and not args.proofs:
             return standing_proof(row, proofs)
+        if is_long(row, long_patterns) and not args.long_runs and not args.test:
+            return standing_long(row, long_records)
         if not apply(row, root):
             return "line gone"
         if row["test"] == "waived":
@@ -601,8 +663,10 @@ def run(args):
                   f"({seconds:.0f} s)", flush=True)
             # A proof run records each verdict in the result column of its proof as it ends, which is
             # what a run without proofs accepts.
-            if args.proofs:
+            if args.proofs and not args.test:
                 record_proofs(PROOF_TABLE, {row["id"]: verdict})
+            if args.long_runs and not args.test:
+                record_long(LONG_TABLE, row, verdict, seconds)
 
     # A run without proofs keeps the times of the last proof run.
     kept = [entry for entry in history_entries(summary_file) if entry["id"] not in {row["id"] for row in rows}]
@@ -611,10 +675,12 @@ def run(args):
     killed = sum(verdict.startswith("killed") for _, verdict in results)
     equivalent = sum(verdict == "equivalent" for _, verdict in results)
     standing = sum(verdict == STANDING for _, verdict in results)
+    long_standing = sum(verdict == LONG_STANDING for _, verdict in results)
     waived = sum(verdict == "waived" for _, verdict in results)
     survived = sum(verdict == "survived" for _, verdict in results)
     other = len(results) - killed - equivalent - standing - waived - survived
-    print(f"{killed} killed, {equivalent} proved equivalent in this run, {standing} equivalent by "
+    print(f"{killed} killed ({long_standing} of them by make mutants-long), {equivalent} proved equivalent "
+          f"in this run, {standing} equivalent by "
           f"make mutant-proofs, {waived} waived, {survived} survived, "
           f"{other} not judged (build error, time-out, line gone, proof failed)")
     # The reasons for a waiver are in dv/mutants.rst, and the whole table may hold two at most.
@@ -671,6 +737,9 @@ def main():
     running.add_argument("--jobs", type=int, default=os.cpu_count())
     running.add_argument("--timeout", type=int, default=900)
     running.add_argument("--proofs", action="store_true", help="run the equivalence proofs and nothing else")
+    running.add_argument("--long", help="the make test-long selection, module or module.test patterns")
+    running.add_argument("--long-runs", action="store_true", help="run the rows judged by a long test and nothing else")
+    running.add_argument("--test", help="run the rows against this test instead, recording nothing")
     checking = commands.add_parser("check")
     checking.add_argument("--table", required=True)
     args = parser.parse_args()
