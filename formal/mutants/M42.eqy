@@ -21,11 +21,15 @@ prep -flatten -top mpoly_depths_top
 memory_map
 opt_clean -purge
 
-# The write enables, the write registers and the range flag are left out of the matching, so that the
+# The write enables, the write registers and the range flags are left out of the matching, so that the
 # partition of the written-node flags reaches back to the tap decode of the actuator and of the replica.
+# A matched tap_in_range or write_entry would cut that path and let the partition pick a write enable
+# for a tap out of range, which fails the proof with a state that no write can reach.
 # The sample delay lines are left out as well, which merges their many small partitions into few.
 [match *]
 gold-nomatch *.write
+gold-nomatch *tap_in_range
+gold-nomatch *write_entry
 gold-nomatch *u_core.wr_en
 gold-nomatch *u_core.wr_tap
 gold-nomatch *write_q
@@ -34,6 +38,8 @@ gold-nomatch *write_in_range
 gold-nomatch *data_q*
 gold-nomatch *side_q*
 gate-nomatch *.write
+gate-nomatch *tap_in_range
+gate-nomatch *write_entry
 gate-nomatch *u_core.wr_en
 gate-nomatch *u_core.wr_tap
 gate-nomatch *write_q
