@@ -239,7 +239,7 @@ mutants-long: venv-check
 	  --timeout $(LONG_TIMEOUT)
 
 # Equivalence rows only, each proof followed by its control. Not part of CI, because one proof takes
-# 10 to 45 minutes.
+# one to 75 minutes on a loaded machine.
 mutant-proofs: venv-check
 	@$(PYTHON) scripts/mutants.py run --proofs $(mutant_options) --out $(BUILD)/mutant-proofs \
 	  --timeout $(MUTANT_PROOF_TIMEOUT)

@@ -543,7 +543,7 @@ def run(args):
     long_patterns = args.long.replace(",", " ").split() if args.long else []
     if args.long_runs:
         rows = [row for row in rows if is_long(row, long_patterns)]
-    # Proofs take up to 45 minutes a row, so they run only in make mutant-proofs. Any other run checks
+    # Proofs take up to 75 minutes a row, so they run only in make mutant-proofs. Any other run checks
     # that the line, the control and the job of a proved row are still those that were proved.
     if args.proofs:
         rows = [row for row in rows if is_proof(row)]
