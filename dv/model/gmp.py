@@ -241,7 +241,7 @@ class GmpLoop(lsq.JointLoop):
     reads real samples on both sides, as the correlator does."""
 
     def __init__(self, pa_block, structure, lam=2.0 ** -20, capture=1024, nodes=32, ep_peak=lsq.EP_PEAK,
-                 fractional=False):
+                 fractional=True):
         super().__init__(pa_block, structure.order, structure.depth, lam, capture, nodes, ep_peak)
         self.structure = structure
         self.coefs = identity_coefs(structure)
@@ -269,3 +269,19 @@ class GmpLoop(lsq.JointLoop):
             post = fit_rows(x, target, window, self.structure, self.lam)
         self.coefs = post
         return post
+
+    def table_round(self, x, mu, sweeps, start=0):
+        """One LMS round of the table. With fractional set, the reference is delayed as in round(), because
+        the LMS pass reads the aligned stream."""
+        if not self.fractional:
+            return super().table_round(x, mu, sweeps, start)
+        window = slice(start, start + self.capture)
+        y = self.pa_block(self.actuate(x))
+        self.fractions.append(best_fraction(x, y, window))
+        xs = delayed_record(x, self.fractions[-1])[window]
+        ys = y[window]
+        y_tilde = ys * lsq.normalise(xs, ys)
+        self.table_eps.append(lsq.error_power(xs, y_tilde, self.ep_peak))
+        index, frac = lsq.table_position(xs, len(self.table))
+        self.table = lsq.adapt_float(xs, xs - y_tilde, index, frac * lsq.FRAC_ONE, self.table, mu, sweeps)
+        return self.table
