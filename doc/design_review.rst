@@ -53,7 +53,7 @@ R3-2   a committed table whose output cannot be aligned    medium    VERIFY roll
        makes VERIFY end with ALIGN_RANGE and stays on air            when its recapture ends with ALIGN_RANGE
 R3-3   a SINGULAR SOLVE is and is not a convergence test,  low       SINGULAR records the EP of the active       see below
        depending on the note read                                    version and never runs the test
-R3-4   the convergence test has no binary32 formula, so a  low       d = fma(EP(v-1), -1, EP(v)), |d| below      see below
+R3-4   the convergence test has no binary32 formula, so a  low       d = fma(EP(v-1), -1, EP(v)), \|d\| below    see below
        near-threshold difference is undefined                        CONV_THRESHOLD
 R3-5   the VERIFY paragraph leaves out VERIFY_FLOOR        low       VERIFY refers to the one rise rule          see below
 R3-6   an LMS aborted in its table writes changes the      low       the exception is stated with what the       see below
@@ -65,7 +65,7 @@ R4-1   a CFR stage in traffic gets its first PULSE_DATA    medium    each stage 
        power-up                                                      reset empties it
 R4-2   the CFR and actuator notes give the 64 x 64         low       the CFR note names both figures: library    see below
        register file two different areas                             area 229.3 um², footprint 234.1 um²
-DR-11  pairing B written while the SOLVE of pairing A    high      the SOLVE copies the pairing at dispatch    open, see below
+DR-11  pairing B written while the SOLVE of pairing A      high      the SOLVE copies the pairing at dispatch    open, see below
        waits or runs: R mixes the columns of both and A's            and uses only the copy; PAIRING writes
        coefficients are staged under B                               with a SOLVE of the channel queued or
                                                                      running complete with PSLVERR
