@@ -4,6 +4,7 @@
 import argparse
 import concurrent.futures
 import fnmatch
+import hashlib
 import json
 import os
 import random
@@ -456,7 +457,7 @@ def standing_proof(row, proofs):
 
 STANDING = "equivalent (proved by make mutant-proofs)"
 
-LONG_COLUMNS = ["id", "file", "line", "old", "new", "test", "result", "seconds"]
+LONG_COLUMNS = ["id", "file", "line", "old", "new", "test", "test_digest", "result", "seconds"]
 LONG_TABLE = Path("dv/mutants_long.tsv")
 LONG_STANDING = "killed (recorded by make mutants-long)"
 
@@ -469,6 +470,13 @@ def is_long(row, patterns):
         if fnmatch.fnmatch(module, module_pattern) and (not test_pattern or fnmatch.fnmatch(name, test_pattern)):
             return True
     return False
+
+
+def test_digest(test):
+    """Digest of the source of the test's module, so that a record is dropped when the test changes."""
+    module = test.partition(".")[0]
+    sources = sorted(Path("dv").rglob(f"{module}.py"))
+    return hashlib.sha256(sources[0].read_bytes()).hexdigest()[:16] if len(sources) == 1 else ""
 
 
 def read_long(path):
@@ -484,10 +492,10 @@ def read_long(path):
 def record_long(path, row, verdict, seconds):
     """Keeps one record per row, the last run's."""
     records = read_long(path)
-    records[row["id"]] = dict({column: row[column] for column in LONG_COLUMNS[:6]}, result=verdict,
-                              seconds=f"{seconds:.0f}")
+    records[row["id"]] = dict({column: row[column] for column in LONG_COLUMNS[:6]},
+                              test_digest=test_digest(row["test"]), result=verdict, seconds=f"{seconds:.0f}")
     lines = ["\t".join(LONG_COLUMNS)]
-    lines += ["\t".join(record[column] for column in LONG_COLUMNS)
+    lines += ["\t".join(record.get(column, "") for column in LONG_COLUMNS)
               for _, record in sorted(records.items(), key=lambda item: int(item[0][1:]))]
     path.write_text("\n".join(lines) + "\n")
 
@@ -499,8 +507,10 @@ def standing_long(row, records):
     record = records.get(row["id"])
     if record is None:
         return "not judged (no run recorded by make mutants-long)"
-    if any(record[column] != row[column] for column in ("file", "line", "old", "new", "test")):
+    if any(record.get(column) != row[column] for column in ("file", "line", "old", "new", "test")):
         return "not judged (the row changed since make mutants-long recorded it)"
+    if not record.get("test_digest") or record["test_digest"] != test_digest(row["test"]):
+        return "not judged (the test changed since make mutants-long recorded the row)"
     if not record["result"].startswith("killed"):
         return f"not killed (make mutants-long recorded: {record['result']})"
     return LONG_STANDING
