@@ -24,3 +24,9 @@ opt_clean -purge
 [strategy pdr]
 use sby
 engine abc pdr
+
+# The LMS envelope does not reach pass.ready. Left in the matching, a control that changes the LMS end
+# let opt merge one of its CORDIC bits with another net, and the partition step stopped on two matches.
+[match *]
+gold-nomatch u_lms_mag.*
+gate-nomatch u_lms_mag.*
