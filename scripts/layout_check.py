@@ -1,5 +1,6 @@
 #!/usr/bin/env python3
-"""Reads the reports of a finished layout and fails on a missing report, DRC or negative slack."""
+"""Reads the reports of a finished layout, or of one after its clock tree, and fails on a missing
+report, DRC or negative slack."""
 
 import json
 import re
@@ -83,13 +84,43 @@ def read_die(path):
     return (die[2] - die[0]) / units, (die[3] - die[1]) / units
 
 
+def check_clock_tree(results, reports):
+    # After the clock tree and its repair: both corners met, and the tree report present.
+    failures = []
+    try:
+        slacks = read_corners(reports / "4_corners.rpt")
+    except (Missing, ValueError, OSError) as error:
+        failures.append(str(error))
+        slacks = {}
+    for (corner, check), slack in sorted(slacks.items()):
+        print(f"{corner} {check} worst slack after the tree: {slack:.1f} ps")
+        if slack < 0:
+            failures.append(f"negative {check} slack at {corner}")
+    tree = reports / "4_clock.rpt"
+    if not tree.is_file() or tree.stat().st_size == 0:
+        failures.append(f"no clock tree report {tree}")
+    else:
+        print(tree.read_text().rstrip())
+    if not (results / "4_1_cts.odb").is_file():
+        failures.append(f"no 4_1_cts.odb in {results}")
+    for failure in failures:
+        print(f"clock tree: {failure}")
+    print("clock tree: FAILED" if failures else "clock tree: met")
+    return 1 if failures else 0
+
+
 def main():
-    if len(sys.argv) != 2:
-        print("usage: layout_check.py RESULTS_DIR")
+    arguments = sys.argv[1:]
+    clock_tree = "--clock-tree" in arguments
+    arguments = [argument for argument in arguments if argument != "--clock-tree"]
+    if len(arguments) != 1:
+        print("usage: layout_check.py [--clock-tree] RESULTS_DIR")
         return 2
-    results = Path(sys.argv[1])
+    results = Path(arguments[0])
     logs = Path(str(results).replace("/results/", "/logs/"))
     reports = Path(str(results).replace("/results/", "/reports/"))
+    if clock_tree:
+        return check_clock_tree(results, reports)
 
     failures = []
     figures = {}
