@@ -132,36 +132,57 @@ PLACE_FLOW = $(ORFS) NUM_CHANNELS=$(PLACE_CHANNELS) WORK_HOME=$(PLACE_OUT)/flow 
   VERILOG_FILES=$(PLACE_OUT)/synth/$(TOP).v \
   NUM_CORES=$(JOBS)
 PLACE_REPORTS = $(PLACE_OUT)/flow/reports/asap7/$(TOP)_$(PLACE_CHANNELS)ch/base
+PLACE_RESULTS = $(PLACE_OUT)/flow/results/asap7/$(TOP)_$(PLACE_CHANNELS)ch/base
 
 pnr-place: flow-check lists
 	@$(call run_synthesis,$(PLACE_CHANNELS),$(PLACE_OUT)/synth)
+	rm -rf $(PLACE_OUT)/flow
+	start=$$(date +%s)
 	$(PLACE_FLOW) $(PLACE_STAGE) 2>&1 | tee $(PLACE_OUT)/flow.log | grep -E '^(Elapsed|\[ERROR|Error)' || true
+	echo "pnr-place: flow took $$(( ($$(date +%s) - start) / 60 )) minutes"
 	status=0
 	for report in $(PLACE_TIMING); do
 	  test -f $(PLACE_REPORTS)/$$report.rpt || { echo "pnr-place: no $$report.rpt, see $(PLACE_OUT)/flow.log"; status=1; continue; }
 	  echo "$$report:"
 	  grep -E '^(tns|wns|worst slack)' $(PLACE_REPORTS)/$$report.rpt || { echo "pnr-place: no slack in $$report.rpt"; status=1; }
 	done
+	if [ "$(PLACE_STAGE)" = cts ]; then
+	  $(PYTHON) scripts/layout_check.py --clock-tree $(PLACE_RESULTS) || status=1
+	fi
 	exit $$status
 
 .PHONY: pnr-place
 
 # EQUIVALENCE
-# eqcheck refuses inputs in its working folder and paths through links, so the job runs in the real
-# folder with the netlists one level below. Only exit 0 is a pass.
+# The routed netlist is too large for one eqcheck job, so it is proved in two steps that meet at
+# the netlist of synthesis. eqcheck proves the RTL against that netlist, guided by the stages
+# that synthesis kept. yosys-abc's dsec then proves it against the routed netlist, on AIGER files
+# written by syn/netlist_aiger.tcl. Each step passes only on a proof: exit 0 of eqcheck, and
+# "Networks are equivalent" from dsec.
 EQ_OUT = $(PNR_OUT)/equivalence
+EQ_SYNTH_NETLIST ?= $(PNR_OUT)/synth/$(TOP).v
+EQ_STAGES ?= $(PNR_OUT)/synth/stages
 EQ_NETLIST ?= $(PNR_RESULTS)/6_final.v
+EQ_WALL ?= 3600
+YOSYS ?= yosys
+YOSYS_ABC ?= yosys-abc
 
-equivalence: flow-check
-	@rm -rf $(EQ_OUT) && mkdir -p $(EQ_OUT)/inputs
+equivalence: equivalence-rtl equivalence-layout
+
+# eqcheck refuses inputs in its working folder and paths through links, so the job runs in the real
+# folder with the netlists one level below.
+equivalence-rtl: flow-check
+	@out=$(EQ_OUT)/rtl
+	rm -rf $$out && mkdir -p $$out/inputs
 	libs="$(call orfs_value,$(PNR_CHANNELS),LIB_FILES)"
 	$(GATESYN) ref --top $(TOP) -G NUM_CHANNELS=$(PNR_CHANNELS) $$(for lib in $$libs; do echo --lib $$lib; done) \
-	  -o $(EQ_OUT)/inputs/ref.v --findings $(EQ_OUT)/inputs/ref.found -f $(TOP_LIST) > $(EQ_OUT)/ref.log 2>&1
-	cp $(EQ_NETLIST) $(EQ_OUT)/inputs/routed.v
+	  -o $$out/inputs/ref.v --findings $$out/inputs/ref.found -f $(TOP_LIST) > $$out/ref.log 2>&1
+	cp $(EQ_SYNTH_NETLIST) $$out/inputs/synth.v
+	cp -r $(EQ_STAGES) $$out/inputs/stages
 	{
 	  echo "input_paths:"
 	  echo "  - ['inputs/ref.v', 'inputs/ref.v.boxes']"
-	  echo "  - ['inputs/routed.v', 'inputs/ref.v.boxes']"
+	  echo "  - ['inputs/synth.v', 'inputs/ref.v.boxes']"
 	  echo "verilog_design1_top: '$(TOP)'"
 	  echo "verilog_design2_top: '$(TOP)'"
 	  echo "liberty_files: [$$(echo $$libs | sed -e "s/\([^ ]*\)/'\1'/g" -e 's/ /, /g')]"
@@ -170,14 +191,38 @@ equivalence: flow-check
 	  echo "coarse_cells: true"
 	  echo "clock: ['clk']"
 	  echo "hints: ['inputs/stages']"
-	  echo "budget_wall_s: 3600"
+	  echo "budget_wall_s: $(EQ_WALL)"
 	  echo "threads: $(JOBS)"
 	  echo "report_json: report.json"
-	} > $(EQ_OUT)/job.yaml
-	cp -r $(PNR_OUT)/synth/stages $(EQ_OUT)/inputs/stages
-	cd $$(realpath $(EQ_OUT)) && $(EQCHECK) --config job.yaml > eqcheck.log 2>&1 \
-	  && echo "equivalence: routed netlist equals the RTL" \
-	  || { status=$$?; tail -20 eqcheck.log; echo "equivalence: FAILED (exit $$status)"; exit 1; }
+	} > $$out/job.yaml
+	start=$$(date +%s)
+	cd $$(realpath $$out) && $(EQCHECK) --config job.yaml > eqcheck.log 2>&1 \
+	  && echo "equivalence: synthesized netlist equals the RTL ($$(( $$(date +%s) - start )) s)" \
+	  || { status=$$?; tail -20 eqcheck.log; echo "equivalence: RTL against synthesis FAILED (exit $$status)"; exit 1; }
+
+# The routed netlist keeps the instance names of the macros, so their pins pair by name.
+equivalence-layout:
+	@out=$(EQ_OUT)/layout
+	rm -rf $$out && mkdir -p $$out
+	libs="$(call orfs_value,$(PNR_CHANNELS),LIB_FILES)"
+	export AIGER_TOP=$(TOP)
+	export AIGER_CELL_LIBS="$$(echo $$libs | tr ' ' '\n' | grep -v /fake)"
+	export AIGER_MACRO_LIBS="$$(echo $$libs | tr ' ' '\n' | grep /fake)"
+	start=$$(date +%s)
+	pids=""
+	for side in synth:$(EQ_SYNTH_NETLIST) routed:$(EQ_NETLIST); do
+	  AIGER_NETLIST=$${side#*:} AIGER_OUT=$$out/$${side%%:*}.aig \
+	    $(YOSYS) -c syn/netlist_aiger.tcl > $$out/$${side%%:*}.log 2>&1 &
+	  pids="$$pids $$!"
+	done
+	for pid in $$pids; do
+	  wait $$pid || { echo "equivalence: AIGER not written, see $$out"; exit 1; }
+	done
+	# abc can hang when TMPDIR is a long path. -r -m turn off retiming, which layout does not do.
+	TMPDIR=/tmp $(YOSYS_ABC) -c "dsec -r -m $$out/synth.aig $$out/routed.aig" > $$out/dsec.log 2>&1 || true
+	grep -q "Networks are equivalent" $$out/dsec.log \
+	  && echo "equivalence: routed netlist equals synthesis ($$(( $$(date +%s) - start )) s)" \
+	  || { tail -20 $$out/dsec.log; echo "equivalence: synthesis against layout FAILED"; exit 1; }
 
 # The simulator and the elaboration check are needed by every CI run.
 tools-check:
@@ -185,7 +230,7 @@ tools-check:
 	  command -v $$tool > /dev/null || { echo "$$tool is not installed"; exit 1; }
 	done
 
-.PHONY: flow-check equivalence tools-check synth-units pnr-synth pnr-stage layout-check
+.PHONY: flow-check equivalence equivalence-rtl equivalence-layout tools-check synth-units pnr-synth pnr-stage layout-check
 
 # GATE-LEVEL SIMULATION
 # The routed netlist of make pnr (or GATE_NETLIST, such as the synthesized one) runs from an
