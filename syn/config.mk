@@ -28,8 +28,8 @@ export MACRO_PLACE_HALO = 10 4
 export MACRO_ROWS_HALO_X = 6
 export MACRO_ROWS_HALO_Y = 2
 export GDS_ALLOW_EMPTY = fake.*
-export MACRO_PLACEMENT_TCL = $(HDP_ROOT)/syn/macro_place.tcl
 export POST_MACRO_PLACE_TCL = $(HDP_ROOT)/syn/macro_align.tcl
+export POST_DETAIL_ROUTE_TCL = $(HDP_ROOT)/syn/route_again.tcl
 
 # FLOORPLAN AND PLACEMENT
 export CORE_UTILIZATION = 40
