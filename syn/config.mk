@@ -40,4 +40,5 @@ export PLACE_DENSITY = 0.55
 # the final report can move a path that only just met by a few ps.
 export HOLD_SLACK_MARGIN = 15
 export PRE_CTS_TCL = $(HDP_ROOT)/syn/clock_tree.tcl
+export POST_CTS_TCL = $(HDP_ROOT)/syn/corner_report.tcl
 export POST_FINAL_REPORT_TCL = $(HDP_ROOT)/syn/corner_report.tcl
