@@ -529,101 +529,101 @@ on the floating-point PA output over 8,192 samples.
 Tests
 ~~~~~
 
-========================================  ======================================================================
-Test                                      Checks
-========================================  ======================================================================
-test_regs: id_build_and_reset_values      ID, BUILD and the reset value of every register of eight channel
-                                          blocks (absent channels read zero), an empty COMPLETION
-test_regs: read_write_behaviour           RW fields read back, RO and W1C ignore writes, unmapped addresses
-                                          read zero without PSLVERR and disturb nothing
-test_regs: pulse_indirect_port            PULSE_DATA advances the tap, 62 wraps to 0, the stage bit is kept
-test_regs: interrupt                      IRQ_STATUS set with the enable clear, ``irq`` follows
-                                          IRQ_STATUS and IRQ_ENABLE, W1C with zero and one
-test_regs: access_in_and_after_reset      no ready and no register change in reset, a write and a read in
-                                          the first cycle after reset complete with no wait state
-test_regs: reset_in_traffic               reset with a capture waiting and commands queued leaves empty
-                                          queues, reset registers, the switch off and no late record
-test_pairing: pairing_registers          BUILD[22:20], PAIRING of eight channels (absent channels and
-                                          bytes of absent terms read zero, bit 7 of each byte reads zero),
-                                          pairing and cross coefficients of both copies zero after reset
-test_pairing: pairing_bad_command        SOLVE with two equal enabled terms, d from M to 7, l of 0, −2,
-                                          −3, −4 completes BAD_COMMAND; equal terms with one disabled and
-                                          out-of-range fields of a disabled term pass to NO_CAPTURE
-test_pairing: pairing_held_for_solve     DR-11: a PAIRING write with the SOLVE of its channel queued behind
-                                          another channel's round, and one while it runs, complete with
-                                          PSLVERR and change nothing; a write to another channel completes.
-                                          The staged pairing (0x804) is the pushed one, memory and cross
-                                          coefficients match lstsq on its basis within 1e-3, the lock ends
-                                          with the record, COMMIT makes the pairing active and CLEAR zeroes
-                                          both copies but not the register
-test_pairing: pairing_zero_at_dr11_...    DR-11 at equal conditioning: PAIRING 0 on channel 2 with the
-                                          envelope of the stimulus up to 0.88, recaptured until the memory
-                                          columns reach condition 311 to 700; the staged coefficients match
-                                          lstsq on the basis of pairing_held_for_solve within 1e-3
-test_pairing: pairing_pushed_at_dr11_...  the same check with the pushed pairing of pairing_held_for_solve
-                                          on its own stimulus
-test_pairing: pairing_well_scaled         the same check with one term at d = 1, l = +3
-test_commands: dispatch_errors            BAD_COMMAND for every opcode and field range, BAD_CHANNEL with the
-                                          low channel bits, STATE, NOT_CONVERGED, NO_CAPTURE,
-                                          NOTHING_STAGED, STATUS snapshots, CLEAR
-test_commands: queue_overflow             sixteen queued, the seventeenth gets PSLVERR, the sticky flag and
-                                          IRQ_OVERFLOW, one record per accepted command
-test_commands: completion_fifo_full       sixteen records, IRQ_COMPL_FULL, slots hold their results and
-                                          complete in slot order after the pops
-test_commands: busy_channel_does_not_...  a capture waiting for TDD blocks only its own channel, TIMEOUT
-                                          after WAIT_TIMEOUT, per-channel order
-test_commands: capture_states             NOT_ALIGNED, STATUS and its snapshot with a valid capture, CLEAR
-test_commands: fault                      power-limit trip, IRQ_FAULT, FAULT for every command but STATUS
-                                          and CLEAR, BAD_CHANNEL and BAD_COMMAND checked first
-test_commands: commit_late_and_timeout    LATE behind and beyond 2^24, TIMEOUT keeps the candidate,
-                                          next_tdd without an edge times out, a commit that lands
-test_capture: capture_each_channel        both memories of every channel read back word for word against
-                                          the reference tap and the observation input at LOOP_DELAY
-test_capture: capture_tdd_trigger         the window starts at the first TDD-high reference sample
-test_capture: capture_aborts              TDD off, a gap, a wrong tag (also on the last word) and a gap on
-                                          the first word abort, a gap just before the window does not
-test_capture: window_access_during_jobs   PSLVERR and zero during a capture and an ALIGN, normal reads with
-                                          only the lease held, PSLVERR on window writes
-test_capture: alignment_lags              lags 0, +-64 and inside align, +-65 and beyond give ALIGN_RANGE,
-                                          also with win 8 and 1
-test_capture: alignment_fraction_gain...  fractions 0.1 to 0.5 with complex loop gains
-test_capture: alignment_zero_capture      a zero capture gives ALIGN_RANGE and SOLVE then NOT_ALIGNED
-test_adapt: three_rounds                  three bring-up rounds with default registers and the model's status
-                                          after every command, every round kept, CAPTURE to commit-ready under
-                                          60,000 cycles, ACLR after round 3 at least 20 dB better than without
-                                          predistortion and within 1.5 dB of the model fitted on the rows the
-                                          block captured, on the same output window
-test_adapt: four_channels_interleaved     sixteen commands of four channels in one queue all complete OK in
-                                          channel order and each channel's ACLR improves on its own PA
-test_adapt: lease_timeout                 the waiting channel gets the buffer after LEASE_TIMEOUT, the old
-                                          owner then sees NO_CAPTURE
-test_adapt: longest_capture               3960 with the delay at +64 and -64 aligns and solves, 3961 gives
-                                          BAD_COMMAND
-test_adapt: rollback_rules                VERIFY rolls back on a worse PA, SOLVE then gives STALE_CAPTURE,
-                                          two later VERIFYs leave the active bank alone, no convergence from a
-                                          rolled-back round, SOLVE after COMMIT rolls back a commit on a worse
-                                          PA and decides a refit as its long-run EP says (see below)
-test_adapt: commit_tag_in_flight...       a tag that enters before WAIT_TIMEOUT completes OK after it, a later
-                                          one times out
-test_adapt: fault_during_solve            a trip ends the SOLVE with FAULT and the waiting CAPTURE of another
-                                          channel then runs
-test_singular_solve: singular_after...    R3-3 with SINGULAR_THRESHOLD 2.0 and CONV_THRESHOLD 1.0: a SOLVE that
-                                          keeps an unverified commit ends SINGULAR, records that commit's EP
-                                          without the convergence test and leaves both polynomial copies, and
-                                          the VERIFY after it neither rolls back nor tests. With VERIFY_MARGIN
-                                          -0.99 the next SOLVE rolls its commit back instead
-test_singular_capture: single_tone...     default registers, channel 1: a tone of constant envelope gives
-                                          ALIGN_RANGE, then SOLVE NOT_ALIGNED and COMMIT NOTHING_STAGED. The
-                                          tone switched on inside the capture aligns, SOLVE gives SINGULAR as
-                                          the pivots computed in the test predict, and COMMIT NOTHING_STAGED.
-                                          A zero capture on channel 3 gives ALIGN_RANGE, NOT_ALIGNED and
-                                          NOTHING_STAGED. STATUS after every command equals the model, every
-                                          copy stays identity, the output equals the input and no round counts
-test_singular_capture: singular_flag...   the same cases on channels 3 and 0 while channel 2 fits and commits
-                                          a QAM capture. The SOLVE of the tone and the CAPTURE of channel 2 are
-                                          queued together, and so are both COMMITs. Channel 2 ends in POLY with
-                                          round 1, the other two stay IDLE with round 0
-========================================  ======================================================================
+====================================================  ======================================================================
+Test                                                  Checks
+====================================================  ======================================================================
+test_regs: id_build_and_reset_values                  ID, BUILD and the reset value of every register of eight channel
+                                                      blocks (absent channels read zero), an empty COMPLETION
+test_regs: read_write_behaviour                       RW fields read back, RO and W1C ignore writes, unmapped addresses
+                                                      read zero without PSLVERR and disturb nothing
+test_regs: pulse_indirect_port                        PULSE_DATA advances the tap, 62 wraps to 0, the stage bit is kept
+test_regs: interrupt                                  IRQ_STATUS set with the enable clear, ``irq`` follows
+                                                      IRQ_STATUS and IRQ_ENABLE, W1C with zero and one
+test_regs: access_in_and_after_reset                  no ready and no register change in reset, a write and a read in
+                                                      the first cycle after reset complete with no wait state
+test_regs: reset_in_traffic                           reset with a capture waiting and commands queued leaves empty
+                                                      queues, reset registers, the switch off and no late record
+test_pairing: pairing_registers                       BUILD[22:20], PAIRING of eight channels (absent channels and
+                                                      bytes of absent terms read zero, bit 7 of each byte reads zero),
+                                                      pairing and cross coefficients of both copies zero after reset
+test_pairing: pairing_bad_command                     SOLVE with two equal enabled terms, d from M to 7, l of 0, −2,
+                                                      −3, −4 completes BAD_COMMAND; equal terms with one disabled and
+                                                      out-of-range fields of a disabled term pass to NO_CAPTURE
+test_pairing: pairing_held_for_solve                  DR-11: a PAIRING write with the SOLVE of its channel queued behind
+                                                      another channel's round, and one while it runs, complete with
+                                                      PSLVERR and change nothing; a write to another channel completes.
+                                                      The staged pairing (0x804) is the pushed one, memory and cross
+                                                      coefficients match lstsq on its basis within 1e-3, the lock ends
+                                                      with the record, COMMIT makes the pairing active and CLEAR zeroes
+                                                      both copies but not the register
+test_pairing: pairing_zero_at_dr11_condition          DR-11 at equal conditioning: PAIRING 0 on channel 2 with the
+                                                      envelope of the stimulus up to 0.88, recaptured until the memory
+                                                      columns reach condition 311 to 700; the staged coefficients match
+                                                      lstsq on the basis of pairing_held_for_solve within 1e-3
+test_pairing: pairing_pushed_at_dr11_condition        the same check with the pushed pairing of pairing_held_for_solve
+                                                      on its own stimulus
+test_pairing: pairing_well_scaled                     the same check with one term at d = 1, l = +3
+test_commands: dispatch_errors                        BAD_COMMAND for every opcode and field range, BAD_CHANNEL with the
+                                                      low channel bits, STATE, NOT_CONVERGED, NO_CAPTURE,
+                                                      NOTHING_STAGED, STATUS snapshots, CLEAR
+test_commands: queue_overflow                         sixteen queued, the seventeenth gets PSLVERR, the sticky flag and
+                                                      IRQ_OVERFLOW, one record per accepted command
+test_commands: completion_fifo_full                   sixteen records, IRQ_COMPL_FULL, slots hold their results and
+                                                      complete in slot order after the pops
+test_commands: busy_channel_does_not_block            a capture waiting for TDD blocks only its own channel, TIMEOUT
+                                                      after WAIT_TIMEOUT, per-channel order
+test_commands: capture_states                         NOT_ALIGNED, STATUS and its snapshot with a valid capture, CLEAR
+test_commands: fault                                  power-limit trip, IRQ_FAULT, FAULT for every command but STATUS
+                                                      and CLEAR, BAD_CHANNEL and BAD_COMMAND checked first
+test_commands: commit_late_and_timeout                LATE behind and beyond 2^24, TIMEOUT keeps the candidate,
+                                                      next_tdd without an edge times out, a commit that lands
+test_capture: capture_each_channel                    both memories of every channel read back word for word against
+                                                      the reference tap and the observation input at LOOP_DELAY
+test_capture: capture_tdd_trigger                     the window starts at the first TDD-high reference sample
+test_capture: capture_aborts                          TDD off, a gap, a wrong tag (also on the last word) and a gap on
+                                                      the first word abort, a gap just before the window does not
+test_capture: window_access_during_jobs               PSLVERR and zero during a capture and an ALIGN, normal reads with
+                                                      only the lease held, PSLVERR on window writes
+test_capture: alignment_lags                          lags 0, +-64 and inside align, +-65 and beyond give ALIGN_RANGE,
+                                                      also with win 8 and 1
+test_capture: alignment_fraction_gain_phase           fractions 0.1 to 0.5 with complex loop gains
+test_capture: alignment_zero_capture                  a zero capture gives ALIGN_RANGE and SOLVE then NOT_ALIGNED
+test_adapt: three_rounds                              three bring-up rounds with default registers and the model's status
+                                                      after every command, every round kept, CAPTURE to commit-ready under
+                                                      60,000 cycles, ACLR after round 3 at least 20 dB better than without
+                                                      predistortion and within 1.5 dB of the model fitted on the rows the
+                                                      block captured, on the same output window
+test_adapt: four_channels_interleaved                 sixteen commands of four channels in one queue all complete OK in
+                                                      channel order and each channel's ACLR improves on its own PA
+test_adapt: lease_timeout                             the waiting channel gets the buffer after LEASE_TIMEOUT, the old
+                                                      owner then sees NO_CAPTURE
+test_adapt: longest_capture                           3960 with the delay at +64 and -64 aligns and solves, 3961 gives
+                                                      BAD_COMMAND
+test_adapt: rollback_rules                            VERIFY rolls back on a worse PA, SOLVE then gives STALE_CAPTURE,
+                                                      two later VERIFYs leave the active bank alone, no convergence from a
+                                                      rolled-back round, SOLVE after COMMIT rolls back a commit on a worse
+                                                      PA and decides a refit as its long-run EP says (see below)
+test_adapt: commit_tag_in_flight_at_timeout           a tag that enters before WAIT_TIMEOUT completes OK after it, a later
+                                                      one times out
+test_adapt: fault_during_solve                        a trip ends the SOLVE with FAULT and the waiting CAPTURE of another
+                                                      channel then runs
+test_singular_solve: singular_after_verified_commit   R3-3 with SINGULAR_THRESHOLD 2.0 and CONV_THRESHOLD 1.0: a SOLVE that
+                                                      keeps an unverified commit ends SINGULAR, records that commit's EP
+                                                      without the convergence test and leaves both polynomial copies, and
+                                                      the VERIFY after it neither rolls back nor tests. With VERIFY_MARGIN
+                                                      -0.99 the next SOLVE rolls its commit back instead
+test_singular_capture: single_tone_and_zero_capture   default registers, channel 1: a tone of constant envelope gives
+                                                      ALIGN_RANGE, then SOLVE NOT_ALIGNED and COMMIT NOTHING_STAGED. The
+                                                      tone switched on inside the capture aligns, SOLVE gives SINGULAR as
+                                                      the pivots computed in the test predict, and COMMIT NOTHING_STAGED.
+                                                      A zero capture on channel 3 gives ALIGN_RANGE, NOT_ALIGNED and
+                                                      NOTHING_STAGED. STATUS after every command equals the model, every
+                                                      copy stays identity, the output equals the input and no round counts
+test_singular_capture: singular_flag_per_channel      the same cases on channels 3 and 0 while channel 2 fits and commits
+                                                      a QAM capture. The SOLVE of the tone and the CAPTURE of channel 2 are
+                                                      queued together, and so are both COMMITs. Channel 2 ends in POLY with
+                                                      round 1, the other two stay IDLE with round 0
+====================================================  ======================================================================
 
 The last step of ``rollback_rules`` commits a refit of the kept bank on the good PA and lets the next
 SOLVE measure it. A refit from one 1,024-sample capture at lambda 2^-20 is at times about three times
@@ -748,7 +748,7 @@ Cross terms in adaptation
 ~~~~~~~~~~~~~~~~~~~~~~~~~
 
 The float model of the structure (``dv/model/gmp.py``) builds the memory columns of ``dv/model/lsq.py``
-and, for every enabled term j, the columns s(n−d_j) q_k(|s(n−d_j−l_j)|) for k = 2 to K. A round fits
+and, for every enabled term j, the columns ``s(n−d_j) q_k(|s(n−d_j−l_j)|)`` for k = 2 to K. A round fits
 over the rows of the block's capture with the basis taken on the whole record, so every row reads
 real samples before and after it, as the correlator does. The solver check uses the model's integer
 basis instead, with the envelope, Horner, order shifts of the cross columns and rounding of
@@ -768,34 +768,33 @@ reached 2,400 at K = 7, M = 4. Two captures of the model's loop gave 25 to 67 fo
 default build and 34 to 202 at K = 7, M = 4 with four terms. The test fails as a wrong stimulus
 when a capture exceeds 1e3.
 
-========================================  ======================================================================
-Test                                      Checks
-========================================  ======================================================================
-test_xterm_adapt: xterm_model             the float structure recovers a record that is exactly a structure
-                                          (1e-8), its Cholesky equals lstsq (1e-9), the disc stimulus stays
-                                          within condition 1e3, cross tables equal their polynomials, the
-                                          integer Horner lies within 1e-3 of the float polynomials, a q_1
-                                          cross column is a memory column, and the PAIRING encoding and the
-                                          SOLVE pairing checks
-test_xterm_adapt: solve_matches_lstsq     one capture of channel 0, then a SOLVE for each of: the
-                                          linearization pairing, the lead and lag 3 at d = M−1, one term in
-                                          the last slot alone, and with four terms every term enabled. The
-                                          shadow copy (memory and cross coefficients) within 1e-3 relative of
-                                          lstsq on the integer basis, cross coefficients of disabled terms
-                                          zero, and the shadow pairing equal to the one written
-test_xterm_adapt: round_cycles            CAPTURE to commit-ready on the loop: PAIRING 0 under 60,000 cycles,
-                                          the linearization pairing (n = 23) under 120,000
-test_xterm_adapt: xterm_three_rounds      three polynomial rounds on both channels: ACLR with cross terms at
-                                          least 20 dB better than without predistortion and within 1.5 dB of
-                                          its model, its gain over channel 3 within 1.5 dB of the models', and
-                                          the active bank of each channel holding its own pairing with cross
-                                          coefficients on exactly its enabled terms
-test_xterm_adapt_long: xterm_table_aclr   as xterm_three_rounds, then table rounds (mu 2^-9, 4 sweeps, COMMIT
-                                          now) until both channels reach TRACKING, with the targets taken
-                                          after table adaptation
-test_xterm_adapt_long: xterm_table_       the same on the PA with a filter on each side of the TWT
-aclr_prefilter
-========================================  ======================================================================
+==================================================  ======================================================================
+Test                                                Checks
+==================================================  ======================================================================
+test_xterm_adapt: xterm_model                       the float structure recovers a record that is exactly a structure
+                                                    (1e-8), its Cholesky equals lstsq (1e-9), the disc stimulus stays
+                                                    within condition 1e3, cross tables equal their polynomials, the
+                                                    integer Horner lies within 1e-3 of the float polynomials, a q_1
+                                                    cross column is a memory column, and the PAIRING encoding and the
+                                                    SOLVE pairing checks
+test_xterm_adapt: solve_matches_lstsq               one capture of channel 0, then a SOLVE for each of: the
+                                                    linearization pairing, the lead and lag 3 at d = M−1, one term in
+                                                    the last slot alone, and with four terms every term enabled. The
+                                                    shadow copy (memory and cross coefficients) within 1e-3 relative of
+                                                    lstsq on the integer basis, cross coefficients of disabled terms
+                                                    zero, and the shadow pairing equal to the one written
+test_xterm_adapt: round_cycles                      CAPTURE to commit-ready on the loop: PAIRING 0 under 60,000 cycles,
+                                                    the linearization pairing (n = 23) under 120,000
+test_xterm_adapt: xterm_three_rounds                three polynomial rounds on both channels: ACLR with cross terms at
+                                                    least 20 dB better than without predistortion and within 1.5 dB of
+                                                    its model, its gain over channel 3 within 1.5 dB of the models', and
+                                                    the active bank of each channel holding its own pairing with cross
+                                                    coefficients on exactly its enabled terms
+test_xterm_adapt_long: xterm_table_aclr             as xterm_three_rounds, then table rounds (mu 2^-9, 4 sweeps, COMMIT
+                                                    now) until both channels reach TRACKING, with the targets taken
+                                                    after table adaptation
+test_xterm_adapt_long: xterm_table_aclr_prefilter   the same on the PA with a filter on each side of the TWT
+==================================================  ======================================================================
 
 The float model alone, on channel 2's signal with captures at three fixed source rows and three table
 rounds, gives these figures. The model's gain from the cross terms (0.2 dB on the requirements' PA and
@@ -1181,20 +1180,20 @@ After every trip we check the following:
 A round of the tripped channel (CAPTURE, ALIGN, SOLVE, COMMIT, all OK) closes every test except the
 sweep, where the next trip of that channel plays the same part.
 
-=====================================  ==========================================================================
-Test                                   Checks
-=====================================  ==========================================================================
-test_fault_recovery: trip_during_      trips 2,000, 3,517 and 5,203 cycles into a SOLVE of channel 0 on a
-solve                                  1,024-sample capture, channel 1 capturing 1,024 samples behind it
-test_fault_recovery: trip_during_      trips while VERIFY of channel 0 measures EP, at 30 % and 70 % of the
-verify                                 part of VERIFY after its capture and alignment (timed on an undisturbed
-                                       VERIFY just before)
-test_fault_recovery: trip_during_      trips 700, 2,411 and 4,180 cycles into an ALIGN of channel 0 with a
-align                                  window of 64
-test_fault_recovery: trip_sweep_       20 trips spread evenly over an undisturbed SOLVE of a 64-sample capture,
-over_solve                             the tripped channel rotating over the four, each followed by a SOLVE of
-                                       the next channel that must complete
-=====================================  ==========================================================================
+============================================  ==========================================================================
+Test                                          Checks
+============================================  ==========================================================================
+test_fault_recovery: trip_during_solve        trips 2,000, 3,517 and 5,203 cycles into a SOLVE of channel 0 on a
+                                              1,024-sample capture, channel 1 capturing 1,024 samples behind it
+test_fault_recovery: trip_during_verify       trips while VERIFY of channel 0 measures EP, at 30 % and 70 % of the
+                                              part of VERIFY after its capture and alignment (timed on an undisturbed
+                                              VERIFY just before)
+test_fault_recovery: trip_during_align        trips 700, 2,411 and 4,180 cycles into an ALIGN of channel 0 with a
+                                              window of 64
+test_fault_recovery: trip_sweep_over_solve    20 trips spread evenly over an undisturbed SOLVE of a 64-sample capture,
+                                              the tripped channel rotating over the four, each followed by a SOLVE of
+                                              the next channel that must complete
+============================================  ==========================================================================
 
 The sweep looks for a race between the abort and a pass result without looking inside. Its step
 of about 790 cycles is not a multiple of the pass length, so the trips fall at different phases of a
