@@ -445,46 +445,56 @@ of full scale, because that keeps the equilibrated basis of every order and dept
      - A round of all eight channels queued at once, each on a memoryless PA of its own drive. Every
        command completes with OK in channel order, ``orx_sel`` stays below NUM_CHANNELS, every capture
        runs inside one grant of its channel long enough for its window, loop delay and settling, every
-       grant serves a capture of its channel, and each fit lies within 0.01 of its own channel's
-       floating-point fit and at least twice as far from every other channel's.
+       grant serves a capture of its channel, and each fit lies within 0.01 of the floating-point
+       fit on its own captured rows and at least twice as far from every other channel's.
      - (8, 3, 1, 32)
 
-Eight channels and the own-fit tolerance
+Eight channels and the own-fit reference
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-``all_channels_adapt`` fails on channel 7, whose fit lies 0.0117 from its own model fit against the
-0.01 allowed. We traced it to the check, not the design. The model fit normalises the PA output by
-the least-squares gain of the whole 8,192-sample record, while ALIGN normalises by the gain of the 512
-captured rows, as the observation note specifies. On a compressive PA that gain depends on the
-envelopes of the rows, and the fit moves with it.
+In ``all_channels_adapt`` the reference of each channel is the floating-point postdistorter fit of its
+own PA on the source rows of its own capture, with lambda 2^-20. The PA output is normalised by the
+least-squares gain of the L analysis rows, because the gain pass of ALIGN normalises over the capture
+length. An earlier reference normalised by the gain of the whole 8,192-sample record. On a compressive
+PA the gain of 512 rows moves with their envelopes, and with the model alone such a window missed 0.01
+in up to 20% of the windows on channel 7, so a pass depended on where the captures landed.
 
-When a channel misses, the test now rebuilds from the loop records every capture window that the
-channel's grants allow, aligns each with the observation model, fits it and logs the window whose fit
-lies nearest to the staged one. This only locates the capture and is not a check. The figures below
-come from ``make bench-run BENCH=dv/params/c8_k3_m1_n32 SIM=poppy MODULE=test_c8_k3_m1_n32
-TEST_FILTER=all_channels_adapt``, in a run that logged every channel this way (33 minutes), and a
-second run with the committed test gave the same figures for channel 7 (32 minutes).
+The capture is located by the specified timing and never from the design's fit:
 
-* Every channel's staged fit equals lstsq of the model on its own captured rows within 2.3e-8 to
-  1.2e-6. The model aligns each capture at lag 0 and fraction 0 (1/256 on channel 5) in one probe
-  round, and a fit that close means the design aligned it alike.
-* Channel 7's capture holds source rows 7262 to 7773, whose least-squares gain is 0.48% below that of
-  the record. The floating-point PA on those rows lies 0.0117 from the own model fit when normalised
-  by the gain of the rows, and 0.0008 when normalised by the gain of the record.
-* The other channels lie 0.0006 to 0.0085 from their own fits, so channel 6 keeps a margin of only
-  15%. The same split holds for each of them. Recomputed with the model on the logged rows and
-  normalised by the gain of those rows, the floating-point PA lands within 0.0012 of the design's
-  distance.
-* The cross terms play no part. Every channel solves with PAIRING 0 (n = 3). The build's cross terms
-  widen the capture window by four words, and together with the changed ALIGN timing this moves every
-  later capture to other source rows.
+* Every CAPTURE and VERIFY of this test switches the observation receiver. With trigger ``now`` the
+  window starts SETTLE cycles after the first cycle in which ``orx_en`` is high with ``orx_sel`` at the
+  channel, and the test finds that cycle in the loop records between the channel's previous record
+  and its own.
+* Analysis row n is the reference word A0 + n, so its source row follows from the window start and the
+  latency to the reference tap.
+* The capture memories cannot be read while an ALIGN or SOLVE of the owner runs, and in this test one
+  always follows the CAPTURE. The test therefore reads back the last capture, of the VERIFY of channel
+  7, placing it by 16 reference words and confirming 25 words of each memory. Its start must equal the
+  one the timing gives.
 
-With the floating-point model alone, outside the testbench, a fit normalised over one window of 512
-rows (every 32 rows of the source) lies more than 0.01 from the own model fit in 20% of the windows on channel 7, 17% on
-channel 6, 12% on channel 4 and 5% on channel 5, and never on channels 0 to 3. A pass therefore
-depends on where the captures land. The test stays listed as failing. A check that met its premise
-would compare each channel with the floating-point fit of its own captured rows, normalised as ALIGN
-normalises, with the capture located from the specified capture timing rather than from the fit.
+``make bench-run BENCH=dv/params/c8_k3_m1_n32 SIM=poppy MODULE=test_c8_k3_m1_n32
+TEST_FILTER=all_channels_adapt`` passed in two runs of 9 minutes of wall time each, and the table
+gives the second. The VERIFY of channel 7 was read back from loop cycle 96373, where the timing puts
+it.
+
+The window start is the loop cycle of reference word 0. Own fit and nearest other are relative
+distances of the staged coefficients from the reference of the channel and from the nearest
+reference of another channel. The source repeats every 8,192 rows, so the rows of channels 5 and 6
+wrap. Every channel lies well inside 0.01. Channel 5 is the largest at 1.3e-3, and we did not trace
+why.
+
+=======  =================  ============  ============  =============
+Channel  Window start       Source rows   Own fit       Nearest other
+=======  =================  ============  ============  =============
+0        2175               2157 to 2668  3.8e-5        0.0168
+1        9930               1720 to 2231  3.6e-5        0.0169
+2        17692              1290 to 1801  6.1e-5        0.0224
+3        25433              839 to 1350   6.0e-5        0.0338
+4        33181              395 to 906    9.3e-5        0.0351
+5        40929              8143 to 462   1.3e-3        0.0452
+6        48677              7699 to 18    1.5e-4        0.0560
+7        56432              7262 to 7773  8.8e-5        0.0877
+=======  =================  ============  ============  =============
 
 Commands, registers and the observation loop
 --------------------------------------------

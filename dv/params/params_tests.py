@@ -24,7 +24,8 @@ import obs_model  # noqa: E402
 from model import control, lsq, pa  # noqa: E402
 from model.control import ControlModel, Outcome, Status  # noqa: E402
 from tb_control import Bench  # noqa: E402
-from tb_loop import LAT_TAP, LOOP_DELAY, Loop, Source, as_int, configure_channels, obs_memory_word  # noqa: E402
+from tb_loop import LAT_TAP, LOOP_DELAY, Loop, Source, as_int, configure_channels  # noqa: E402
+from tb_loop import read_capture as read_loop_capture  # noqa: E402
 from tb_sample import TAIL, Stimulus, check_channels, prepared, valid_latency  # noqa: E402
 from tb_stimulus import gap_pattern, random_iq  # noqa: E402
 from test_cross_terms import every_pairing_swaps, reset_during_cross_swap  # noqa: E402,F401
@@ -368,15 +369,6 @@ async def run_interleaved(bench, commands, limit=12, poll=64, timeout_cycles=300
     return records, pushed
 
 
-def model_fit(loop, channel, order, depth):
-    """Postdistorter fit of the channel's own floating-point PA, on its own signal."""
-    x = loop.source.x[:, channel]
-    path = loop.paths[channel].pa
-    y = pa.PowerAmplifier(path.drive, path.taps).block(x)
-    y_tilde = y * lsq.normalise(x, y)
-    return lsq.fit(y_tilde[1024:5120], x[1024:5120], 2.0 ** -LAMBDA_EXP, order, depth)
-
-
 def grant_runs(loop, channel):
     """First loop cycle of every run of observation samples sent to the channel."""
     starts = []
@@ -389,77 +381,31 @@ def grant_runs(loop, channel):
     return starts
 
 
-def window_at(loop, channel, first, length):
-    """Both capture images of a window whose reference word 0 is the tap of loop cycle first."""
-    width = length + control.CAP_MARGIN
-    if first < 0 or first + width + LOOP_DELAY > len(loop.obs_sent):
+def capture_start(loop, channel, first, last):
+    """Loop cycle c0 of a trig=now capture whose switch to the channel falls within first .. last.
+
+    orx_en and orx_sel change in the cycle after the job is accepted, and the window starts once
+    SETTLE cycles have passed from there."""
+    switches = [cycle for cycle in grant_runs(loop, channel) if first <= cycle <= last]
+    if len(switches) != 1:
         return None
-    ref, obs = [], []
-    for a in range(width):
-        valid, tdest, data = loop.obs_sent[first + a + LOOP_DELAY]
-        if not valid or tdest != channel:
-            return None
-        ref.append(loop.reference_tap(channel, first + a))
-        obs.append(obs_memory_word(data))
-    return obs_model.capture_memories(ref, obs)
+    return switches[0] + SETTLE
 
 
-def captured_fit(loop, channel, got, order, depth, corr_len, min_peak, search=48):
-    """The capture behind a channel's SOLVE, found among the windows that start up to search cycles
-    after the settling of each grant of the channel, as the window whose lstsq fit lies nearest to the
-    coefficients the channel staged.
-
-    Returns the first cycle, the model's alignment, that fit and the source rows of n = 0 .. L-1."""
-    best = None
-    for start in grant_runs(loop, channel):
-        for first in range(start + SETTLE - 8, start + SETTLE + search):
-            images = window_at(loop, channel, first, CAPTURE_LEN)
-            if images is None:
-                continue
-            alignment = obs_model.align(*images, CAPTURE_LEN, corr_len, ALIGN_WIN, min_peak)
-            if alignment.status != obs_model.ST_OK:
-                continue
-            stream = obs_model.stream(images[0], images[1], images[0], alignment,
-                                      obs_model.STREAM_LEAD + 1 - depth, CAPTURE_LEN + depth - 1)
-            fit, _ = equilibrated_lstsq(*fit_problem(stream, CAPTURE_LEN, order, depth), 2.0 ** -LAMBDA_EXP)
-            error = relative_error(got, fit)
-            if best is None or error < best[0]:
-                best = (error, first, alignment, fit)
-    if best is None:
-        return None
-    _, first, alignment, fit = best
-    rows = [loop.input_index(first + obs_model.A0 + n - LAT_TAP) for n in range(CAPTURE_LEN)]
-    return first, alignment, fit, rows
+def captured_rows(loop, c0, length, depth):
+    """Source rows of analysis index n = 1 - depth .. length - 1 of a capture starting at loop cycle c0."""
+    return np.array([loop.input_index(c0 + obs_model.A0 + n - LAT_TAP) for n in range(1 - depth, length)])
 
 
-def float_fits_on_rows(loop, channel, rows, order, depth):
-    """Fits of the channel's floating-point PA on the source rows of a capture, with y normalised by the
-    least-squares gain of those rows, as ALIGN normalises, and by that of the whole record."""
+def own_rows_fit(loop, channel, rows, order, depth):
+    """Postdistorter fit of the channel's floating-point PA on the captured rows, with the PA output
+    normalised by the least-squares gain of rows n = 0 .. L - 1, as the gain pass of ALIGN does."""
     x = loop.source.x[:, channel]
     path = loop.paths[channel].pa
     y = pa.PowerAmplifier(path.drive, path.taps).block(x)
-    index = np.asarray(rows)
-    gains = (lsq.normalise(x[index], y[index]), lsq.normalise(x, y))
-    fits = [lsq.fit(y[index] * gain, x[index], 2.0 ** -LAMBDA_EXP, order, depth) for gain in gains]
-    return fits, abs(gains[0] / gains[1])
-
-
-def log_own_fit_distance(bench, loop, channel, got, own, corr_len, min_peak):
-    """Logs the capture behind a channel's fit and the share of its distance that the normalisation
-    over the captured rows explains."""
-    found = captured_fit(loop, channel, got, bench.order, bench.depth, corr_len, min_peak)
-    if found is None:
-        bench.log.info(f"ch{channel}: no window of its grants gives an aligned capture")
-        return
-    first, alignment, on_rows, rows = found
-    (window_gain, record_gain), ratio = float_fits_on_rows(loop, channel, rows, bench.order, bench.depth)
-    bench.log.info(f"ch{channel}: capture from loop cycle {first} (source rows {rows[0]} to {rows[-1]}), lag "
-                   f"{alignment.lag}, fraction {alignment.coarse} then {alignment.mu} over "
-                   f"{len(alignment.centres)} rounds, gain {alignment.gain}. The fit lies "
-                   f"{relative_error(got, on_rows):.2e} from lstsq on those rows. The float PA on the same rows "
-                   f"lies {relative_error(window_gain, own):.4f} from the own model fit when normalised by the "
-                   f"gain of the rows, which is {ratio:.4f} times that of the record, and "
-                   f"{relative_error(record_gain, own):.4f} when normalised by the gain of the record")
+    analysis = rows[depth - 1:]
+    gain = lsq.normalise(x[analysis], y[analysis])
+    return lsq.fit(y[rows] * gain, x[rows], 2.0 ** -LAMBDA_EXP, order, depth)
 
 
 @cocotb.test(timeout_time=4000, timeout_unit="ms")
@@ -522,21 +468,51 @@ async def all_channels_adapt(dut):
         if not any(cmd.channel == c and first <= b and a <= last for cmd, first, last in captures):
             errors.append(f"grant of ch{c} in cycles {a} to {b} serves no capture of that channel")
 
-    # Every channel on its own fit
-    fits = [model_fit(loop, c, order, depth) for c in range(n)]
-    corr_len = await bench.read_reg("ALIGN_CORR_LEN")
-    min_peak = await bench.read_reg("ALIGN_MIN_PEAK")
+    # Captured rows by the specified timing
+    offset = bench.cycle - loop.cycle
+    starts = {}
+    previous_record = {}
+    for record, written_after, seen in records:
+        cmd, pushed_at = pushed[record.tag]
+        first = max(pushed_at, previous_record.get(cmd.channel, pushed_at))
+        if record.op in (control.Op.CAPTURE, control.Op.VERIFY) and record.status == Status.OK:
+            starts[record.tag] = capture_start(loop, cmd.channel, first - offset, seen - offset)
+        previous_record[cmd.channel] = written_after
+    for record, _, _ in records:
+        if record.tag in starts and starts[record.tag] is None:
+            errors.append(f"{control.Op(record.op).name} ch{record.channel}: no single switch to the channel "
+                          f"while the command ran")
+
+    # Timing rule against the capture still held
+    final = next((record for record, _, _ in reversed(records) if record.tag in starts), None)
+    assert final is not None and starts[final.tag] is not None, "last capture not located; " + "; ".join(errors)
+    since = starts[final.tag] - SETTLE
+    _, read_back = await read_loop_capture(bench, loop, final.channel, CAPTURE_LEN, since=since)
+    bench.log.info(f"{control.Op(final.op).name} ch{final.channel}: window read back from loop cycle {read_back}, "
+                   f"specified timing gives {starts[final.tag]}")
+    if read_back != starts[final.tag]:
+        errors.append(f"capture of ch{final.channel} read back from loop cycle {read_back}, the specified "
+                      f"timing gives {starts[final.tag]}")
+
+    # Every channel on the fit of its own captured rows
+    fits = {}
+    for record, _, _ in records:
+        if record.op == control.Op.CAPTURE and starts.get(record.tag) is not None:
+            rows = captured_rows(loop, starts[record.tag], CAPTURE_LEN, depth)
+            fits[record.channel] = own_rows_fit(loop, record.channel, rows, order, depth)
+            bench.log.info(f"ch{record.channel}: capture from loop cycle {starts[record.tag]}, source rows "
+                           f"{rows[depth - 1]} to {rows[-1]}")
+    assert len(fits) == n, f"captured rows located for channels {sorted(fits)} only; " + "; ".join(errors)
     for c in range(n):
         live = control.decode_status(await bench.read_reg("STATUS", c))
         if live["state"] != control.State.POLY or live["round"] != 1:
             errors.append(f"ch{c} after its round: {live}")
         got = as_complex(await read_coefficients(bench, c, control.COEF_POLY_ACTIVE, order * depth))
-        distance = [relative_error(got, fit) for fit in fits]
+        distance = [relative_error(got, fits[o]) for o in range(n)]
         nearest_other = min(distance[o] for o in range(n) if o != c)
-        bench.log.info(f"ch{c}: fit {distance[c]:.4f} from its own model, {nearest_other:.4f} from the "
-                       f"nearest other channel's")
+        bench.log.info(f"ch{c}: fit {distance[c]:.2e} from the model on its own captured rows, "
+                       f"{nearest_other:.4f} from the nearest other channel's")
         if distance[c] > OWN_FIT_MAX or nearest_other < OTHER_FIT_MARGIN * distance[c]:
             errors.append(f"ch{c}: fit {distance[c]:.4f} from its own model, {nearest_other:.4f} from another")
-            log_own_fit_distance(bench, loop, c, got, fits[c], corr_len, min_peak)
     assert not errors, "; ".join(errors)
     loop.stop()

@@ -155,7 +155,7 @@ the requirement.
 | Singular capture | flag it and do not commit | a zero capture and a constant-envelope tone end ALIGN with ALIGN_RANGE; a tone switched on within the capture ends SOLVE with SINGULAR; COMMIT then finds nothing staged, on that channel only | `make test` (test_singular_capture) |
 | Solver against numpy.linalg.lstsq, well-conditioned captures | relative error at most 1e-3 | 1.4e-7 at K·M = 15, 6.8e-7 at K·M = 28, 2.1e-7 to 3.8e-7 on the other builds | `make test` (dv/unit/solve, dv/unit/solve_km28, dv/params) |
 | Binary32 FMA against softfloat f32_mulAdd | bit-exact | 50,048 operations and every FMA issued in a solve or LMS job, bit-exact | `make test` (dv/unit/fma, dv/unit/solve) |
-| Every build parameter value at the top level | 1, 2, 4, 8 channels, order 3 to 7, depth 1 to 4, 16, 32, 64 nodes, 0 to 4 cross terms | builds (1,7,3,64,2), (2,6,2,16,0), (8,3,1,32,2), (1,4,4,16,1), (1,7,4,64,4) and the default (4,5,3,32,2): sample path bit-exact, swaps, reset during a swap, the last node at full scale, latency asserted, an ILA round against lstsq at every build; eight channels adapting at once keep their fits apart, but one misses its own tolerance, see known issues | `make test` (dv/params) |
+| Every build parameter value at the top level | 1, 2, 4, 8 channels, order 3 to 7, depth 1 to 4, 16, 32, 64 nodes, 0 to 4 cross terms | builds (1,7,3,64,2), (2,6,2,16,0), (8,3,1,32,2), (1,4,4,16,1), (1,7,4,64,4) and the default (4,5,3,32,2): sample path bit-exact, swaps, reset during a swap, the last node at full scale, latency asserted, an ILA round against lstsq at every build; eight channels adapting at once each lie 3.6e-5 to 1.3e-3 from the float fit on their own captured rows (0.01 allowed) and at least 0.0168 from every other channel's | `make test` (dv/params) |
 | Ready outputs at reset | no transfer accepted while in reset | a stream sample or APB access in the first cycle of reset is not taken, one in the first cycle after reset is, at every port | `make test` (test_reset_ports) |
 | Synthesis, four channels, slow corner, 2,713 ps | met, estimate with 5% of the period to spare | 518,485 cells, 112,261 um² (macros at their library area); the estimate meets the synthesis target, which carries 200 ps more uncertainty than the constraints, with 10 ps to spare, so 210 ps (7.7%) at the clock | `make synth` |
 | Timing, four channels, through the clock tree, WC and BC | no negative slack | on the design before the cross terms: WC setup +408.1 ps, hold +24.8 ps, BC setup +669.5 ps, hold +15.0 ps after the tree and its repair, tree latency 555 to 575 ps; not one clean invocation, see known issues | `make pnr-place PLACE_STAGE=cts` |
@@ -295,10 +295,6 @@ with its reason. Test cases that fail for a listed reason are also in `dv/known_
 - `test_adapt.test_three_rounds` (listed as failing): the VERIFY of round 2 rolled it back on the design
   with the cross terms built, although its capture EP had fallen. The ACLR after round 3 still meets
   the target (59.9 dB against 59.0 dB in the model, 35.7 dB without). The cause was not traced.
-- `test_c8_k3_m1_n32.all_channels_adapt` (listed as failing): eight channels adapting at once keep their
-  fits apart (each fit is 0.002 to 0.012 from its own model fit and 0.022 to 0.080 from the nearest other
-  channel's), but channel 7 lies 0.0117 from its own, against the 0.01 the test allows. It first failed
-  on the design with the cross terms built and the repeated probe rounds; the cause was not traced.
 - Most statistical runs of `make test-long` were not repeated on this design: the VERIFY trials, the
   decision accuracy and the refit rates are from the design before the register-file storage, and the
   table ACLR from release 1.0. `test_ep_accuracy` and `test_recovery.test_ten_rounds_no_fault` were run
