@@ -566,13 +566,18 @@ test_pairing: pairing_held_for_solve                  DR-11: a PAIRING write wit
                                                       coefficients match lstsq on its basis within 1e-3, the lock ends
                                                       with the record, COMMIT makes the pairing active and CLEAR zeroes
                                                       both copies but not the register
+test_pairing: pairing_held_for_solve_spec_basis       the same stimulus, lock sequence, SOLVE and asserted checks, with
+                                                      lstsq on the specified float basis as the reference, whose cross
+                                                      columns are ``s(n−d) q_k(|s(n−d−l)|)`` neither rounded nor
+                                                      saturated, within 1e-3
 test_pairing: pairing_zero_at_dr11_condition          DR-11 at equal conditioning: PAIRING 0 on channel 2 with the
                                                       envelope of the stimulus up to 0.88, recaptured until the memory
                                                       columns reach condition 311 to 700; the staged coefficients match
                                                       lstsq on the basis of pairing_held_for_solve within 1e-3
 test_pairing: pairing_pushed_at_dr11_condition        the same check with the pushed pairing of pairing_held_for_solve
-                                                      on its own stimulus
-test_pairing: pairing_well_scaled                     the same check with one term at d = 1, l = +3
+                                                      on its own stimulus, and lstsq on the specified float basis within
+                                                      1e-3, asserted first
+test_pairing: pairing_well_scaled                     the same two checks with one term at d = 1, l = +3
 test_commands: dispatch_errors                        BAD_COMMAND for every opcode and field range, BAD_CHANNEL with the
                                                       low channel bits, STATE, NOT_CONVERGED, NO_CAPTURE,
                                                       NOTHING_STAGED, STATUS snapshots, CLEAR
@@ -850,35 +855,43 @@ the order shift t_k and saturated to 18 bits, as a memory column is. We ran the 
 same capture length, lambda, PA and white stimulus, on captures whose condition number lies within a
 factor 1.5 of the 467 of that test: with PAIRING 0 (the envelope reaching only 0.88, so that the memory
 columns alone are as badly conditioned), with the pushed pairing alone and with one term at d = 1,
-l = +3. The new cases also log the distance from lstsq on cross columns that are not saturated.
+l = +3.
+
+The specified float basis is the reference that follows the specification. Its cross columns are the
+products ``s(n−d) q_k(|s(n−d−l)|)`` themselves, neither rounded nor saturated, which are the sums the
+solver is specified to see once the order shifts are undone. ``pairing_held_for_solve_spec_basis`` runs
+the stimulus, lock sequence, SOLVE and asserted checks of ``pairing_held_for_solve`` against lstsq on
+that basis. The three equal-conditioning cases assert the same figure at 1e-3 after logging the
+written check's figure, and the written check is asserted last, so it stays the one that fails.
 
 Each row is one ``make bench-run BENCH=dv/top SIM=poppy MODULE=test_pairing`` run of the named test
-(4 to 20 minutes of wall time each on the shared machine). The lead term was run by an earlier version of
-``pairing_well_scaled`` that did not log the unsaturated fit.
+(4 to 9 minutes of wall time each on the shared machine). The condition number is that of the
+reference's own basis. The lead term was run by an earlier version of ``pairing_well_scaled``, before
+the specified basis was added.
 
-================================  ==========  ==  =========  ===================  ===================
-Test                              PAIRING     n   Condition  Check's lstsq        Unsaturated lstsq
-================================  ==========  ==  =========  ===================  ===================
-pairing_held_for_solve            0x00007111  23  467        2.3e-3 (fails)       not logged
-pairing_pushed_at_dr11_condition  0x00007111  23  641        3.1e-3 (fails)       5.3e-5
-pairing_zero_at_dr11_condition    0           15  471        4.8e-6 (passes)      4.8e-6
-pairing_well_scaled               0x00000033  19  473        5.2e-3 (fails)       4.7e-5
-lead term d = 0, l = -1           0x00000071  19  208        1.6e-3 (fails)       not logged
-================================  ==========  ==  =========  ===================  ===================
+=================================  ==========  ==  =========  ===============  ===============
+Test                               PAIRING     n   Condition  Check's lstsq    Specified basis
+=================================  ==========  ==  =========  ===============  ===============
+pairing_held_for_solve             0x00007111  23  467        2.3e-3 (fails)   not computed
+pairing_held_for_solve_spec_basis  0x00007111  23  477        not computed     1.5e-5 (passes)
+pairing_pushed_at_dr11_condition   0x00007111  23  641        3.1e-3 (fails)   5.3e-5 (passes)
+pairing_zero_at_dr11_condition     0           15  471        4.8e-6 (passes)  4.8e-6 (passes)
+pairing_well_scaled                0x00000033  19  473        5.2e-3 (fails)   4.4e-5 (passes)
+lead term d = 0, l = -1            0x00000071  19  208        1.6e-3 (fails)   not logged
+=================================  ==========  ==  =========  ===============  ===============
 
 Against the check's own lstsq the cross-term fits are several hundred times worse than the memory-only
 fit at the same conditioning. The cause is the check's basis and not the correlator's scaling. With
 independent neighbours, ``|q_4|`` and ``|q_5|`` reach 10 and 15 where the neighbour envelope is small,
 so the unshifted product leaves the 18-bit range and is clamped at 4.0. In a model of the loop run
 outside the testbench this hits 0.15 to 0.44% of the cross values. On the testbench captures the
-check's lstsq lies 3.1e-3 and 5.2e-3 from lstsq on the unsaturated columns. The correlator's order
-shifts keep those values, and the staged coefficients lie within 5.3e-5 of that lstsq. The shifts
-therefore cost the cross-term fit about ten times the error of the memory-only fit, which is still
-twenty times inside the 1e-3 of the requirement.
+check's lstsq lies 3.1e-3 and 5.2e-3 from lstsq on the specified basis. The correlator's order shifts
+keep those values, and the staged coefficients lie within 5.3e-5 of that lstsq. The shifts therefore
+cost the cross-term fit about ten times the error of the memory-only fit, which is still twenty times
+inside the 1e-3 of the requirement.
 
-The checks stay as written, so the three cross-term cases are listed as failing. A check against
-lstsq on unsaturated cross columns, or on the correlator's integer basis as
-``test_xterm_adapt.test_solve_matches_lstsq`` does, would measure the solver.
+The written checks stay, so ``pairing_held_for_solve`` and the two cross-term cases at equal
+conditioning are listed as failing, with the check's clamped cross columns as the cause.
 
 Error power and VERIFY
 ~~~~~~~~~~~~~~~~~~~~~~

@@ -143,12 +143,13 @@ def cross_stream(ref, obs, length, win, corr_len, min_peak, depth):
     return obs_model.stream(ref, obs, ref, alignment, first, length + back + XTERM_LEAD), back
 
 
-def cross_problem(stream, back, length, order, depth, word_value, cross_terms, clamp=True):
+def cross_problem(stream, back, length, order, depth, word_value, cross_terms, clamp=True, exact=False):
     """Basis of the memory taps and of the enabled cross terms on y~, and the target r_al.
 
     Cross term (j, d, l), order k = 2 .. K, is s(n - d) q_k(|s(n - d - l)|), rounded as the memory
     columns are, and sits at column K M + its cross index. With clamp set it is saturated to 18 bits
-    as a memory column is."""
+    as a memory column is. With exact set it is the product itself, neither rounded nor saturated,
+    which is the column whose sums the solver is specified to see."""
     terms = pairing.enabled(word_value, cross_terms)
     rows = [obs_model.basis_row(sample[2], order) for sample in stream]
     envelopes = [obs_model.envelope_q15(*sample[2]) for sample in stream]
@@ -164,18 +165,23 @@ def cross_problem(stream, back, length, order, depth, word_value, cross_terms, c
             s = stream[here - d][2]
             for k in range(2, order + 1):
                 q = obs_model.horner(k, envelopes[here - d - l])
+                column = order * depth + j * (order - 1) + k - 2
+                if exact:
+                    psi[n, column] = complex(*s) * q / 65536.0 / 32768.0
+                    continue
                 part = [(value * q + (1 << 15)) >> 16 for value in s]
                 if clamp:
                     part = [obs_model.sat(value, 18) for value in part]
-                psi[n, order * depth + j * (order - 1) + k - 2] = complex(*part) / 32768.0
+                psi[n, column] = complex(*part) / 32768.0
     used = [c for c in range(count) if np.any(psi[:, c])]
     target = np.array([complex(*sample[1]) for sample in stream[back:back + length]]) / 32768.0
     return psi[:, used], target, used
 
 
-def full_fit(stream, back, order, depth, word_value, cross_terms, clamp=True):
+def full_fit(stream, back, order, depth, word_value, cross_terms, clamp=True, exact=False):
     """lstsq of one pairing, placed at the memory and cross indices of the window (zero where unused)."""
-    psi, target, used = cross_problem(stream, back, CAPTURE_LEN, order, depth, word_value, cross_terms, clamp)
+    psi, target, used = cross_problem(stream, back, CAPTURE_LEN, order, depth, word_value, cross_terms, clamp,
+                                      exact)
     solution, condition = equilibrated_lstsq(psi, target, 2.0 ** -LAMBDA_EXP)
     full = np.zeros(order * depth + (order - 1) * cross_terms, dtype=complex)
     full[used] = solution
@@ -188,6 +194,17 @@ async def pairing_held_for_solve(dut):
     PSLVERR and change nothing. A write to another channel completes meanwhile. The SOLVE stages the
     pushed pairing, and its memory and cross coefficients match lstsq on the basis of that pairing.
     COMMIT makes the pairing active and CLEAR disables both banks."""
+    await held_for_solve(dut, exact=False)
+
+
+@cocotb.test(timeout_time=3000, timeout_unit="ms")
+async def pairing_held_for_solve_spec_basis(dut):
+    """pairing_held_for_solve with lstsq on the specified float basis as the reference, whose cross
+    columns are s(n - d) q_k(|s(n - d - l)|) neither rounded nor saturated."""
+    await held_for_solve(dut, exact=True)
+
+
+async def held_for_solve(dut, exact):
     bench, loop = await started(dut)
     order, depth, cross_terms = bench.order, bench.depth, bench.cross_terms
     assert bench.channels >= 3 and cross_terms >= 1
@@ -253,14 +270,14 @@ async def pairing_held_for_solve(dut):
     corr_len = await bench.read_reg("ALIGN_CORR_LEN")
     min_peak = await bench.read_reg("ALIGN_MIN_PEAK")
     stream, back = cross_stream(ref, obs, CAPTURE_LEN, ALIGN_WIN, corr_len, min_peak, depth)
-    expected, used, condition = full_fit(stream, back, order, depth, pushed, cross_terms)
-    other_fit, _, _ = full_fit(stream, back, order, depth, later, cross_terms)
+    expected, used, condition = full_fit(stream, back, order, depth, pushed, cross_terms, exact=exact)
+    other_fit, _, _ = full_fit(stream, back, order, depth, later, cross_terms, exact=exact)
     memory = await read_coefficients(bench, channel, control.COEF_POLY_SHADOW, order * depth)
     cross = await read_coefficients(bench, channel, control.COEF_CROSS_SHADOW, (order - 1) * cross_terms)
     seen = np.concatenate([as_complex(memory), as_complex(cross)])
     error = relative_error(seen, expected)
     apart = relative_error(other_fit, expected)
-    memory_only, _, _ = full_fit(stream, back, order, depth, 0, cross_terms)
+    memory_only, _, _ = full_fit(stream, back, order, depth, 0, cross_terms, exact=exact)
     count = order * depth
     bench.log.info(f"memory taps against the pushed fit {relative_error(seen[:count], expected[:count]):.2e}, "
                    f"against a fit without cross terms {relative_error(seen[:count], memory_only[:count]):.2e}; "
@@ -359,16 +376,19 @@ async def staged_against_lstsq(dut, value, top=None, condition_band=None):
     cross = await read_coefficients(bench, channel, control.COEF_CROSS_SHADOW, (order - 1) * cross_terms)
     seen = np.concatenate([as_complex(memory), as_complex(cross)])
     error = relative_error(seen, expected)
-    unclamped, _, _ = full_fit(stream, back, order, depth, value, cross_terms, clamp=False)
+    specified, _, _ = full_fit(stream, back, order, depth, value, cross_terms, exact=True)
+    specified_error = relative_error(seen, specified)
     count = order * depth
     bench.log.info(f"PAIRING {value:#010x}, n = {len(used)}: condition {condition:.1f}, relative error {error:.2e} "
-                   f"(memory taps {relative_error(seen[:count], expected[:count]):.2e}); against lstsq with the "
-                   f"cross columns not saturated {relative_error(seen, unclamped):.2e}, which lies "
-                   f"{relative_error(expected, unclamped):.2e} from the checked lstsq; largest memory coefficient "
+                   f"(memory taps {relative_error(seen[:count], expected[:count]):.2e}); against lstsq on the "
+                   f"specified float basis {specified_error:.2e}, which lies "
+                   f"{relative_error(expected, specified):.2e} from the checked lstsq; largest memory coefficient "
                    f"{np.abs(expected[:count]).max():.3e}, largest cross coefficient {np.abs(expected[count:]).max():.3e}")
     unused = [c for c in range(len(seen)) if c not in used and seen[c] != 0]
     loop.stop()
     assert not unused, f"cross coefficients of disabled terms are not zero: {unused}"
+    assert specified_error <= LSTSQ_TOLERANCE, (
+        f"staged coefficients differ from lstsq on the specified float basis by {specified_error:.2e}")
     assert error <= LSTSQ_TOLERANCE, f"staged coefficients differ from lstsq by {error:.2e}"
 
 

@@ -259,9 +259,12 @@ with its reason. Test cases that fail for a listed reason are also in `dv/known_
 - DR-11 stays open on one check. `test_pairing.pairing_held_for_solve` (listed as failing) shows the
   PAIRING lock and a SOLVE that stages the pushed pairing, with coefficients 2.3e-3 from lstsq of that
   pairing against 4.7e-2 between the fits of the two pairings. Its check asks 1e-3 of lstsq on a
-  floating-point basis at condition number 467, while the correlator quantizes the cross columns after
-  their order shifts. Against lstsq on the correlator's own basis the solver is within 2.2e-7
-  (`test_xterm_adapt.test_solve_matches_lstsq`). The check was not moved to that basis.
+  basis whose cross columns are saturated to 18 bits without the order shift, which clamps large
+  values that the correlator keeps. `test_pairing.pairing_held_for_solve_spec_basis` runs the same
+  stimulus, lock sequence and SOLVE against lstsq on the specified float basis and passes at 1.5e-5.
+  The two cross-term cases at equal conditioning fail the written check in the same way and lie within
+  5.3e-5 of the specified basis (test plan, DR-11 fit check at equal conditioning). Against lstsq on
+  the correlator's own basis the solver is within 2.2e-7 (`test_xterm_adapt.test_solve_matches_lstsq`).
 - The one-channel layout (`make pnr`, 29 minutes, one invocation from an empty folder on the design as
   it ships) meets setup and hold at both corners with the port clock model taken from a register of the
   block, but the router leaves 54 DRC violations (30 end-of-line keep-outs, 13 end-of-line spacings, 10
