@@ -748,16 +748,19 @@ Measured on channel 2 of the default build, on the simulator, with default regis
 ========================================================  ==============  ===================================
 Result                                                    Target          Measured
 ========================================================  ==============  ===================================
-CAPTURE to commit-ready (1,024 samples, 15 coefficients)  under 60,000    56,216 cycles at most
+CAPTURE to commit-ready (1,024 samples, 15 coefficients)  under 60,000    56,692 cycles at most
 ACLR without predistortion (three_rounds, table_aclr)                     35.7, 35.3 dB (model 35.6, 35.2 dB)
-ACLR after three polynomial rounds (three_rounds)         20 dB better    58.0 dB (model 56.9 dB)
-ACLR after table adaptation (table_aclr)                  20 dB better    61.6 dB, 26.3 dB better
-Difference from the floating-point model after table      1.5 dB or less  1.1 dB (model 60.5 dB)
+ACLR after three polynomial rounds (three_rounds)         20 dB better    59.9 dB (model 59.0 dB)
+ACLR after table adaptation (table_aclr)                  20 dB better    60.3 dB, 25.0 dB better
+Difference from the floating-point model after table      1.5 dB or less  0.2 dB (model 60.1 dB)
 adaptation
 LMS, 1,024 samples, 4 sweeps, 32 nodes                                    79,548 cycles from push to record
 ========================================================  ==============  ===================================
 
-All three rounds of ``three_rounds`` were kept. In ``table_aclr`` two table rounds reached TRACKING.
+Both tests ran once on the design as it lands. In ``three_rounds`` VERIFY rolled back round 2, so
+the ACLR after round 3 comes from two kept rounds (rollback in the three-round test, below). In
+``table_aclr`` VERIFY rolled back the third polynomial round, the two kept rounds gave 57.6 dB (model
+57.8 dB) and converged, and two table rounds reached TRACKING.
 
 Cross terms in adaptation
 ~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -775,6 +778,54 @@ and PA, so the two differ only by the structure, and each has its own float mode
 rows of its kept rounds. The second PA puts the filter 1, 0.3+0.15j, −0.1+0.08j ahead of the TWT and
 keeps the usual filter behind it, with the drive again set for 2 dB peak backoff.
 
+On these two PAs the cross terms gain little: 0.7 to 1.5 dB in the block after the table rounds and
+1.6 to 3.0 dB in the float model, close to the 1.5 dB tolerance of the gain comparison. A block whose
+cross terms added nothing could pass there, so those runs also read the active banks. The small gains
+are a property of the two PAs, whose memory the memory columns already follow, and not a pass of the
+feature.
+
+Supply-line PA
+^^^^^^^^^^^^^^
+
+To show that the terms linearize we use a PA with the envelope memory they model
+(``SupplyLineAmplifier`` in ``dv/model/pa.py``). The TWT of the requirements is fed from a supply line
+whose droop follows the change of the drive envelope around each sample:
+
+* ``b(n) = 0.6 |v(n+1)| − 0.4 |v(n−1)| − 0.2 |v(n−2)|``, where v is the drive into the TWT.
+* The TWT output is scaled by (1 − 0.5 b(n)) e^(j b(n)), with the phase in radians. The taps of b sum
+  to zero, so the static AM/AM and AM/PM stay those of the TWT.
+* The usual three-tap memory filter follows, and the drive is set for 2 dB peak output backoff of this
+  PA on the channel's own signal.
+
+The line reads one sample ahead, so the streaming PA of the loop answers one sample late and ALIGN finds
+lag 1. The pairing 0x00007111 matches the lead and the first lag of the line. The tap at n−2 has no
+term and is left in the residual.
+
+The constants were chosen on the float model alone, before the design ran on the PA. With channel 2's
+16-QAM (raised cosine 0.5), three ILA rounds at lambda 2^-20 with PAIRING 0 and then three more with
+0x00007111, the cross model starting from the memory coefficients of the first stage, five sets of
+random capture rows gave the zero-delay column below. The model that the test uses aligns every capture
+by its best fraction of a sample before the fit, as ALIGN does (``GmpLoop`` with ``fractional``). This
+PA delays its output by about 0.2 of a sample, which the causal memory taps of a zero-delay fit follow
+only in part. The aligned column comes from the same five row sets.
+
+=====================================  =============  =============
+Float model, supply-line PA (dB)       Zero delay     Aligned
+=====================================  =============  =============
+No predistortion                       31.5           31.5
+Three rounds, no term                  42.4 to 43.2   44.1 to 45.2
+Three more rounds, two terms           51.5 to 53.6   52.8 to 54.7
+Gain from the terms                    9.0 to 10.7    8.2 to 10.2
+=====================================  =============  =============
+
+``test_xterm_memory_long.test_xterm_memory_aclr`` runs the same sequence on channel 2 of the block,
+with COMMIT now and VERIFY after every round, and fits each stage's float model on the source rows of
+the rounds that the block kept. It fails when the model's own gain on those rows is below 5 dB, so
+that the gain check can always tell a fitted cross term from an empty one.
+
+Solver captures
+^^^^^^^^^^^^^^^
+
 The lstsq captures need an envelope spread over the whole range of the orthogonal set. On the loop's
 16-QAM the equilibrated R of the default pairing has a condition number above 1e4, so these tests send
 a white signal uniform on the disc of full-scale radius through the PA at drive 0.15, with the ADC
@@ -782,6 +833,9 @@ scale raised to 1.4. The condition number is steep in the peak of y~: with the d
 reached 2,400 at K = 7, M = 4. Two captures of the model's loop gave 25 to 67 for the pairings of the
 default build and 34 to 202 at K = 7, M = 4 with four terms. The test fails as a wrong stimulus
 when a capture exceeds 1e3.
+
+Tests
+^^^^^
 
 ==================================================  ======================================================================
 Test                                                Checks
@@ -809,42 +863,66 @@ test_xterm_adapt_long: xterm_table_aclr             as xterm_three_rounds, then 
                                                     now) until both channels reach TRACKING, with the targets taken
                                                     after table adaptation
 test_xterm_adapt_long: xterm_table_aclr_prefilter   the same on the PA with a filter on each side of the TWT
+test_xterm_memory_long: xterm_memory_aclr           the supply-line PA on one channel: ACLR with the two terms within
+                                                    1.5 dB of its model, and the gain over the same channel's figure
+                                                    with no term within 1.5 dB of the model's gain, which must be at
+                                                    least 5 dB. The active bank holds the pairing written, with cross
+                                                    coefficients on exactly its enabled terms
 ==================================================  ======================================================================
 
-The float model alone, on channel 2's signal with captures at three fixed source rows and three table
-rounds, gives these figures. The model's gain from the cross terms (0.2 dB on the requirements' PA and
-0.8 dB with the filter on each side) lies inside the 1.5 dB tolerance of the gain comparison. A block
-that fitted no cross terms would therefore pass that comparison, which is why the runs also read the
-active banks, and why the solver check against lstsq carries the proof that the cross terms are fitted.
+Linearization results
+^^^^^^^^^^^^^^^^^^^^^
 
-Measured on the simulator at the default build, with ``make test``:
+Measured on the simulator at the default build, each long test run alone through its bench. All
+four run in ``make test-long``: ``xterm_memory_aclr`` in ``test_xterm_memory_long``, ``xterm_three_rounds``
+in ``test_xterm_adapt`` and the two table runs in ``test_xterm_adapt_long``. Every figure is an ACLR in
+dB, the block's with its float model's in parentheses. The supply-line run gives both stages of channel
+2, the others channel 3 without terms and channel 2 with them, after three rounds or after the table
+rounds. Every VERIFY of these runs kept its round.
 
-=====================================================  ==============  ======================================
-Result                                                 Target          Measured
-=====================================================  ==============  ======================================
-CAPTURE to commit-ready, PAIRING 0 (n = 15)            under 60,000    56,678 cycles (round_cycles)
-CAPTURE to commit-ready, two terms enabled (n = 23)    under 120,000   109,634 cycles (round_cycles)
-Solver against lstsq, pairing 0x00007111               1e-3 relative   1.00, every staged coefficient reads
-                                                                       zero (solve_matches_lstsq)
-=====================================================  ==============  ======================================
+==========================  ===================  ============  ============  ============  ===========
+Test                        PA                   No DPD        No term       Two terms     Gain
+==========================  ===================  ============  ============  ============  ===========
+xterm_memory_aclr           supply line          30.7 (30.8)   44.6 (44.7)   53.6 (53.4)   +9.0 (+8.7)
+xterm_three_rounds          requirements'        34.7 (34.8)   59.8 (58.2)   60.6 (60.0)   +0.9 (+1.7)
+xterm_table_aclr            requirements'        34.7 (34.8)   59.7 (58.4)   60.5 (60.0)   +0.7 (+1.6)
+xterm_table_aclr_prefilter  filter on each side  34.3 (34.4)   59.2 (56.5)   60.4 (59.5)   +1.2 (+3.0)
+==========================  ===================  ============  ============  ============  ===========
 
-Both rounds of ``round_cycles`` completed SOLVE with OK and staged the pairing that was written, but
-every memory and cross coefficient of the shadow copy read zero through the coefficient window, also
-with PAIRING 0 on the loop's 16-QAM. Both tests are listed in ``dv/known_failures.txt``. The check
-at K = 7, M = 4, C = 4 (``dv/params/c1_k7_m4_n64``, test_xterm_lstsq) has not run to its end, because
-its first run waited 400,000 cycles for a SOLVE of n = 52, which takes about 447,000. The
-limit is now 700,000 cycles. The
-linearization runs have not been run to their end. At the 150 to 270 simulated cycles per second of
-the shared machine, ``xterm_three_rounds`` needs about two hours and each long run more than three.
+The supply-line comparison passes. With the terms the block lies 0.2 dB from its model and its gain
+0.3 dB from the model's, against 1.5 dB for both, and the active bank held 0x00007111 with
+coefficients on both terms. Its first run fitted the float models at zero delay. The block then landed
+1.6 dB above them in both stages (44.6 against 43.0 dB, 53.6 against 52.0 dB) with the gain equal
+(+9.0 dB), and the ACLR check failed. ALIGN found fractions of 48/256 to 58/256 on this PA, and a fit
+at zero delay has to follow that delay with causal memory taps, which is why the test's models now
+align each capture.
 
-===================================  ================  ===========  ================
-ACLR (dB)                            No predistortion  Memory only  With cross terms
-===================================  ================  ===========  ================
-Requirements' PA, three rounds       35.0              59.0         59.2
-Requirements' PA, with tables        35.0              59.1         59.3
-Filter on each side, three rounds    35.0              57.3         58.1
-Filter on each side, with tables     35.0              57.4         58.2
-===================================  ================  ===========  ================
+The comparisons on the requirements' PA passed, and both channels reached TRACKING after two table
+rounds in ``xterm_table_aclr``. The prefilter run also reached TRACKING on both channels, but failed its
+gain check (+1.2 dB against the model's +3.0 dB). These three tests keep the zero-delay model. Their
+channel without cross terms lands 1.3 to 2.7 dB above it, and the one with the terms 0.5 to 0.9 dB, with
+ALIGN at 41/256 to 47/256 on the requirements' PA and 75/256 to 80/256 on the prefilter PA. The larger
+delay of the prefilter PA widens the gap on the channel without terms, which lowers the measured gain
+against the model's.
+
+Solver and round time
+^^^^^^^^^^^^^^^^^^^^^
+
+Measured on the simulator at the default build by ``test_xterm_adapt`` in ``make test``:
+
+===================================================  ==============  ========================================
+Result                                               Target          Measured
+===================================================  ==============  ========================================
+CAPTURE to commit-ready, PAIRING 0 (n = 15)          under 60,000    56,678 cycles (round_cycles)
+CAPTURE to commit-ready, two terms enabled (n = 23)  under 120,000   109,634 cycles (round_cycles)
+Solver against lstsq, three pairings                 1e-3 relative   2.2e-7, 8.3e-8 and 8.7e-8 for
+                                                                     0x00007111, 0x00007535 and 0x00002300
+                                                                     at condition 22, 53 and 26
+                                                                     (solve_matches_lstsq)
+===================================================  ==============  ========================================
+
+Both rounds of ``round_cycles`` staged the pairing that was written. The round with the two terms read
+cross coefficients up to 0.195 in magnitude on both, and the round with PAIRING 0 read none.
 
 DR-11 fit check at equal conditioning
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -903,6 +981,32 @@ floating point with the loop's exact delay, gain and phase. Every SOLVE and VERI
 model's within 1e-4, lie within 25 % of the best EP of its capture and align at lag 0, and the worse
 PA must reach three times the steady long-run EP. The shares of delay, Farrow filter, gain, lane
 rounding and converter are logged, and the figures are in ``units/observation.rst``.
+
+On the design as it lands the test fails on its 25 % check. Measured with ``make test-long
+ONLY=test_ep_accuracy``:
+
+=========================================  ================  ==========================================
+Result                                     Required          Measured
+=========================================  ================  ==========================================
+SOLVE and VERIFY EP against the model      within 1e-4       equal to four digits in all 32
+Lag                                        0                 0 in every capture, mu 50 to 52
+Steady bank, 20 VERIFYs                                      2.22e-6 to 4.92e-6 (median 2.89e-6)
+Block EP over the best EP of the capture   at most 1.25      0.99 to 1.30 (mean 1.04), 1.30 and 1.25 in
+                                                             VERIFYs 8 and 4 of the steady bank
+Worse PA over the steady long-run EP       at least 3        4.40 (7.08 without the peaks)
+=========================================  ================  ==========================================
+
+The two misses come from the gain. Its share is 1.09e-6 of the 1.02e-6 that VERIFY 8 lies above the
+best EP, and 6.95e-7 in VERIFY 4, while the shares of delay, Farrow filter, lane rounding and
+converter lie within 5e-8 each. The gain pass sums every sample of the capture, but EP leaves out the
+samples near the peaks, where the PA compresses. The gain then no longer minimises the error over the
+samples that EP sums, which is the reason ``units/observation.rst`` (complex gain) gives for the pass.
+The block equals the model here, so the change belongs in the specification of the gain pass and in
+the alignment, and until then the test is listed.
+
+The first run on this design failed on every EP as well, by up to 6.9 %. The test's observation model
+read the build as one without cross terms, so it summed a window three samples ahead of the block's.
+The test now gives that model the cross terms of the build under test.
 
 VERIFY statistics
 ~~~~~~~~~~~~~~~~~
@@ -975,7 +1079,7 @@ Results
    * - ``test_verify_unchanged_long.verify_keeps_unchanged_bank_20``
      - 20
      - at most one rollback
-     - 0 of 20
+     - 0 of 20, on the design as it lands
    * - ``test_verify_accuracy.verify_decision_accuracy``
      - 3
      - 3 agree
@@ -983,7 +1087,7 @@ Results
    * - ``test_verify_accuracy_long.verify_decision_accuracy_20``
      - 20
      - at least 19 agree
-     - 20 agree, 6 rolled back
+     - 19 agree, 5 rolled back, on the design as it lands
    * - ``test_verify_accuracy_long.verify_refits_tracking_lambda_20`` (lambda 2^-16 after bring-up at 2^-20)
      - 20
      - at least 19 agree
@@ -991,7 +1095,7 @@ Results
    * - ``test_verify_accuracy_long.verify_refits_tracking_lambda_from_bring_up_20`` (lambda 2^-16 throughout)
      - 20
      - at least 19 agree
-     - 17 agree, 3 rolled back, listed as failing
+     - 19 agree, 2 rolled back, on the design as it lands
    * - ``test_verify_accuracy_long.verify_refits_longest_capture_10`` (3,960 samples)
      - 10
      - at least 9 agree
@@ -1007,26 +1111,36 @@ Results
    * - ``test_verify_stats_long.verify_keeps_good_bank_20`` (refits)
      - 20
      - at most one rollback
-     - 7 of 20, listed as failing
+     - 5 of 20, on the design as it lands, listed as failing
    * - ``test_verify_stats_long.verify_rolls_back_worse_bank_20``
      - 20
      - at least 19 rollbacks
      - 20 of 20
 
 The refit tests of ``test_verify_stats`` keep the target of an unchanged bank, although a refit is not
-an unchanged bank. The refits they roll back are about three times worse than the bank they replaced by
-the long-run EP, so the rule is right to roll them back. The floating-point model with the same
-procedure rolls back 1 to 10 of 20 such refits (median 5.5).
+an unchanged bank. On the design as it lands, ``verify_keeps_good_bank_20`` rolled back refits 3, 4,
+9, 10 and 16. Three of them are 2.58 to 2.96 times worse than the bank they replaced by the long-run
+EP, so the rule is right to roll them back, and refit 10 (1.62) lies in the band where either decision
+agrees. Refit 9 is a good refit rolled back: its long-run EP is 1.24 times the bank it replaced, but
+its baseline capture measured 2.12e-6 and its VERIFY 2.58 times that. The floating-point model with
+the same procedure rolls back 1 to 10 of 20 such refits (median 5.5).
+
+``verify_decision_accuracy_20`` runs the same refits from the same seed, and on the design as it lands
+it made the same twenty decisions, so refit 9 is its one disagreement (19 of 20 agree).
 
 At lambda 2^-16 after bring-up at 2^-20, the first seven refits were rolled back against the 2^-20
 bank, the eighth was kept and none of the twelve after it was rolled back. The eighth is the one
 disagreement: its long-run EP is 3.03 times the bank it replaced, but its baseline was 8.9e-6, where
 the seven captures before it measured the same bank at 2.3e-6 to 3.3e-6, so VERIFY kept it.
 
-With lambda 2^-16 from bring-up, 3 of 20 refits were rolled back and none of the three should have
-been: their long-run EPs are 0.91, 0.89 and 1.24 times the bank they replaced, but their VERIFYs
-measured 2.40, 11.2 and 2.00 times the baseline. The other seventeen were kept at 0.56 to 1.29. That
-run was on the design before the register-file storage.
+With lambda 2^-16 from bring-up, on the design as it lands, 2 of 20 refits were rolled back and 19
+of 20 decisions agree with the long-run EP, which meets the target. Refit 9 is the one disagreement.
+Its VERIFY measured 2.30 times the baseline, while its long-run EP is 1.34 times the bank it
+replaced. Refit 17 measured 2.11 times its baseline and is 1.45 times worse by the long run, which
+lies in the band where either decision agrees. The other eighteen were kept at 0.48 to 1.58 times the
+bank they replaced. On the design before the register-file storage and the repeated probe rounds, the
+same run gave 17 of 20, with VERIFYs at 2.40, 11.2 and 2.00 times the baseline of refits that the
+long-run EP puts at 0.91, 0.89 and 1.24.
 
 Rollbacks from a misaligned capture
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
@@ -1103,22 +1217,108 @@ kept. The factor of 11.2 in the twenty-refit run fits such a capture. The factor
 either a capture aligned a few 1/256 off or the spread of the windows, since the model's refits reached
 2.48 over their baseline with every capture aligned, and only a trace of that run can tell them apart.
 
-The twenty-refit run was not repeated on this design, so its three rollbacks themselves were not
-traced. Its rounds need about 5 ms of simulated time, and the shared machine gave 6 to 24 us a minute
-on either simulator. The run now traces both captures of every refit without reading a register, so
-its decisions stay those of an untraced run. Each refit is saved as ``refit_NN.pickle`` in the run's
+The twenty-refit run traces both captures of every refit without reading a register, so its
+decisions stay those of an untraced run. Each refit is saved as ``refit_NN.pickle`` in the run's
 folder, and ``dv/top/verify_trace_replay.py`` repeats the trace and searches the best fraction of each
-capture without the simulator.
+capture without the simulator. The search steps by 1/256, because the EP of a capture can rise by a
+third one step away from its least.
+
+On the design as it lands the run had no misaligned capture. In every capture the block's lag,
+fraction, gain and EP equalled the model's. Both captures of refit 9 and the SOLVE capture of refit
+17 were aligned at the fraction of least EP, and the VERIFY capture of refit 17 at mu 46, 0.5 % above
+the least at mu 45. Both rollbacks come from the spread of the windows, as the float EPs of the traced
+rows show:
+
+=============================================  ===========  ===========
+Float EP on the traced rows                    Refit 9      Refit 17
+=============================================  ===========  ===========
+Kept bank, SOLVE rows                          1.06e-5      8.03e-6
+Kept bank, VERIFY rows                         1.74e-5      1.11e-5
+Refit, VERIFY rows                             2.47e-5      1.66e-5
+Block VERIFY EP over baseline                  2.30         2.11
+=============================================  ===========  ===========
+
+On the VERIFY rows refit 9 is 1.42 times the kept bank, and the kept bank is 1.64 times worse on
+those rows than on its SOLVE rows, so the two together cross the limit. The run took 83 minutes on
+the loaded machine.
 
 The 3,960-sample refits behave as the lambda 2^-16 refits after bring-up at 2^-20. The first five
 were 2.10 to 2.39 times worse than the bank from bring-up by the long-run EP and were rolled back, the
 sixth (1.86, close to the threshold) was kept, and the four after it were kept at 0.98 to 1.31 times
 the bank they replaced.
 
-The last runs shared eight cores with about twenty other simulations. There, a twenty-trial run took
-16 minutes for the unchanged bank and 35 to 50 minutes for refits on 1,024-sample captures, the ten
-refits on 3,960-sample captures 62 minutes, and the short tests 9 to 14 minutes each. A round on the longest
+The runs on the design as it lands shared the eight cores with other work, at a load of about 25 at
+first. A twenty-trial run took 30 minutes for the unchanged bank and 69 to 83 minutes for refits on
+1,024-sample captures, ``test_ep_accuracy`` 16 minutes and ``test_adapt.test_three_rounds`` 13. On
+the older design the ten refits on 3,960-sample captures took 62 minutes. A round on the longest
 capture takes about three times the simulated time of a round on 1,024 samples.
+
+Rollback in the three-round test
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+``test_adapt.test_three_rounds`` is listed as failing because VERIFY rolls back its round 2 on the
+design with the cross terms built. We traced one run (``make bench-run BENCH=dv/top SIM=poppy
+MODULE=test_adapt TEST_FILTER=test_three_rounds``) through both captures of every round. The trace
+reads no register, so the run kept the command timing of an untraced one, and it gave the listed
+figures again: a VERIFY EP of 5.301e-6 in round 2 and 59.9 dB of ACLR after round 3. The test saves
+its loop records as ``three_rounds.pickle`` in the run folder, and ``dv/top/three_rounds_replay.py
+--windows`` repeats the analysis below without the simulator.
+
+The capture path did what the interface specification asks in all six captures. Every analysis window
+started on the source row that the test reads back through the window, and none of its samples had
+the TDD flag low or a wrong tag. The block's lag, coarse fraction, fraction, gain and EP equalled the
+model's on the same buffers. Every capture of rounds 2 and 3 was aligned at mu 47, which is the
+fraction of least EP of that capture, and the captures of round 1 measured within 6 % of their least
+EP. The analysis start, the capture margin, the repeated probe rounds and the EP of VERIFY are
+therefore not the cause.
+
+The rise test of round 2 compares two windows that lie far apart in the source:
+
+=====================================  ===============  ===============
+Round 2                                SOLVE capture    VERIFY capture
+=====================================  ===============  ===============
+First source row                       5548             146
+Bank on air                            round 1          round 2
+Block EP                               2.672e-6         5.301e-6
+Float EP of the bank on air            2.61e-6          5.45e-6
+Float EP of the round 1 bank           2.61e-6          8.46e-6
+=====================================  ===============  ===============
+
+The limit is 2.672e-6 · 1.875 + 1e-7 = 5.11e-6, so VERIFY followed the rule. The refit itself is
+better. On the VERIFY rows it gives 0.64 times the EP of the round 1 bank. We recovered both banks
+from tx_out by least squares (1.1e-4 rms residual), and their long-run EPs are 5.78e-6 for round 1
+and 3.67e-6 for round 2, a ratio of 0.64 against the rule's threshold of 1.89. The model's round 2,
+fitted from the model's round 1 bank on the same captured rows, gives 0.71. The model would roll it
+back as well, since its baseline on the SOLVE rows is 2.38e-6 and its EP on the VERIFY rows 6.06e-6.
+
+The cause is the window spread of a bank that is one round old. VERIFY_MARGIN was set from a
+converged bank, whose 1,024-sample windows range from 2.7e-6 to 5.0e-6 (``units/observation.rst``,
+error power accuracy). Over the 256 windows that start on every 64th row, the round 1 bank ranges
+from 2.16e-6 to 1.38e-5, and two of its windows lie up to 6.4 times apart (2.33 at the 95th
+percentile). Only 3.1 % of its windows lie below the baseline window of round 2, and only 11.3 % of
+the refit's windows lie above its VERIFY window. Over all pairs of windows, the rise test rolls this
+refit back in 1.6 % of them, and the model's pair of banks in 3.8 %. The three captures of the round 1
+bank in this run measured 6.53e-6, 2.67e-6 and 1.24e-5. Round 3 refitted from that bank again and was
+kept, at 0.56 by the long-run EP. On 3,956-sample windows the round 1 bank ranges from 3.8e-6 to
+8.4e-6, at most 2.2 times apart, and no pair of windows rolls the refit back.
+
+The test runs on fixed seeds, and the traced run repeated the listed figures exactly. Each capture
+starts at the first TDD on-time after its CAPTURE is dispatched, so a change in round timing can
+move the windows to other rows. A pass on an earlier design therefore says nothing about the rule on
+this one.
+
+Neither the interface specification nor a unit note says what firmware does after a ROLLED_BACK in
+bring-up, so the test keeps its check that every round is kept, and it stays listed. We propose this
+text for the verification rules of the interface specification:
+
+   Before convergence the EP of one bank can differ between two 1,024-sample captures by more than
+   VERIFY_MARGIN allows, so VERIFY can roll back a refit that is better than the bank it replaced.
+   After ROLLED_BACK the previous bank is active again, and firmware repeats the round (CAPTURE,
+   ALIGN, SOLVE, COMMIT and VERIFY), which refits from that bank. Bring-up on the longest capture
+   makes such rollbacks rarer, at about three times the time of a round.
+
+With that text in place, the test would repeat a rolled-back round and require three kept rounds,
+with the other checks unchanged.
 
 Protection and review cases
 ---------------------------
@@ -1432,9 +1632,9 @@ bin that no run reached as a hole in ``build/coverage/functional.txt``.
      - Sampled
    * - ``control.command``
      - every command by the channel state at dispatch by its completion status, for the statuses that
-       the dispatch checks and the engines can give in that state (152 bins). LMS refused with STATE in
-       TABLE and TRACKING is left out, because it needs a polynomial candidate staged in those states,
-       which SOLVE cannot stage there and no table commit leaves behind
+       the dispatch checks and the engines can give in that state (152 bins). The other 488 cells of
+       the cross are excluded in ``excluded()``, each with the rule of ``interface.rst`` that rules it
+       out, and a run that samples one of them fails
      - state of the channel slot at dispatch, status as the record enters the completion FIFO
    * - ``control.bad_channel``
      - every command with a channel that is not built
@@ -1464,6 +1664,63 @@ bin that no run reached as a hole in ``build/coverage/functional.txt``.
 
 An envelope at full scale on the last node is the point ``sample.last_node`` of the sample-path tests.
 
+The excluded cells fall into a few rules. STATUS and CLEAR complete with OK in every state, VERIFY has
+no fields, and in FAULT every other command completes with FAULT or BAD_COMMAND. A status that is not
+one of the command's own (Status codes) is excluded, and so is any status but the dispatch refusal
+for VERIFY in IDLE, LMS in IDLE and SOLVE in TABLE and TRACKING. VERIFY outside IDLE always has a
+CAPTURE and an ALIGN behind it, because a channel leaves IDLE only by committing a SOLVE of an aligned
+capture and CLEAR keeps both settings. IDLE has no unverified commit, so nothing rolls back there.
+TABLE and TRACKING follow a converged polynomial stage, so NOT_CONVERGED is excluded there. LMS gives
+STATE only with a polynomial candidate staged, which SOLVE cannot stage in TABLE and TRACKING and no
+table commit leaves behind, and SOLVE gives STATE in IDLE only with a table candidate, which no LMS
+stages in IDLE. A BAD_CHANNEL command has no channel state and is sampled by ``control.bad_channel``.
+``coverage_model.py`` checks at import that every one of the 640 cells is either a bin or excluded.
+
+Holes
+~~~~~
+
+The table below lists, for every point, the tests that sample its bins. It was drawn from the bins of
+``coverage_model.py`` and ``tb_cover_sample.py`` and from what each test drives, before the new tests
+of this section were written. The bins marked new were holes until then.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Point (bins)
+     - Tests that reach the bins
+   * - ``control.command`` (152)
+     - ``test_cover_states`` for POLY, TABLE, TRACKING and FAULT. New: ``test_cover_outcomes`` for the
+       28 cells of IDLE, ROLLED_BACK and SINGULAR in POLY, TABLE and TRACKING, the LMS refusals in POLY
+       and CLEAR in POLY, TABLE and TRACKING
+   * - ``control.bad_channel`` (8)
+     - ``test_cover_commands.bad_channel_every_command``
+   * - ``control.lms_refusal`` (8)
+     - ``test_cover_states``. New: NOT_CONVERGED in IDLE and in POLY by ``test_cover_outcomes``
+   * - ``corner.tdd_off_mid_capture`` (3)
+     - ``test_capture.test_capture_aborts``
+   * - ``corner.delay_at_window_edge`` (4)
+     - ``test_capture.test_alignment_lags`` (lags of ±64 and ±65 with win 64)
+   * - ``corner.singular`` (3)
+     - New: ``test_cover_outcomes`` (SOLVE and LMS, each followed by a COMMIT). SOLVE also in
+       ``test_singular_capture``
+   * - ``corner.reset_during_swap`` (2)
+     - ``test_sample_swap.reset_during_swap``
+   * - ``cfr.generators`` (4)
+     - stage 1 by ``test_sample_cfr.cfr_clustered_peaks``. New: stage 2 by
+       ``test_cover_cfr.stage_two_generators``, since in the clustered test stage 2 only gets the
+       peaks that stage 1 skipped
+   * - ``sample.gap_pattern`` (5)
+     - ``test_sample_path.random_traffic_identity`` gives each channel the pattern of its number modulo
+       five, so the four channels of the default build never get the sparse one. New: sparse by
+       ``test_cover_gaps.swap_under_sparse_gaps``, named from its valid flags
+   * - ``sample.swap.gap_pattern`` (5)
+     - ``test_sample_swap``, and sparse by ``test_cover_gaps.swap_under_sparse_gaps``
+   * - other ``sample.*`` points (27)
+     - the sample-path tests that assert them covered: ``test_sample_path`` (saturation, skipped peak,
+       last node, TDD off length, reset length), ``test_sample_swap`` (stages, mode, swap on a gap,
+       reset position) and ``test_sample_cfr`` (window code, disabled threshold)
+
 Saturation and clamps
 ~~~~~~~~~~~~~~~~~~~~~
 
@@ -1478,6 +1735,13 @@ and taken by a test whose expected values come from a model:
   through CAPTURE, ALIGN and SOLVE on every channel, and each EP matches the floating-point model,
 * the register field clamps (CFR_WINDOW, ALIGN_CORR_LEN, PULSE_ADDR), by
   ``test_field_limits.test_clamped_fields`` in the control bench, at and beyond both ends of each range.
+
+By the arithmetic of ``units/observation.rst`` the 18-bit clamp of x_al cannot be reached from 16-bit
+capture words, since the Farrow weights sum to at most 1.25 in magnitude, and the 18-bit clamp of y~
+needs a weak observation with outliers (the spike segment of ``test_cover_outcomes``, modelled on an
+identity channel, reaches about 96,000 of 131,071). The Farrow and stream waivers therefore rest on the counts of the run they name, which must
+come from a clamp that the note does not give, such as the 16-bit saturation ahead of ``hdp_mag``.
+Those counts were not rechecked on this design.
 
 Tests written for coverage are named ``test_cover_*``.
 
@@ -1503,8 +1767,52 @@ Tests written for coverage are named ``test_cover_*``.
        with the model after each group, and the state must not change within a group.
    * - ``test_cover_gaps.swap_under_sparse_gaps``
      - Both stages swap at a sample index on every channel of the default build while fewer than a third
-       of the cycles carry a sample, bit-exact with the channel model (the sparse bin of
-       ``sample.swap.gap_pattern``).
+       of the cycles carry a sample, bit-exact with the channel model (the sparse bins of
+       ``sample.swap.gap_pattern`` and ``sample.gap_pattern``).
+   * - ``test_cover_cfr.stage_two_generators``
+     - Stage 1 is disabled and stage 2 gets three clusters of six peaks ten samples apart. The output is
+       bit-exact with the channel model, and the skipped count equals the model's, at least one a
+       cluster.
+   * - ``test_cover_outcomes.idle_outcomes``
+     - The IDLE cells on channel 0: STATUS, BAD_COMMAND for each opcode, NOTHING_STAGED, STATE of
+       VERIFY, NO_CAPTURE of ALIGN and SOLVE, NOT_CONVERGED, ALIGN_RANGE and NOT_ALIGNED with
+       ALIGN_MIN_PEAK at 1.0, TIMEOUT and CAPTURE_ABORT of CAPTURE, a candidate committed LATE, with
+       TIMEOUT and with OK, CLEAR in POLY, and SINGULAR from the tone described below. A trip during
+       CAPTURE, ALIGN, SOLVE and a waiting COMMIT of channel 1, each followed by CLEAR.
+   * - ``test_cover_outcomes.poly_outcomes``
+     - NOT_CONVERGED of LMS after one round, ROLLED_BACK of VERIFY (back to IDLE, after which SOLVE
+       finds the capture stale) and of SOLVE, then two kept rounds. Once converged, LMS gives NO_CAPTURE
+       after another channel's capture, NOT_ALIGNED, STALE_CAPTURE after a commit and ROLLED_BACK.
+       SINGULAR of SOLVE followed by a COMMIT with nothing staged, and a trip during LMS.
+   * - ``test_cover_outcomes.poly_lms_singular``
+     - Two kept rounds, then an LMS that leaves the table range (SINGULAR), a COMMIT with nothing
+       staged and CLEAR in POLY.
+   * - ``test_cover_outcomes.table_outcomes``, ``tracking_outcomes``
+     - In the state, a table commit rolled back by the next LMS and another by VERIFY, LMS rounds on
+       the spike segment until one leaves the table range (SINGULAR) with a COMMIT after it, and CLEAR.
+
+``test_cover_outcomes`` runs channel 0 on a source of its own. Rows 0 to 11263 are the QAM of the other
+tests. Rows 11264 to 13311 hold a white signal of amplitude 0.5 to 0.8 with a full-scale corner every
+256 rows, rows 13312 to 14335 have TDD low, and a tone is switched on 171 rows later. Each CAPTURE and
+VERIFY is pushed when the presented row keeps its window inside one segment. The stimulus of each cell
+is as follows.
+
+* ROLLED_BACK: the PA drive is doubled after the commit, and VERIFY_MARGIN is at its reset value for
+  that command only (1024 elsewhere, so that no other commit rolls back).
+* SOLVE SINGULAR: a 1,024-sample ``tdd_on`` capture pushed while TDD is low starts on the zeros, so the
+  tone comes on at analysis sample 100. The expected status comes from the equilibrated pivots of the
+  captured memories, as in ``test_singular_capture``.
+* LMS SINGULAR: while the corners pass, the observation of each corner is inverted and scaled by 10,
+  and the ADC scale is lowered from 0.7 to 0.1 to hold it. The corners carry too little energy to turn
+  the gain normalisation, so their aligned ratio y~/x_al is about -2.7 and the LMS target at the last
+  node is about 3.7 above the start. In POLY one LMS must do it, since a kept table commit leaves
+  POLY, and a 1,024-sample capture with mu 2^-4 and twelve sweeps takes the node to 4.06. In TABLE and
+  TRACKING each round has four sweeps and is committed while it stays in range, and the second round
+  ends SINGULAR. ALIGN_MIN_PEAK is 0 for these ALIGNs. The expected status is the model's LMS of the
+  aligned capture. A top-level LMS cannot diverge, because x_al stays below about 1.5 while the
+  loop diverges only above about 2.1 at mu 2^-4 (``units/lms.rst``), so only a target outside the
+  range can end it SINGULAR.
+
    * - ``test_cover_states.poly_trips``, ``table_trips_in_jobs``, ``table_trips_in_waits``,
        ``tracking_trips_in_jobs``, ``tracking_trips_in_waits``
      - A trip during ALIGN, during the fit (SOLVE in POLY, LMS in TABLE and TRACKING), during a COMMIT
@@ -1535,6 +1843,75 @@ status agrees with the model. The cells of POLY, TABLE and TRACKING that they le
 ROLLED_BACK and SINGULAR of SOLVE, LMS and VERIFY, the LMS refusals in POLY and CLEAR in each of the
 three states. On the design with the cross terms ``poly_outcomes`` also reaches the five BAD_COMMAND cells of
 FAULT and CLEAR in FAULT.
+
+The tests added for the command cells were run on the design with the cross terms under Verilator
+with line coverage and the functional monitor (``make bench-run BENCH=dv/top SIM=verilator
+LINE_COVERAGE=1``), one or two at a time on the shared machine at a load of 17 to 33. Most were not
+run to their end under the simulator of ``make test``, which managed 37 cycles a second at that load
+against 130 to 650 for Verilator. The bound checker assertion ``a_commit_result`` did not fire in any
+of these runs, so the commits of ``test_cover_outcomes`` complete under Verilator. ``test_cover_states``
+was not rerun.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 12 16 32
+
+   * - Test
+     - Result
+     - Simulated cycles
+     - Notes
+   * - ``test_cover_commands.bad_channel_every_command``
+     - pass
+     - 680
+     -
+   * - ``test_cover_cfr.stage_two_generators``
+     - pass
+     - 2,470
+     - 24 skipped peaks, as the model gives
+   * - ``test_cover_gaps.swap_under_sparse_gaps``
+     - pass
+     - 3,880
+     -
+   * - ``test_cover_outcomes.idle_outcomes``
+     - pass
+     - 155,800
+     - 29 cells, least pivot of the tone 1.24e-6 against 1.53e-5
+   * - ``test_cover_outcomes.poly_outcomes``
+     - pass
+     - 309,700
+     - an earlier run held the LMS of the spike segment at eight sweeps, where the model's table at the
+       last node ended at 3.96 and LMS ended OK. That LMS now has its own test with twelve sweeps
+   * - ``test_cover_outcomes.table_outcomes``
+     - pass
+     - 311,300
+     - the first spike round left the last node at 3.50, the second ended SINGULAR at 6.00. An earlier
+       run with one LMS of eight sweeps ended OK
+   * - ``test_cover_outcomes.poly_lms_singular``
+     - pass
+     - 319,400
+     - twelve sweeps leave the last node at 4.06 in the model, only 1.6 % past the range, so a change
+       of the loop can take it back below 4
+   * - ``test_cover_outcomes.tracking_outcomes``
+     - pass
+     - 327,700
+     - the first spike round left the last node at 3.44, the second ended SINGULAR
+   * - ``test_cover_saturation.cfr_output_saturates``, ``full_scale_observation``
+     - pass
+     - 3,100 and 224,900
+     - with the monitor that counts a generator only once it was seen free
+
+Under the simulator of ``make test``, ``test_cover_commands``, ``test_cover_cfr``, ``test_cover_gaps``
+and ``test_cover_outcomes.idle_outcomes`` pass. The other tests of ``test_cover_outcomes`` were not run
+there to their end.
+
+The functional report of these runs (``coverage_model.py --report`` over their folder) hits 96 of the
+223 bins, one of them (stage 1 all busy) a false hit of the monitor described below, so 95 stand.
+``control.command`` has 66 of its 152 cells, every cell of the table of holes that is marked
+new among them, and no excluded cell was sampled. The other 86 are the cells of POLY, TABLE, TRACKING
+and FAULT that ``test_cover_states`` drives, and the other sample-path and corner bins belong to the
+tests of the table of holes, none of which was rerun. The first runs also showed a false hit: the
+monitor counted all four generators busy on stages that were disabled, from the busy flags of the
+random start state. It now counts a generator only once it has been seen free out of reset.
 
 The run before it, the source of the figures in the table below, ran all 203 tests of the selection with
 3 jobs on an 8-core machine that other jobs kept at a load of 25 to 29. Builds and tests took 71 minutes. Eight of the 16 benches had
