@@ -473,9 +473,8 @@ The capture is located by the specified timing and never from the design's fit:
   one the timing gives.
 
 ``make bench-run BENCH=dv/params/c8_k3_m1_n32 SIM=poppy MODULE=test_c8_k3_m1_n32
-TEST_FILTER=all_channels_adapt`` passed in two runs of 9 minutes of wall time each, and the table
-gives the second. The VERIFY of channel 7 was read back from loop cycle 96373, where the timing puts
-it.
+TEST_FILTER=all_channels_adapt`` passed in three runs with the same figures, of 6 to 9 minutes of wall
+time each. The VERIFY of channel 7 was read back from loop cycle 96373, where the timing puts it.
 
 The window start is the loop cycle of reference word 0. Own fit and nearest other are relative
 distances of the staged coefficients from the reference of the channel and from the nearest
@@ -943,7 +942,7 @@ that basis. The three equal-conditioning cases assert the same figure at 1e-3 af
 written check's figure, and the written check is asserted last, so it stays the one that fails.
 
 Each row is one ``make bench-run BENCH=dv/top SIM=poppy MODULE=test_pairing`` run of the named test
-(4 to 9 minutes of wall time each on the shared machine). The condition number is that of the
+(2 to 9 minutes of wall time each on the shared machine). The condition number is that of the
 reference's own basis. The lead term was run by an earlier version of ``pairing_well_scaled``, before
 the specified basis was added.
 
