@@ -445,46 +445,55 @@ of full scale, because that keeps the equilibrated basis of every order and dept
      - A round of all eight channels queued at once, each on a memoryless PA of its own drive. Every
        command completes with OK in channel order, ``orx_sel`` stays below NUM_CHANNELS, every capture
        runs inside one grant of its channel long enough for its window, loop delay and settling, every
-       grant serves a capture of its channel, and each fit lies within 0.01 of its own channel's
-       floating-point fit and at least twice as far from every other channel's.
+       grant serves a capture of its channel, and each fit lies within 0.01 of the floating-point
+       fit on its own captured rows and at least twice as far from every other channel's.
      - (8, 3, 1, 32)
 
-Eight channels and the own-fit tolerance
+Eight channels and the own-fit reference
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-``all_channels_adapt`` fails on channel 7, whose fit lies 0.0117 from its own model fit against the
-0.01 allowed. We traced it to the check, not the design. The model fit normalises the PA output by
-the least-squares gain of the whole 8,192-sample record, while ALIGN normalises by the gain of the 512
-captured rows, as the observation note specifies. On a compressive PA that gain depends on the
-envelopes of the rows, and the fit moves with it.
+In ``all_channels_adapt`` the reference of each channel is the floating-point postdistorter fit of its
+own PA on the source rows of its own capture, with lambda 2^-20. The PA output is normalised by the
+least-squares gain of the L analysis rows, because the gain pass of ALIGN normalises over the capture
+length. An earlier reference normalised by the gain of the whole 8,192-sample record. On a compressive
+PA the gain of 512 rows moves with their envelopes, and with the model alone such a window missed 0.01
+in up to 20% of the windows on channel 7, so a pass depended on where the captures landed.
 
-When a channel misses, the test now rebuilds from the loop records every capture window that the
-channel's grants allow, aligns each with the observation model, fits it and logs the window whose fit
-lies nearest to the staged one. This only locates the capture and is not a check. The figures below
-come from ``make bench-run BENCH=dv/params/c8_k3_m1_n32 SIM=poppy MODULE=test_c8_k3_m1_n32
-TEST_FILTER=all_channels_adapt``, in a run that logged every channel this way (33 minutes), and a
-second run with the committed test gave the same figures for channel 7 (32 minutes).
+The capture is located by the specified timing and never from the design's fit:
 
-* Every channel's staged fit equals lstsq of the model on its own captured rows within 2.3e-8 to
-  1.2e-6. The model aligns each capture at lag 0 and fraction 0 (1/256 on channel 5) in one probe
-  round, and a fit that close means the design aligned it alike.
-* Channel 7's capture holds source rows 7262 to 7773, whose least-squares gain is 0.48% below that of
-  the record. The floating-point PA on those rows lies 0.0117 from the own model fit when normalised
-  by the gain of the rows, and 0.0008 when normalised by the gain of the record.
-* The other channels lie 0.0006 to 0.0085 from their own fits, so channel 6 keeps a margin of only
-  15%. The same split holds for each of them. Recomputed with the model on the logged rows and
-  normalised by the gain of those rows, the floating-point PA lands within 0.0012 of the design's
-  distance.
-* The cross terms play no part. Every channel solves with PAIRING 0 (n = 3). The build's cross terms
-  widen the capture window by four words, and together with the changed ALIGN timing this moves every
-  later capture to other source rows.
+* Every CAPTURE and VERIFY of this test switches the observation receiver. With trigger ``now`` the
+  window starts SETTLE cycles after the first cycle in which ``orx_en`` is high with ``orx_sel`` at the
+  channel, and the test finds that cycle in the loop records between the channel's previous record
+  and its own.
+* Analysis row n is the reference word A0 + n, so its source row follows from the window start and the
+  latency to the reference tap.
+* The capture memories cannot be read while an ALIGN or SOLVE of the owner runs, and in this test one
+  always follows the CAPTURE. The test therefore reads back the last capture, of the VERIFY of channel
+  7, placing it by 16 reference words and confirming 25 words of each memory. Its start must equal the
+  one the timing gives.
 
-With the floating-point model alone, outside the testbench, a fit normalised over one window of 512
-rows (every 32 rows of the source) lies more than 0.01 from the own model fit in 20% of the windows on channel 7, 17% on
-channel 6, 12% on channel 4 and 5% on channel 5, and never on channels 0 to 3. A pass therefore
-depends on where the captures land. The test stays listed as failing. A check that met its premise
-would compare each channel with the floating-point fit of its own captured rows, normalised as ALIGN
-normalises, with the capture located from the specified capture timing rather than from the fit.
+``make bench-run BENCH=dv/params/c8_k3_m1_n32 SIM=poppy MODULE=test_c8_k3_m1_n32
+TEST_FILTER=all_channels_adapt`` passed in three runs with the same figures, of 6 to 9 minutes of wall
+time each. The VERIFY of channel 7 was read back from loop cycle 96373, where the timing puts it.
+
+The window start is the loop cycle of reference word 0. Own fit and nearest other are relative
+distances of the staged coefficients from the reference of the channel and from the nearest
+reference of another channel. The source repeats every 8,192 rows, so the rows of channels 5 and 6
+wrap. Every channel lies well inside 0.01. Channel 5 is the largest at 1.3e-3, and we did not trace
+why.
+
+=======  =================  ============  ============  =============
+Channel  Window start       Source rows   Own fit       Nearest other
+=======  =================  ============  ============  =============
+0        2175               2157 to 2668  3.8e-5        0.0168
+1        9930               1720 to 2231  3.6e-5        0.0169
+2        17692              1290 to 1801  6.1e-5        0.0224
+3        25433              839 to 1350   6.0e-5        0.0338
+4        33181              395 to 906    9.3e-5        0.0351
+5        40929              8143 to 462   1.3e-3        0.0452
+6        48677              7699 to 18    1.5e-4        0.0560
+7        56432              7262 to 7773  8.8e-5        0.0877
+=======  =================  ============  ============  =============
 
 Commands, registers and the observation loop
 --------------------------------------------
@@ -529,101 +538,106 @@ on the floating-point PA output over 8,192 samples.
 Tests
 ~~~~~
 
-========================================  ======================================================================
-Test                                      Checks
-========================================  ======================================================================
-test_regs: id_build_and_reset_values      ID, BUILD and the reset value of every register of eight channel
-                                          blocks (absent channels read zero), an empty COMPLETION
-test_regs: read_write_behaviour           RW fields read back, RO and W1C ignore writes, unmapped addresses
-                                          read zero without PSLVERR and disturb nothing
-test_regs: pulse_indirect_port            PULSE_DATA advances the tap, 62 wraps to 0, the stage bit is kept
-test_regs: interrupt                      IRQ_STATUS set with the enable clear, ``irq`` follows
-                                          IRQ_STATUS and IRQ_ENABLE, W1C with zero and one
-test_regs: access_in_and_after_reset      no ready and no register change in reset, a write and a read in
-                                          the first cycle after reset complete with no wait state
-test_regs: reset_in_traffic               reset with a capture waiting and commands queued leaves empty
-                                          queues, reset registers, the switch off and no late record
-test_pairing: pairing_registers          BUILD[22:20], PAIRING of eight channels (absent channels and
-                                          bytes of absent terms read zero, bit 7 of each byte reads zero),
-                                          pairing and cross coefficients of both copies zero after reset
-test_pairing: pairing_bad_command        SOLVE with two equal enabled terms, d from M to 7, l of 0, −2,
-                                          −3, −4 completes BAD_COMMAND; equal terms with one disabled and
-                                          out-of-range fields of a disabled term pass to NO_CAPTURE
-test_pairing: pairing_held_for_solve     DR-11: a PAIRING write with the SOLVE of its channel queued behind
-                                          another channel's round, and one while it runs, complete with
-                                          PSLVERR and change nothing; a write to another channel completes.
-                                          The staged pairing (0x804) is the pushed one, memory and cross
-                                          coefficients match lstsq on its basis within 1e-3, the lock ends
-                                          with the record, COMMIT makes the pairing active and CLEAR zeroes
-                                          both copies but not the register
-test_pairing: pairing_zero_at_dr11_...    DR-11 at equal conditioning: PAIRING 0 on channel 2 with the
-                                          envelope of the stimulus up to 0.88, recaptured until the memory
-                                          columns reach condition 311 to 700; the staged coefficients match
-                                          lstsq on the basis of pairing_held_for_solve within 1e-3
-test_pairing: pairing_pushed_at_dr11_...  the same check with the pushed pairing of pairing_held_for_solve
-                                          on its own stimulus
-test_pairing: pairing_well_scaled         the same check with one term at d = 1, l = +3
-test_commands: dispatch_errors            BAD_COMMAND for every opcode and field range, BAD_CHANNEL with the
-                                          low channel bits, STATE, NOT_CONVERGED, NO_CAPTURE,
-                                          NOTHING_STAGED, STATUS snapshots, CLEAR
-test_commands: queue_overflow             sixteen queued, the seventeenth gets PSLVERR, the sticky flag and
-                                          IRQ_OVERFLOW, one record per accepted command
-test_commands: completion_fifo_full       sixteen records, IRQ_COMPL_FULL, slots hold their results and
-                                          complete in slot order after the pops
-test_commands: busy_channel_does_not_...  a capture waiting for TDD blocks only its own channel, TIMEOUT
-                                          after WAIT_TIMEOUT, per-channel order
-test_commands: capture_states             NOT_ALIGNED, STATUS and its snapshot with a valid capture, CLEAR
-test_commands: fault                      power-limit trip, IRQ_FAULT, FAULT for every command but STATUS
-                                          and CLEAR, BAD_CHANNEL and BAD_COMMAND checked first
-test_commands: commit_late_and_timeout    LATE behind and beyond 2^24, TIMEOUT keeps the candidate,
-                                          next_tdd without an edge times out, a commit that lands
-test_capture: capture_each_channel        both memories of every channel read back word for word against
-                                          the reference tap and the observation input at LOOP_DELAY
-test_capture: capture_tdd_trigger         the window starts at the first TDD-high reference sample
-test_capture: capture_aborts              TDD off, a gap, a wrong tag (also on the last word) and a gap on
-                                          the first word abort, a gap just before the window does not
-test_capture: window_access_during_jobs   PSLVERR and zero during a capture and an ALIGN, normal reads with
-                                          only the lease held, PSLVERR on window writes
-test_capture: alignment_lags              lags 0, +-64 and inside align, +-65 and beyond give ALIGN_RANGE,
-                                          also with win 8 and 1
-test_capture: alignment_fraction_gain...  fractions 0.1 to 0.5 with complex loop gains
-test_capture: alignment_zero_capture      a zero capture gives ALIGN_RANGE and SOLVE then NOT_ALIGNED
-test_adapt: three_rounds                  three bring-up rounds with default registers and the model's status
-                                          after every command, every round kept, CAPTURE to commit-ready under
-                                          60,000 cycles, ACLR after round 3 at least 20 dB better than without
-                                          predistortion and within 1.5 dB of the model fitted on the rows the
-                                          block captured, on the same output window
-test_adapt: four_channels_interleaved     sixteen commands of four channels in one queue all complete OK in
-                                          channel order and each channel's ACLR improves on its own PA
-test_adapt: lease_timeout                 the waiting channel gets the buffer after LEASE_TIMEOUT, the old
-                                          owner then sees NO_CAPTURE
-test_adapt: longest_capture               3960 with the delay at +64 and -64 aligns and solves, 3961 gives
-                                          BAD_COMMAND
-test_adapt: rollback_rules                VERIFY rolls back on a worse PA, SOLVE then gives STALE_CAPTURE,
-                                          two later VERIFYs leave the active bank alone, no convergence from a
-                                          rolled-back round, SOLVE after COMMIT rolls back a commit on a worse
-                                          PA and decides a refit as its long-run EP says (see below)
-test_adapt: commit_tag_in_flight...       a tag that enters before WAIT_TIMEOUT completes OK after it, a later
-                                          one times out
-test_adapt: fault_during_solve            a trip ends the SOLVE with FAULT and the waiting CAPTURE of another
-                                          channel then runs
-test_singular_solve: singular_after...    R3-3 with SINGULAR_THRESHOLD 2.0 and CONV_THRESHOLD 1.0: a SOLVE that
-                                          keeps an unverified commit ends SINGULAR, records that commit's EP
-                                          without the convergence test and leaves both polynomial copies, and
-                                          the VERIFY after it neither rolls back nor tests. With VERIFY_MARGIN
-                                          -0.99 the next SOLVE rolls its commit back instead
-test_singular_capture: single_tone...     default registers, channel 1: a tone of constant envelope gives
-                                          ALIGN_RANGE, then SOLVE NOT_ALIGNED and COMMIT NOTHING_STAGED. The
-                                          tone switched on inside the capture aligns, SOLVE gives SINGULAR as
-                                          the pivots computed in the test predict, and COMMIT NOTHING_STAGED.
-                                          A zero capture on channel 3 gives ALIGN_RANGE, NOT_ALIGNED and
-                                          NOTHING_STAGED. STATUS after every command equals the model, every
-                                          copy stays identity, the output equals the input and no round counts
-test_singular_capture: singular_flag...   the same cases on channels 3 and 0 while channel 2 fits and commits
-                                          a QAM capture. The SOLVE of the tone and the CAPTURE of channel 2 are
-                                          queued together, and so are both COMMITs. Channel 2 ends in POLY with
-                                          round 1, the other two stay IDLE with round 0
-========================================  ======================================================================
+====================================================  ======================================================================
+Test                                                  Checks
+====================================================  ======================================================================
+test_regs: id_build_and_reset_values                  ID, BUILD and the reset value of every register of eight channel
+                                                      blocks (absent channels read zero), an empty COMPLETION
+test_regs: read_write_behaviour                       RW fields read back, RO and W1C ignore writes, unmapped addresses
+                                                      read zero without PSLVERR and disturb nothing
+test_regs: pulse_indirect_port                        PULSE_DATA advances the tap, 62 wraps to 0, the stage bit is kept
+test_regs: interrupt                                  IRQ_STATUS set with the enable clear, ``irq`` follows
+                                                      IRQ_STATUS and IRQ_ENABLE, W1C with zero and one
+test_regs: access_in_and_after_reset                  no ready and no register change in reset, a write and a read in
+                                                      the first cycle after reset complete with no wait state
+test_regs: reset_in_traffic                           reset with a capture waiting and commands queued leaves empty
+                                                      queues, reset registers, the switch off and no late record
+test_pairing: pairing_registers                       BUILD[22:20], PAIRING of eight channels (absent channels and
+                                                      bytes of absent terms read zero, bit 7 of each byte reads zero),
+                                                      pairing and cross coefficients of both copies zero after reset
+test_pairing: pairing_bad_command                     SOLVE with two equal enabled terms, d from M to 7, l of 0, −2,
+                                                      −3, −4 completes BAD_COMMAND; equal terms with one disabled and
+                                                      out-of-range fields of a disabled term pass to NO_CAPTURE
+test_pairing: pairing_held_for_solve                  DR-11: a PAIRING write with the SOLVE of its channel queued behind
+                                                      another channel's round, and one while it runs, complete with
+                                                      PSLVERR and change nothing; a write to another channel completes.
+                                                      The staged pairing (0x804) is the pushed one, memory and cross
+                                                      coefficients match lstsq on its basis within 1e-3, the lock ends
+                                                      with the record, COMMIT makes the pairing active and CLEAR zeroes
+                                                      both copies but not the register
+test_pairing: pairing_held_for_solve_spec_basis       the same stimulus, lock sequence, SOLVE and asserted checks, with
+                                                      lstsq on the specified float basis as the reference, whose cross
+                                                      columns are ``s(n−d) q_k(|s(n−d−l)|)`` neither rounded nor
+                                                      saturated, within 1e-3
+test_pairing: pairing_zero_at_dr11_condition          DR-11 at equal conditioning: PAIRING 0 on channel 2 with the
+                                                      envelope of the stimulus up to 0.88, recaptured until the memory
+                                                      columns reach condition 311 to 700; the staged coefficients match
+                                                      lstsq on the basis of pairing_held_for_solve within 1e-3
+test_pairing: pairing_pushed_at_dr11_condition        the same check with the pushed pairing of pairing_held_for_solve
+                                                      on its own stimulus, and lstsq on the specified float basis within
+                                                      1e-3, asserted first
+test_pairing: pairing_well_scaled                     the same two checks with one term at d = 1, l = +3
+test_commands: dispatch_errors                        BAD_COMMAND for every opcode and field range, BAD_CHANNEL with the
+                                                      low channel bits, STATE, NOT_CONVERGED, NO_CAPTURE,
+                                                      NOTHING_STAGED, STATUS snapshots, CLEAR
+test_commands: queue_overflow                         sixteen queued, the seventeenth gets PSLVERR, the sticky flag and
+                                                      IRQ_OVERFLOW, one record per accepted command
+test_commands: completion_fifo_full                   sixteen records, IRQ_COMPL_FULL, slots hold their results and
+                                                      complete in slot order after the pops
+test_commands: busy_channel_does_not_block            a capture waiting for TDD blocks only its own channel, TIMEOUT
+                                                      after WAIT_TIMEOUT, per-channel order
+test_commands: capture_states                         NOT_ALIGNED, STATUS and its snapshot with a valid capture, CLEAR
+test_commands: fault                                  power-limit trip, IRQ_FAULT, FAULT for every command but STATUS
+                                                      and CLEAR, BAD_CHANNEL and BAD_COMMAND checked first
+test_commands: commit_late_and_timeout                LATE behind and beyond 2^24, TIMEOUT keeps the candidate,
+                                                      next_tdd without an edge times out, a commit that lands
+test_capture: capture_each_channel                    both memories of every channel read back word for word against
+                                                      the reference tap and the observation input at LOOP_DELAY
+test_capture: capture_tdd_trigger                     the window starts at the first TDD-high reference sample
+test_capture: capture_aborts                          TDD off, a gap, a wrong tag (also on the last word) and a gap on
+                                                      the first word abort, a gap just before the window does not
+test_capture: window_access_during_jobs               PSLVERR and zero during a capture and an ALIGN, normal reads with
+                                                      only the lease held, PSLVERR on window writes
+test_capture: alignment_lags                          lags 0, +-64 and inside align, +-65 and beyond give ALIGN_RANGE,
+                                                      also with win 8 and 1
+test_capture: alignment_fraction_gain_phase           fractions 0.1 to 0.5 with complex loop gains
+test_capture: alignment_zero_capture                  a zero capture gives ALIGN_RANGE and SOLVE then NOT_ALIGNED
+test_adapt: three_rounds                              three bring-up rounds with default registers and the model's status
+                                                      after every command, every round kept, CAPTURE to commit-ready under
+                                                      60,000 cycles, ACLR after round 3 at least 20 dB better than without
+                                                      predistortion and within 1.5 dB of the model fitted on the rows the
+                                                      block captured, on the same output window
+test_adapt: four_channels_interleaved                 sixteen commands of four channels in one queue all complete OK in
+                                                      channel order and each channel's ACLR improves on its own PA
+test_adapt: lease_timeout                             the waiting channel gets the buffer after LEASE_TIMEOUT, the old
+                                                      owner then sees NO_CAPTURE
+test_adapt: longest_capture                           3960 with the delay at +64 and -64 aligns and solves, 3961 gives
+                                                      BAD_COMMAND
+test_adapt: rollback_rules                            VERIFY rolls back on a worse PA, SOLVE then gives STALE_CAPTURE,
+                                                      two later VERIFYs leave the active bank alone, no convergence from a
+                                                      rolled-back round, SOLVE after COMMIT rolls back a commit on a worse
+                                                      PA and decides a refit as its long-run EP says (see below)
+test_adapt: commit_tag_in_flight_at_timeout           a tag that enters before WAIT_TIMEOUT completes OK after it, a later
+                                                      one times out
+test_adapt: fault_during_solve                        a trip ends the SOLVE with FAULT and the waiting CAPTURE of another
+                                                      channel then runs
+test_singular_solve: singular_after_verified_commit   R3-3 with SINGULAR_THRESHOLD 2.0 and CONV_THRESHOLD 1.0: a SOLVE that
+                                                      keeps an unverified commit ends SINGULAR, records that commit's EP
+                                                      without the convergence test and leaves both polynomial copies, and
+                                                      the VERIFY after it neither rolls back nor tests. With VERIFY_MARGIN
+                                                      -0.99 the next SOLVE rolls its commit back instead
+test_singular_capture: single_tone_and_zero_capture   default registers, channel 1: a tone of constant envelope gives
+                                                      ALIGN_RANGE, then SOLVE NOT_ALIGNED and COMMIT NOTHING_STAGED. The
+                                                      tone switched on inside the capture aligns, SOLVE gives SINGULAR as
+                                                      the pivots computed in the test predict, and COMMIT NOTHING_STAGED.
+                                                      A zero capture on channel 3 gives ALIGN_RANGE, NOT_ALIGNED and
+                                                      NOTHING_STAGED. STATUS after every command equals the model, every
+                                                      copy stays identity, the output equals the input and no round counts
+test_singular_capture: singular_flag_per_channel      the same cases on channels 3 and 0 while channel 2 fits and commits
+                                                      a QAM capture. The SOLVE of the tone and the CAPTURE of channel 2 are
+                                                      queued together, and so are both COMMITs. Channel 2 ends in POLY with
+                                                      round 1, the other two stay IDLE with round 0
+====================================================  ======================================================================
 
 The last step of ``rollback_rules`` commits a refit of the kept bank on the good PA and lets the next
 SOLVE measure it. A refit from one 1,024-sample capture at lambda 2^-20 is at times about three times
@@ -751,7 +765,7 @@ Cross terms in adaptation
 ~~~~~~~~~~~~~~~~~~~~~~~~~
 
 The float model of the structure (``dv/model/gmp.py``) builds the memory columns of ``dv/model/lsq.py``
-and, for every enabled term j, the columns s(n−d_j) q_k(|s(n−d_j−l_j)|) for k = 2 to K. A round fits
+and, for every enabled term j, the columns ``s(n−d_j) q_k(|s(n−d_j−l_j)|)`` for k = 2 to K. A round fits
 over the rows of the block's capture with the basis taken on the whole record, so every row reads
 real samples before and after it, as the correlator does. The solver check uses the model's integer
 basis instead, with the envelope, Horner, order shifts of the cross columns and rounding of
@@ -776,7 +790,7 @@ To show that the terms linearize we use a PA with the envelope memory they model
 (``SupplyLineAmplifier`` in ``dv/model/pa.py``). The TWT of the requirements is fed from a supply line
 whose droop follows the change of the drive envelope around each sample:
 
-* b(n) = 0.6 |v(n+1)| − 0.4 |v(n−1)| − 0.2 |v(n−2)|, where v is the drive into the TWT.
+* ``b(n) = 0.6 |v(n+1)| − 0.4 |v(n−1)| − 0.2 |v(n−2)|``, where v is the drive into the TWT.
 * The TWT output is scaled by (1 − 0.5 b(n)) e^(j b(n)), with the phase in radians. The taps of b sum
   to zero, so the static AM/AM and AM/PM stay those of the TWT.
 * The usual three-tap memory filter follows, and the drive is set for 2 dB peak output backoff of this
@@ -822,39 +836,38 @@ when a capture exceeds 1e3.
 Tests
 ^^^^^
 
-========================================  ======================================================================
-Test                                      Checks
-========================================  ======================================================================
-test_xterm_adapt: xterm_model             the float structure recovers a record that is exactly a structure
-                                          (1e-8), its Cholesky equals lstsq (1e-9), the disc stimulus stays
-                                          within condition 1e3, cross tables equal their polynomials, the
-                                          integer Horner lies within 1e-3 of the float polynomials, a q_1
-                                          cross column is a memory column, and the PAIRING encoding and the
-                                          SOLVE pairing checks
-test_xterm_adapt: solve_matches_lstsq     one capture of channel 0, then a SOLVE for each of: the
-                                          linearization pairing, the lead and lag 3 at d = M−1, one term in
-                                          the last slot alone, and with four terms every term enabled. The
-                                          shadow copy (memory and cross coefficients) within 1e-3 relative of
-                                          lstsq on the integer basis, cross coefficients of disabled terms
-                                          zero, and the shadow pairing equal to the one written
-test_xterm_adapt: round_cycles            CAPTURE to commit-ready on the loop: PAIRING 0 under 60,000 cycles,
-                                          the linearization pairing (n = 23) under 120,000
-test_xterm_adapt: xterm_three_rounds      three polynomial rounds on both channels: ACLR with cross terms at
-                                          least 20 dB better than without predistortion and within 1.5 dB of
-                                          its model, its gain over channel 3 within 1.5 dB of the models', and
-                                          the active bank of each channel holding its own pairing with cross
-                                          coefficients on exactly its enabled terms
-test_xterm_adapt_long: xterm_table_aclr   as xterm_three_rounds, then table rounds (mu 2^-9, 4 sweeps, COMMIT
-                                          now) until both channels reach TRACKING, with the targets taken
-                                          after table adaptation
-test_xterm_adapt_long: xterm_table_       the same on the PA with a filter on each side of the TWT
-aclr_prefilter
-test_xterm_memory_long: xterm_memory_     the supply-line PA on one channel: ACLR with the two terms within
-aclr                                      1.5 dB of its model, and the gain over the same channel's figure
-                                          with no term within 1.5 dB of the model's gain, which must be at
-                                          least 5 dB. The active bank holds the pairing written, with cross
-                                          coefficients on exactly its enabled terms
-========================================  ======================================================================
+==================================================  ======================================================================
+Test                                                Checks
+==================================================  ======================================================================
+test_xterm_adapt: xterm_model                       the float structure recovers a record that is exactly a structure
+                                                    (1e-8), its Cholesky equals lstsq (1e-9), the disc stimulus stays
+                                                    within condition 1e3, cross tables equal their polynomials, the
+                                                    integer Horner lies within 1e-3 of the float polynomials, a q_1
+                                                    cross column is a memory column, and the PAIRING encoding and the
+                                                    SOLVE pairing checks
+test_xterm_adapt: solve_matches_lstsq               one capture of channel 0, then a SOLVE for each of: the
+                                                    linearization pairing, the lead and lag 3 at d = M−1, one term in
+                                                    the last slot alone, and with four terms every term enabled. The
+                                                    shadow copy (memory and cross coefficients) within 1e-3 relative of
+                                                    lstsq on the integer basis, cross coefficients of disabled terms
+                                                    zero, and the shadow pairing equal to the one written
+test_xterm_adapt: round_cycles                      CAPTURE to commit-ready on the loop: PAIRING 0 under 60,000 cycles,
+                                                    the linearization pairing (n = 23) under 120,000
+test_xterm_adapt: xterm_three_rounds                three polynomial rounds on both channels: ACLR with cross terms at
+                                                    least 20 dB better than without predistortion and within 1.5 dB of
+                                                    its model, its gain over channel 3 within 1.5 dB of the models', and
+                                                    the active bank of each channel holding its own pairing with cross
+                                                    coefficients on exactly its enabled terms
+test_xterm_adapt_long: xterm_table_aclr             as xterm_three_rounds, then table rounds (mu 2^-9, 4 sweeps, COMMIT
+                                                    now) until both channels reach TRACKING, with the targets taken
+                                                    after table adaptation
+test_xterm_adapt_long: xterm_table_aclr_prefilter   the same on the PA with a filter on each side of the TWT
+test_xterm_memory_long: xterm_memory_aclr           the supply-line PA on one channel: ACLR with the two terms within
+                                                    1.5 dB of its model, and the gain over the same channel's figure
+                                                    with no term within 1.5 dB of the model's gain, which must be at
+                                                    least 5 dB. The active bank holds the pairing written, with cross
+                                                    coefficients on exactly its enabled terms
+==================================================  ======================================================================
 
 Linearization results
 ^^^^^^^^^^^^^^^^^^^^^
@@ -919,35 +932,43 @@ the order shift t_k and saturated to 18 bits, as a memory column is. We ran the 
 same capture length, lambda, PA and white stimulus, on captures whose condition number lies within a
 factor 1.5 of the 467 of that test: with PAIRING 0 (the envelope reaching only 0.88, so that the memory
 columns alone are as badly conditioned), with the pushed pairing alone and with one term at d = 1,
-l = +3. The new cases also log the distance from lstsq on cross columns that are not saturated.
+l = +3.
+
+The specified float basis is the reference that follows the specification. Its cross columns are the
+products ``s(n−d) q_k(|s(n−d−l)|)`` themselves, neither rounded nor saturated, which are the sums the
+solver is specified to see once the order shifts are undone. ``pairing_held_for_solve_spec_basis`` runs
+the stimulus, lock sequence, SOLVE and asserted checks of ``pairing_held_for_solve`` against lstsq on
+that basis. The three equal-conditioning cases assert the same figure at 1e-3 after logging the
+written check's figure, and the written check is asserted last, so it stays the one that fails.
 
 Each row is one ``make bench-run BENCH=dv/top SIM=poppy MODULE=test_pairing`` run of the named test
-(4 to 20 minutes of wall time each on the shared machine). The lead term was run by an earlier version of
-``pairing_well_scaled`` that did not log the unsaturated fit.
+(2 to 9 minutes of wall time each on the shared machine). The condition number is that of the
+reference's own basis. The lead term was run by an earlier version of ``pairing_well_scaled``, before
+the specified basis was added.
 
-================================  ==========  ==  =========  ===================  ===================
-Test                              PAIRING     n   Condition  Check's lstsq        Unsaturated lstsq
-================================  ==========  ==  =========  ===================  ===================
-pairing_held_for_solve            0x00007111  23  467        2.3e-3 (fails)       not logged
-pairing_pushed_at_dr11_condition  0x00007111  23  641        3.1e-3 (fails)       5.3e-5
-pairing_zero_at_dr11_condition    0           15  471        4.8e-6 (passes)      4.8e-6
-pairing_well_scaled               0x00000033  19  473        5.2e-3 (fails)       4.7e-5
-lead term d = 0, l = -1           0x00000071  19  208        1.6e-3 (fails)       not logged
-================================  ==========  ==  =========  ===================  ===================
+=================================  ==========  ==  =========  ===============  ===============
+Test                               PAIRING     n   Condition  Check's lstsq    Specified basis
+=================================  ==========  ==  =========  ===============  ===============
+pairing_held_for_solve             0x00007111  23  467        2.3e-3 (fails)   not computed
+pairing_held_for_solve_spec_basis  0x00007111  23  477        not computed     1.5e-5 (passes)
+pairing_pushed_at_dr11_condition   0x00007111  23  641        3.1e-3 (fails)   5.3e-5 (passes)
+pairing_zero_at_dr11_condition     0           15  471        4.8e-6 (passes)  4.8e-6 (passes)
+pairing_well_scaled                0x00000033  19  473        5.2e-3 (fails)   4.4e-5 (passes)
+lead term d = 0, l = -1            0x00000071  19  208        1.6e-3 (fails)   not logged
+=================================  ==========  ==  =========  ===============  ===============
 
 Against the check's own lstsq the cross-term fits are several hundred times worse than the memory-only
 fit at the same conditioning. The cause is the check's basis and not the correlator's scaling. With
 independent neighbours, ``|q_4|`` and ``|q_5|`` reach 10 and 15 where the neighbour envelope is small,
 so the unshifted product leaves the 18-bit range and is clamped at 4.0. In a model of the loop run
 outside the testbench this hits 0.15 to 0.44% of the cross values. On the testbench captures the
-check's lstsq lies 3.1e-3 and 5.2e-3 from lstsq on the unsaturated columns. The correlator's order
-shifts keep those values, and the staged coefficients lie within 5.3e-5 of that lstsq. The shifts
-therefore cost the cross-term fit about ten times the error of the memory-only fit, which is still
-twenty times inside the 1e-3 of the requirement.
+check's lstsq lies 3.1e-3 and 5.2e-3 from lstsq on the specified basis. The correlator's order shifts
+keep those values, and the staged coefficients lie within 5.3e-5 of that lstsq. The shifts therefore
+cost the cross-term fit about ten times the error of the memory-only fit, which is still twenty times
+inside the 1e-3 of the requirement.
 
-The checks stay as written, so the three cross-term cases are listed as failing. A check against
-lstsq on unsaturated cross columns, or on the correlator's integer basis as
-``test_xterm_adapt.test_solve_matches_lstsq`` does, would measure the solver.
+The written checks stay, so ``pairing_held_for_solve`` and the two cross-term cases at equal
+conditioning are listed as failing, with the check's clamped cross columns as the cause.
 
 Error power and VERIFY
 ~~~~~~~~~~~~~~~~~~~~~~
@@ -1381,20 +1402,20 @@ After every trip we check the following:
 A round of the tripped channel (CAPTURE, ALIGN, SOLVE, COMMIT, all OK) closes every test except the
 sweep, where the next trip of that channel plays the same part.
 
-=====================================  ==========================================================================
-Test                                   Checks
-=====================================  ==========================================================================
-test_fault_recovery: trip_during_      trips 2,000, 3,517 and 5,203 cycles into a SOLVE of channel 0 on a
-solve                                  1,024-sample capture, channel 1 capturing 1,024 samples behind it
-test_fault_recovery: trip_during_      trips while VERIFY of channel 0 measures EP, at 30 % and 70 % of the
-verify                                 part of VERIFY after its capture and alignment (timed on an undisturbed
-                                       VERIFY just before)
-test_fault_recovery: trip_during_      trips 700, 2,411 and 4,180 cycles into an ALIGN of channel 0 with a
-align                                  window of 64
-test_fault_recovery: trip_sweep_       20 trips spread evenly over an undisturbed SOLVE of a 64-sample capture,
-over_solve                             the tripped channel rotating over the four, each followed by a SOLVE of
-                                       the next channel that must complete
-=====================================  ==========================================================================
+============================================  ==========================================================================
+Test                                          Checks
+============================================  ==========================================================================
+test_fault_recovery: trip_during_solve        trips 2,000, 3,517 and 5,203 cycles into a SOLVE of channel 0 on a
+                                              1,024-sample capture, channel 1 capturing 1,024 samples behind it
+test_fault_recovery: trip_during_verify       trips while VERIFY of channel 0 measures EP, at 30 % and 70 % of the
+                                              part of VERIFY after its capture and alignment (timed on an undisturbed
+                                              VERIFY just before)
+test_fault_recovery: trip_during_align        trips 700, 2,411 and 4,180 cycles into an ALIGN of channel 0 with a
+                                              window of 64
+test_fault_recovery: trip_sweep_over_solve    20 trips spread evenly over an undisturbed SOLVE of a 64-sample capture,
+                                              the tripped channel rotating over the four, each followed by a SOLVE of
+                                              the next channel that must complete
+============================================  ==========================================================================
 
 The sweep looks for a race between the abort and a pass result without looking inside. Its step
 of about 790 cycles is not a multiple of the pass length, so the trips fall at different phases of a
