@@ -99,7 +99,7 @@ Orthogonal basis
 ----------------
 
 The polynomial is fitted in an orthogonal form of the memory polynomial,
-psi_km(n) = s(n−m) q_k(|s(n−m)|) for k = 1 .. K and m = 0 .. M−1, with coefficient index
+``psi_km(n) = s(n−m) q_k(|s(n−m)|)`` for k = 1 .. K and m = 0 .. M−1, with coefficient index
 j = (k−1)·M + m and
 
 .. math::
@@ -107,7 +107,7 @@ j = (k−1)·M + m and
    q_k(r) = \sum_{l=1}^{k} (-1)^{l+k} \frac{(k+l)!}{(l-1)!\,(l+1)!\,(k-l)!} r^{l-1}
 
 so q_1 = 1, q_2 = 4r − 3 and q_3 = 15r² − 20r + 6. A cross term j adds the columns
-s(n−d_j) q_k(|s(n−d_j−l_j)|) for k = 2 .. K. It leaves out k = 1, whose column is already the linear
+``s(n−d_j) q_k(|s(n−d_j−l_j)|)`` for k = 2 .. K. It leaves out k = 1, whose column is already the linear
 column of memory tap d_j. The structure follows the generalized memory polynomial (A Generalized Memory
 Polynomial Model for Digital Predistortion of RF Power Amplifiers), and its term set and ranges are this
 block's own (``interface.rst``, cross terms). These are the polynomials orthogonal for an envelope

@@ -114,14 +114,14 @@ Against the exact position ``sqrt(I^2 + Q^2) * (N-1) / 8``, P differs from the n
 samples was 0.62 of a fraction LSB.
 
 The pipeline has nine registers. The eight guard bits absorb every bit that the first four
-iterations shift out, so X4 and Y4 are 4 * (a * |I| + b * |Q|) with integer coefficients that depend
+iterations shift out, so X4 and Y4 are ``4 * (a * |I| + b * |Q|)`` with integer coefficients that depend
 only on the signs met in iterations 1 to 3. The first register takes X4 and Y4 formed this way, straight
 from I and Q. Four registers follow with one iteration each (4 to 7) and two with two iterations each
 (8 and 9, 10 and 11), then one for the two halves of the multiply and one for the rounding and the
 clamp. The sample and its sideband travel with it, so the output carries them with the index and
 fraction of the same sample.
 
-The RTL carries Y in fewer bits than 26, which changes no result. A run over every input bounds |Y|
+The RTL carries Y in fewer bits than 26, which changes no result. A run over every input bounds ``|Y|``
 below 2^21 after four and five iterations, and below 2^(26-k) after k iterations from k = 6 on. The
 result of the whole unit was compared with the steps above for every input (N = 64) with no
 difference.

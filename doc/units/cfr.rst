@@ -127,7 +127,7 @@ steps are exact integer operations in this order.
 2. Seed ROM: ``a = A[j]`` and ``b = B[j]``, 18-bit unsigned entries described below.
 3. ``mt = (m * T) >> 15``.
 4. Newton step, scaled by T: ``r = 8 * T * a - mt * b``. This is never negative.
-5. Ratio: ``g = min((r << s) >> 20, 2^15)``. It is T/|x| with one = 2^15.
+5. Ratio: ``g = min((r << s) >> 20, 2^15)``. It is ``T/|x|`` with one = 2^15.
 6. ``K = 2^15 - g``.
 7. ``c.i = (x.i * K + 2^14) >> 15`` and ``c.q = (x.q * K + 2^14) >> 15``.
 

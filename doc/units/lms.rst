@@ -154,7 +154,7 @@ writes neither the shadow bank nor the shadow table copy, so the sequencer stage
 magnitude just below 4 (for example 4 - 2^-16) is in range and saturates to 2^17 - 1 in the table.
 
 The check is needed because the loop is unstable for large steps. With the update delay, the change
-of one node follows D(s+1) = D(s) + lambda (d - D(s-5)) with lambda = mu |X|^2 W^2, which diverges
+of one node follows D(s+1) = D(s) + lambda (d - D(s-5)) with ``lambda = mu |X|^2 W^2``, which diverges
 for lambda above about 0.285. At full scale and mu = 2^-1, lambda reaches 0.5, D overflows binary32
 and turns NaN, and without the check the NaN parts would stage a table of zeros. The specification
 therefore allows mu exponents of 4 to 31 only. The check still catches a loop that diverges at a
