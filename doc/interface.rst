@@ -447,6 +447,16 @@ so a margin of 0.875 keeps a steady bank, and a bank three times worse still lan
 The floor of 1e-7 covers the absolute terms of the EP sums and the converter (together about 4e-8). The convergence test is
 ``d = fma(EP(v−1), −1, EP(v))`` in binary32 and passes when |d| < CONV_THRESHOLD.
 
+Before convergence the EP of one bank can differ between two 1,024-sample captures by more than
+VERIFY_MARGIN allows, so VERIFY can roll back a refit that is better than the bank it replaced. After
+ROLLED_BACK the previous bank is active again, and firmware repeats the round (CAPTURE, ALIGN, SOLVE,
+COMMIT and VERIFY), which refits from that bank. Firmware repeats one round at most twice and treats a
+third rollback of the same round as a real worsening. On the closed-loop PA of the tests, 1.6 % of the
+window pairs of a one-round-old bank roll back its better refit, so three such rollbacks in a row on
+independent captures happen by chance about once in 250,000 rounds (``testplan.rst``, rollback in the
+three-round test). Bring-up on the longest capture makes these rollbacks rarer, at about three times the
+time of a round.
+
 Capture buffer lease
 ~~~~~~~~~~~~~~~~~~~~
 
