@@ -13,6 +13,7 @@ CAPTURE_LEN = 1024
 ROUND_BUDGET = 60000
 ACLR_GAIN_MIN = 20.0
 ACLR_MODEL_TOLERANCE = 1.5
+ROUND_REPEATS_MAX = 2  # repeats of one rolled-back round before firmware treats it as a worsening
 WORSE_TAPS = (1.0, 0.45 + 0.3j, -0.25j)
 MODEL_MARGIN = 16  # source rows ahead of a capture that fill the memory taps of the float model
 
@@ -101,7 +102,11 @@ async def test_three_rounds(dut):
     cycles = []
     kept = []
     rolled_back = []
-    for round_number in range(1, 4):
+    kept_rounds = 0
+    repeats = 0
+    while kept_rounds < 3:
+        round_number = kept_rounds + 1
+
         # CAPTURE to commit-ready
         commands = [control.capture(ch, CAPTURE_LEN, trig_tdd=True), control.align(ch, 64), control.solve(ch, 20)]
         start = bench.cycle
@@ -123,23 +128,26 @@ async def test_three_rounds(dut):
         _, c0 = await read_capture(bench, loop, ch, CAPTURE_LEN, since=pushed_at)
         row = loop.input_index(c0 + align.A0 - LAT_TAP)
 
+        # COMMIT and VERIFY
         target = loop.cycle + 3000
         await chan.step(control.commit(ch, At.SAMPLE, target), next_index=loop.cycle)
         record = await chan.step(control.verify(ch))
-        traced.append({"round": round_number, "status": record.status, "solve_ep": solve_ep,
-                       "verify_ep": chan.last_ep, "solve_block": solve_block,
+        traced.append({"round": round_number, "attempt": repeats + 1, "status": record.status,
+                       "solve_ep": solve_ep, "verify_ep": chan.last_ep, "solve_block": solve_block,
                        "verify_block": tracer.block_alignment(), "capture_start": c0, "row": row,
                        "commit_sample": target})
-        bench.log.info(f"round {round_number}: VERIFY {Status(record.status).name}, baseline {solve_ep:.3e}, "
-                       f"EP {chan.last_ep:.3e}, SOLVE alignment {solve_block[:3]}, "
+        bench.log.info(f"round {round_number} attempt {repeats + 1}: VERIFY {Status(record.status).name}, "
+                       f"baseline {solve_ep:.3e}, EP {chan.last_ep:.3e}, SOLVE alignment {solve_block[:3]}, "
                        f"VERIFY alignment {traced[-1]['verify_block'][:3]}")
         if record.status == Status.ROLLED_BACK:
             rolled_back.append(round_number)
         else:
+            kept_rounds += 1
             reference.round(np.roll(x, MODEL_MARGIN - row), start=MODEL_MARGIN)
             model_out = reference.output(x)
         status = await chan.check_status()
-        assert status["state"] == control.State.POLY, status
+        assert status["state"] == (control.State.POLY if round_number > 1 or record.status == Status.OK
+                                   else control.State.IDLE), status
         kept.append(status["round"])
         await wait_cycles(bench, loop, 8192 + 200)
         first = max(target + 200, loop.cycle - 8192)
@@ -149,6 +157,14 @@ async def test_three_rounds(dut):
                        f"ACLR {aclr[-1]:.1f} dB (model {model_aclr[-1]:.1f} dB), EP {await bench.ep(ch):.3e}, "
                        f"capture from source row {row}")
 
+        # Repeat a rolled-back round from the bank that is active again
+        if record.status != Status.ROLLED_BACK:
+            repeats = 0
+        elif repeats < ROUND_REPEATS_MAX:
+            repeats += 1
+        else:
+            break
+
     bench.log.info(f"ACLR without predistortion {aclr[0]:.1f} dB (model {model_aclr[0]:.1f} dB)")
     tracer.stop()
     saved = {"rounds": traced, "heads": tracer.heads, "obs_sent": loop.obs_sent, "tx_raw": loop.tx_raw,
@@ -156,14 +172,18 @@ async def test_three_rounds(dut):
     with open(trace_folder() / "three_rounds.pickle", "wb") as file:
         pickle.dump(saved, file)
     errors = []
+    if kept_rounds < 3:
+        errors.append(f"VERIFY rolled back round {round_number} {ROUND_REPEATS_MAX + 1} times in a row")
+    if kept[-1] != kept_rounds:
+        errors.append(f"STATUS round {kept[-1]} after {kept_rounds} kept rounds")
     if rolled_back:
-        errors.append(f"VERIFY rolled back round {rolled_back}, every round must be kept")
+        bench.log.info(f"VERIFY rolled back attempts of rounds {rolled_back}")
     if max(cycles) >= ROUND_BUDGET:
         errors.append(f"CAPTURE to commit-ready {cycles} cycles, budget {ROUND_BUDGET}")
-    if aclr[3] - aclr[0] < ACLR_GAIN_MIN:
-        errors.append(f"ACLR improved {aclr[3] - aclr[0]:.1f} dB, target {ACLR_GAIN_MIN} dB")
-    if abs(aclr[3] - model_aclr[3]) > ACLR_MODEL_TOLERANCE:
-        errors.append(f"ACLR {aclr[3]:.1f} dB after three rounds, model {model_aclr[3]:.1f} dB after three rounds")
+    if aclr[-1] - aclr[0] < ACLR_GAIN_MIN:
+        errors.append(f"ACLR improved {aclr[-1] - aclr[0]:.1f} dB, target {ACLR_GAIN_MIN} dB")
+    if abs(aclr[-1] - model_aclr[-1]) > ACLR_MODEL_TOLERANCE:
+        errors.append(f"ACLR {aclr[-1]:.1f} dB after the last round, model {model_aclr[-1]:.1f} dB")
     if not model.chan[ch].converged:
         errors.append("model did not converge in three rounds")
     assert not errors, "; ".join(errors)

@@ -134,7 +134,7 @@ def replay(path, windows=False):
         return verify_stats.long_run_ep(x, amplifier, coefs, ORDER, DEPTH)
 
     heads = saved["heads"]
-    print(f"{len(heads)} captures traced, {len(saved['rounds'])} rounds")
+    print(f"{len(heads)} captures traced, {len(saved['rounds'])} attempts")
     model_kept = reference.coefs
     for number, entry in enumerate(saved["rounds"]):
         status = Status(entry["status"]).name
@@ -161,7 +161,8 @@ def replay(path, windows=False):
         block_before_ep = long_run(block_before)
         block_candidate_ep = long_run(block_candidate)
         threshold = verify_stats.threshold_ratio(kept_ep, margin, floor) if number else float("nan")
-        print(f"round {number + 1}: VERIFY {status}, baseline {entry['solve_ep']:.4e}, EP {entry['verify_ep']:.4e}, "
+        print(f"round {entry['round']} attempt {entry.get('attempt', 1)}: VERIFY {status}, "
+              f"baseline {entry['solve_ep']:.4e}, EP {entry['verify_ep']:.4e}, "
               f"ratio {entry['verify_ep'] / entry['solve_ep']:.2f}, row {row}, analysis row of SOLVE capture "
               f"{solve.first_row}, of VERIFY capture {verify.first_row}")
         print(f"  SOLVE capture: {solve.text()}")
