@@ -419,10 +419,10 @@ The ALIGN figure varies by a few cycles with the data, because the search multip
 16-bit chunks of its operands. The probes and the gain pass over the whole capture added 1,729 cycles
 to the 4,915 of the envelope fraction alone, the stage ahead of the gain sums four more and the
 repeat decision one more. ``test_align_probe_rounds`` measures the repeated rounds, at win 8 and
-L 256, against captures of one round. One
-polynomial round of 1,024 samples took 56,216 cycles from CAPTURE to commit-ready in
-``test_adapt.test_three_rounds``, within the 60,000 of the adaptation-time target. That test polls the
-completion FIFO every 32 cycles, so it did not resolve the four cycles of the sum stage.
+L 256, against captures of one round. One polynomial round of 1,024 samples took at most 56,692
+cycles from CAPTURE to commit-ready in ``test_adapt.test_three_rounds`` (``make test``), within the
+60,000 of the adaptation-time target. That test polls the completion FIFO every 32 cycles, so it did
+not resolve the four cycles of the sum stage.
 
 Precision of the cross columns
 ------------------------------
