@@ -167,7 +167,7 @@ async def test_three_rounds(dut):
 
     bench.log.info(f"ACLR without predistortion {aclr[0]:.1f} dB (model {model_aclr[0]:.1f} dB)")
     tracer.stop()
-    saved = {"rounds": traced, "heads": tracer.heads, "obs_sent": loop.obs_sent, "tx_raw": loop.tx_raw,
+    saved = {"rounds": traced, "heads": tracer.heads, "obs_sent": list(loop.obs_sent), "tx_raw": list(loop.tx_raw),
              "tdd_override": dict(loop.tdd_override), "input_offset": loop.input_offset}
     with open(trace_folder() / "three_rounds.pickle", "wb") as file:
         pickle.dump(saved, file)
