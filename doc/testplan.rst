@@ -461,7 +461,7 @@ envelopes of the rows, and the fit moves with it.
 When a channel misses, the test now rebuilds from the loop records every capture window that the
 channel's grants allow, aligns each with the observation model, fits it and logs the window whose fit
 lies nearest to the staged one. This only locates the capture and is not a check. The figures below
-come from ``make bench-run BENCH=dv/params/c8_k3_m1_n32 SIM=poppy MODULE=test_c8_k3_m1_n32
+come from ``make bench-run BENCH=dv/params/c8_k3_m1_n32 MODULE=test_c8_k3_m1_n32
 TEST_FILTER=all_channels_adapt``, in a run that logged every channel this way (33 minutes), and a
 second run with the committed test gave the same figures for channel 7 (32 minutes).
 
@@ -922,7 +922,7 @@ factor 1.5 of the 467 of that test: with PAIRING 0 (the envelope reaching only 0
 columns alone are as badly conditioned), with the pushed pairing alone and with one term at d = 1,
 l = +3. The new cases also log the distance from lstsq on cross columns that are not saturated.
 
-Each row is one ``make bench-run BENCH=dv/top SIM=poppy MODULE=test_pairing`` run of the named test
+Each row is one ``make bench-run BENCH=dv/top MODULE=test_pairing`` run of the named test
 (4 to 20 minutes of wall time each on the shared machine). The lead term was run by an earlier version of
 ``pairing_well_scaled`` that did not log the unsaturated fit.
 
