@@ -142,7 +142,7 @@ the requirement.
 | Adaptation time, one ILA round, N = 1,024, K·M = 15 | under 60,000 cycles | 56,692 cycles from CAPTURE to commit-ready on the default build with no cross term enabled (polled every 32 cycles) | `make test` (test_adapt.test_three_rounds) |
 | Adaptation time with two cross terms enabled (n = 23) | under 120,000 cycles | 109,634 cycles from CAPTURE to commit-ready with two terms enabled, and 56,678 with none on the same build (polled every 32 cycles) | `make test` (test_xterm_adapt.test_round_cycles) |
 | ACLR after three polynomial rounds plus table adaptation, TWT plus three-tap memory PA, 16-QAM, 2 dB backoff | 20 dB better than no predistortion, within 1.5 dB of the NumPy model | 35.3 dB without, 57.4 dB after three polynomial rounds, 61.4 dB after two table rounds and TRACKING (+26.1 dB), model 60.3 dB (1.1 dB), on the design before the cross terms | `make test-long` (test_table_adapt_long.test_table_aclr) |
-| ACLR after three polynomial rounds | as above, polynomial part | 35.7 dB without, 59.9 dB after round 3 (+24.2 dB), model 59.0 dB; round 2 was rolled back, see known issues | `make test` (test_adapt.test_three_rounds) |
+| ACLR after three polynomial rounds | as above, polynomial part | 35.7 dB without, 59.3 dB after the third kept round (+23.6 dB), model 58.4 dB; the first attempt of round 2 was rolled back and repeated, see known issues | `make test` (test_adapt.test_three_rounds) |
 | ACLR with two cross terms, both PAs | within 1.5 dB of the model, gain over the design's own figure without cross terms within 1.5 dB of the model's | not measured at the top level, see known issues; the floating-point model gives 59.1 to 59.3 dB on the requirements' PA and 57.4 to 58.2 dB with a filter on each side of the TWT | `make test-long` (test_xterm_adapt_long) |
 | LMS, len 1,024, 4 sweeps, 32 nodes | no target | 79,494 cycles from job to done (unit bench) | `make test` (dv/unit/solve) |
 | VERIFY of an unchanged bank (an LMS of step 2^-31 stages the active table again), twenty trials | at most one rollback | 0 of 20 rolled back, VERIFY EP 0.77 to 1.39 times its baseline, on the design before the register-file storage | `make test-long` (test_verify_unchanged_long) |
@@ -292,9 +292,11 @@ with its reason. Test cases that fail for a listed reason are also in `dv/known_
   (`test_verify_trace`) now passes: the three windows align at mu 45 to 46 of the best 46, at the least
   EP of their capture. The twenty-refit accuracy run (`test_verify_accuracy_long`, listed at 17 of 20
   from the older design) was not rerun with that change, so the 19-of-20 target is not shown.
-- `test_adapt.test_three_rounds` (listed as failing): the VERIFY of round 2 rolled it back on the design
-  with the cross terms built, although its capture EP had fallen. The ACLR after round 3 still meets
-  the target (59.9 dB against 59.0 dB in the model, 35.7 dB without). The cause was not traced.
+- Before convergence VERIFY can roll back a refit that is better than the bank it replaced, because
+  the EP of a bank one round old spreads up to 6.4 times between 1,024-sample captures. The interface
+  specification has firmware repeat such a round, at most twice. `test_adapt.test_three_rounds` does
+  so and passes. Its first attempt at round 2 rolls back on the design with the cross terms built,
+  and the repeat is kept (test plan, rollback in the three-round test).
 - `test_c8_k3_m1_n32.all_channels_adapt` (listed as failing): eight channels adapting at once keep their
   fits apart (each fit is 0.002 to 0.012 from its own model fit and 0.022 to 0.080 from the nearest other
   channel's), but channel 7 lies 0.0117 from its own, against the 0.01 the test allows. It first failed
