@@ -1293,7 +1293,9 @@ test does the same. It fails when one round rolls back three times in a row, and
 three kept rounds and the ACLR of the third. In its run on the design as it lands the first attempt
 of round 2 rolled back on the windows above. The repeated round 2 refitted from the round 1 bank on
 the capture that round 3 of the traced run used, with the same EPs (baseline 1.236e-5, VERIFY EP
-3.018e-6) and 59.9 dB of ACLR, and was kept. Round 3 was kept as well.
+3.018e-6) and 59.9 dB of ACLR, and was kept. Round 3 was kept as well, although its refit is 1.30
+times the repeated round 2 by the long-run EP (the model's 1.29), inside the band the rule keeps.
+That is why its ACLR lies 0.6 dB below that of round 2, in the block and in the model alike.
 
 =================================  =============  =============  =============  =============
 Attempt                            Round 1        Round 2, 1st   Round 2, 2nd   Round 3
