@@ -2,7 +2,6 @@ import argparse
 import pickle
 import sys
 from pathlib import Path
-from types import SimpleNamespace
 
 import numpy as np
 from scipy.optimize import minimize_scalar
@@ -11,8 +10,9 @@ sys.path.insert(0, str(Path(__file__).resolve().parent.parent))
 
 from model import align, control, lsq, pa, verify_stats  # noqa: E402
 from model.control import Status  # noqa: E402
-from tb_loop import LAT_TAP, LAT_TAP_TO_OUT, LOOP_DELAY, qam_loop  # noqa: E402
-from tb_verify_trace import TX_OFFSETS, CaptureTracer  # noqa: E402
+from tb_loop import LAT_TAP, LAT_TAP_TO_OUT, LOOP_DELAY  # noqa: E402
+from tb_verify_trace import TX_OFFSETS  # noqa: E402
+from verify_trace_replay import offline_tracer  # noqa: E402
 
 CHANNEL = 2
 LENGTH = 1024
@@ -20,33 +20,6 @@ WINDOW = 64
 MODEL_MARGIN = 16
 ORDER = 5
 DEPTH = 3
-
-
-class Log:
-    def info(self, text):
-        print(text)
-
-    error = info
-
-
-def offline_tracer(saved, channels=4):
-    bench = SimpleNamespace(channels=channels, order=ORDER, depth=DEPTH, dut=None, log=Log())
-    loop = qam_loop(bench)
-    loop.obs_sent = saved["obs_sent"]
-    loop.tx_raw = saved["tx_raw"]
-    loop.tdd_override = saved["tdd_override"]
-    loop.input_offset = saved["input_offset"]
-    tracer = CaptureTracer.__new__(CaptureTracer)
-    tracer.bench = bench
-    tracer.loop = loop
-    tracer.ch = CHANNEL
-    tracer.heads = list(saved["heads"])
-    tracer.ep_peak = control.GLOBAL["EP_PEAK"].reset
-    tracer.corr_len = control.GLOBAL["ALIGN_CORR_LEN"].reset
-    tracer.min_peak = control.GLOBAL["ALIGN_MIN_PEAK"].reset
-    tracer.path = loop.paths[CHANNEL].pa
-    tracer.source = loop.source.x[:, CHANNEL]
-    return tracer
 
 
 def least_ep(tracer, head, block):
@@ -121,7 +94,7 @@ def active_bank(tracer, first_cycle, length):
 def replay(path, windows=False):
     with open(path, "rb") as file:
         saved = pickle.load(file)
-    tracer = offline_tracer(saved)
+    tracer = offline_tracer(saved, channel=CHANNEL, order=ORDER, depth=DEPTH)
     loop = tracer.loop
     x = tracer.source
     path_pa = loop.paths[CHANNEL].pa

@@ -25,7 +25,7 @@ class Log:
     error = info
 
 
-def offline_tracer(saved, channels=4, order=5, depth=3):
+def offline_tracer(saved, channel=CHANNEL, channels=4, order=5, depth=3):
     bench = SimpleNamespace(channels=channels, order=order, depth=depth, dut=None, log=Log())
     loop = qam_loop(bench)
     loop.obs_sent = saved["obs_sent"]
@@ -35,13 +35,13 @@ def offline_tracer(saved, channels=4, order=5, depth=3):
     tracer = CaptureTracer.__new__(CaptureTracer)
     tracer.bench = bench
     tracer.loop = loop
-    tracer.ch = CHANNEL
+    tracer.ch = channel
     tracer.heads = list(saved["heads"])
     tracer.ep_peak = control.GLOBAL["EP_PEAK"].reset
     tracer.corr_len = control.GLOBAL["ALIGN_CORR_LEN"].reset
     tracer.min_peak = control.GLOBAL["ALIGN_MIN_PEAK"].reset
-    tracer.path = loop.paths[CHANNEL].pa
-    tracer.source = loop.source.x[:, CHANNEL]
+    tracer.path = loop.paths[channel].pa
+    tracer.source = loop.source.x[:, channel]
     return tracer
 
 
