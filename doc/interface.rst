@@ -73,7 +73,7 @@ The latency is 127 cycles in a build with cross terms (the default) and 126 cycl
 them, for every sample, every gap pattern and every coefficient swap. A sample presented in cycle t
 (transferred at the clock edge that ends cycle t) is on ``tx_out_data`` in cycle t + 127. CFR takes 88
 of these cycles, the gain table 15, the polynomial stage 18 (17 without cross terms), protection 4 and
-the input and output registers one each. The extra cycle lets the leading cross term see |v(n+1)|
+the input and output registers one each. The extra cycle lets the leading cross term see ``|v(n+1)|``
 before u(n) is formed.
 
 ``tdd_tx_on[c]`` is sampled together with the sample of channel ``c`` and travels with it. A sample that
@@ -83,8 +83,8 @@ and the ``tdd_on`` capture trigger act on this travelling flag.
 The output of a channel is
 
 * y = CFR stage 2 (CFR stage 1 (x)), two peak-cancellation stages (``units/cfr.rst``),
-* v = y · G_lut(|y|), the interpolated gain table (``units/actuator.rst``),
-* u(n) = Σ_m v(n−m) · G_m(|v(n−m)|) for m = 0 .. M−1, plus Σ_j v(n−d_j) · X_j(|v(n−d_j−l_j)|) over
+* ``v = y · G_lut(|y|)``, the interpolated gain table (``units/actuator.rst``),
+* ``u(n) = Σ_m v(n−m) · G_m(|v(n−m)|)`` for m = 0 .. M−1, plus ``Σ_j v(n−d_j) · X_j(|v(n−d_j−l_j)|)`` over
   the enabled cross terms j of the active bank, the polynomial stage (cross terms below),
 * then TDD gating, the power-limit gain and saturation to 16 bits.
 
@@ -404,7 +404,7 @@ CLEAR ch
 Error power, verification and convergence
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-EP = Σ|x_al − y~|² / Σ|x_al|² over the aligned window, in binary32, where x_al is the aligned reference
+``EP = Σ|x_al − y~|² / Σ|x_al|²`` over the aligned window, in binary32, where x_al is the aligned reference
 and y~ the gain-normalised observation. Both sums leave out every sample n for which one of the samples
 n − 2 .. n + 2 of the window has |x_al|² above EP_PEAK², with x_al in the stream's Q15 units and EP_PEAK
 in the same units (2^15 is full scale). Every SOLVE, LMS and VERIFY measures the EP of the bank versions
@@ -427,7 +427,7 @@ sample is left out.
   the command completes with ROLLED_BACK. Otherwise the commit is kept and counts as verified.
 * Convergence. Every kept polynomial version gets one EP, the first EP measured with it active. When
   version v gets its EP and the kept version before it has one, the channel is converged if
-  |EP(v) − EP(v−1)| < CONV_THRESHOLD. Rolled-back versions and failed rounds never enter the test.
+  ``|EP(v) − EP(v−1)| < CONV_THRESHOLD``. Rolled-back versions and failed rounds never enter the test.
   Three rounds of CAPTURE, ALIGN, SOLVE, COMMIT and VERIFY therefore give the test two chances. The
   version that identity commits (version 0 after reset or CLEAR) never gets an EP. A SOLVE that ends
   with SINGULAR records the EP it measured for the active version but does not run the test, so it
@@ -445,7 +445,7 @@ The rise test is computed in binary32 as ``limit = fma(baseline, VERIFY_MARGIN, 
 from the same measurement as EP_PEAK. Two captures of one steady bank differed by at most 1.81 times,
 so a margin of 0.875 keeps a steady bank, and a bank three times worse still lands above the limit.
 The floor of 1e-7 covers the absolute terms of the EP sums and the converter (together about 4e-8). The convergence test is
-``d = fma(EP(v−1), −1, EP(v))`` in binary32 and passes when |d| < CONV_THRESHOLD.
+``d = fma(EP(v−1), −1, EP(v))`` in binary32 and passes when ``|d| < CONV_THRESHOLD``.
 
 Before convergence the EP of one bank can differ between two 1,024-sample captures by more than
 VERIFY_MARGIN allows, so VERIFY can roll back a refit that is better than the bank it replaced. After
@@ -502,7 +502,8 @@ power-limit trip during a job of the channel  the job is aborted and completes w
 power-limit trip while a COMMIT tag is in     the swap completes and COMMIT completes with OK; the channel is
 flight                                        then in FAULT
 SOLVE while a table candidate is staged,      STATE, the staged candidate is kept
-or LMS while a polynomial candidate is staged
+or LMS while a polynomial candidate is
+staged
 shadow write while a commit is armed          never happens: SOLVE and LMS of the same channel wait behind the
                                               COMMIT in the queue
 power-limit trip in the cycle of a CLEAR      the trip wins and the channel stays in FAULT
