@@ -406,7 +406,7 @@ Error power, verification and convergence
 
 ``EP = Σ|x_al − y~|² / Σ|x_al|²`` over the aligned window, in binary32, where x_al is the aligned reference
 and y~ the gain-normalised observation. Both sums leave out every sample n for which one of the samples
-n − 2 .. n + 2 of the window has |x_al|² above EP_PEAK², with x_al in the stream's Q15 units and EP_PEAK
+n − 2 .. n + 2 of the window has ``|x_al|²`` above ``EP_PEAK²``, with x_al in the stream's Q15 units and EP_PEAK
 in the same units (2^15 is full scale). Every SOLVE, LMS and VERIFY measures the EP of the bank versions
 that were active during its capture, and the channel's live EP register shows the last one measured.
 
