@@ -706,8 +706,11 @@ Cross terms in adaptation
 The float model of the structure (``dv/model/gmp.py``) builds the memory columns of ``dv/model/lsq.py``
 and, for every enabled term j, the columns s(n−d_j) q_k(|s(n−d_j−l_j)|) for k = 2 to K. A round fits
 over the rows of the block's capture with the basis taken on the whole record, so every row reads
-real samples before and after it, as the correlator does. The solver check uses the model's integer
-basis instead, with the envelope, Horner, order shifts of the cross columns and rounding of
+real samples before and after it, as the correlator does. Before every fit and every LMS round of the
+table, the model delays the reference by the fraction of a sample that best maps the PA output onto
+it, because ALIGN delays the reference in the same way before SOLVE and LMS. The zero-delay fit is
+still available (``fractional`` off) but no comparison uses it. The solver check uses the model's
+integer basis instead, with the envelope, Horner, order shifts of the cross columns and rounding of
 ``units/observation.rst``, so that lstsq solves the problem the solver is given.
 
 The linearization runs use the pairing term 0 at d = 0, l = +1 and term 1 at d = 0, l = −1 (PAIRING
@@ -716,11 +719,11 @@ and PA, so the two differ only by the structure, and each has its own float mode
 rows of its kept rounds. The second PA puts the filter 1, 0.3+0.15j, −0.1+0.08j ahead of the TWT and
 keeps the usual filter behind it, with the drive again set for 2 dB peak backoff.
 
-On these two PAs the cross terms gain little: 0.7 to 1.5 dB in the block after the table rounds and
-1.6 to 3.0 dB in the float model, close to the 1.5 dB tolerance of the gain comparison. A block whose
-cross terms added nothing could pass there, so those runs also read the active banks. The small gains
-are a property of the two PAs, whose memory the memory columns already follow, and not a pass of the
-feature.
+On these two PAs the cross terms gain little. After the table rounds the block gained 0.7 and 1.2 dB and
+the zero-delay float model 1.6 and 3.0 dB, which is close to the 1.5 dB tolerance of the gain
+comparison. A block whose cross terms added nothing could pass there, so those runs also read the active
+banks. The small gains are a property of the two PAs, whose memory the memory columns already follow,
+and not a pass of the feature.
 
 Supply-line PA
 ^^^^^^^^^^^^^^
@@ -743,9 +746,9 @@ The constants were chosen on the float model alone, before the design ran on the
 16-QAM (raised cosine 0.5), three ILA rounds at lambda 2^-20 with PAIRING 0 and then three more with
 0x00007111, the cross model starting from the memory coefficients of the first stage, five sets of
 random capture rows gave the zero-delay column below. The model that the test uses aligns every capture
-by its best fraction of a sample before the fit, as ALIGN does (``GmpLoop`` with ``fractional``). This
-PA delays its output by about 0.2 of a sample, which the causal memory taps of a zero-delay fit follow
-only in part. The aligned column comes from the same five row sets.
+by its best fraction of a sample before the fit, as ALIGN does. This PA delays its output by about 0.2
+of a sample, which the causal memory taps of a zero-delay fit follow only in part. The aligned column
+comes from the same five row sets.
 
 =====================================  =============  =============
 Float model, supply-line PA (dB)       Zero delay     Aligned
@@ -815,34 +818,41 @@ Linearization results
 Measured on the simulator at the default build, each long test run alone through its bench. All
 four run in ``make test-long``: ``xterm_memory_aclr`` in ``test_xterm_memory_long``, ``xterm_three_rounds``
 in ``test_xterm_adapt`` and the two table runs in ``test_xterm_adapt_long``. Every figure is an ACLR in
-dB, the block's with its float model's in parentheses. The supply-line run gives both stages of channel
-2, the others channel 3 without terms and channel 2 with them, after three rounds or after the table
-rounds. Every VERIFY of these runs kept its round.
+dB, the block's with its aligned float model's in parentheses. The supply-line run gives both stages of
+channel 2, the others channel 3 without terms and channel 2 with them, after three rounds or after the
+table rounds. Every VERIFY of these runs kept its round, and all four pass.
 
 ==========================  ===================  ============  ============  ============  ===========
 Test                        PA                   No DPD        No term       Two terms     Gain
 ==========================  ===================  ============  ============  ============  ===========
 xterm_memory_aclr           supply line          30.7 (30.8)   44.6 (44.7)   53.6 (53.4)   +9.0 (+8.7)
-xterm_three_rounds          requirements'        34.7 (34.8)   59.8 (58.2)   60.6 (60.0)   +0.9 (+1.7)
-xterm_table_aclr            requirements'        34.7 (34.8)   59.7 (58.4)   60.5 (60.0)   +0.7 (+1.6)
-xterm_table_aclr_prefilter  filter on each side  34.3 (34.4)   59.2 (56.5)   60.4 (59.5)   +1.2 (+3.0)
+xterm_three_rounds          requirements'        34.7 (34.8)   59.8 (59.5)   60.6 (60.6)   +0.9 (+1.1)
+xterm_table_aclr            requirements'        34.7 (34.8)   59.7 (59.6)   60.5 (60.6)   +0.7 (+0.9)
+xterm_table_aclr_prefilter  filter on each side  34.3 (34.4)   59.2 (59.1)   60.4 (60.4)   +1.2 (+1.4)
 ==========================  ===================  ============  ============  ============  ===========
 
-The supply-line comparison passes. With the terms the block lies 0.2 dB from its model and its gain
-0.3 dB from the model's, against 1.5 dB for both, and the active bank held 0x00007111 with
-coefficients on both terms. Its first run fitted the float models at zero delay. The block then landed
-1.6 dB above them in both stages (44.6 against 43.0 dB, 53.6 against 52.0 dB) with the gain equal
-(+9.0 dB), and the ACLR check failed. ALIGN found fractions of 48/256 to 58/256 on this PA, and a fit
-at zero delay has to follow that delay with causal memory taps, which is why the test's models now
-align each capture.
+With the terms the block lies within 0.2 dB of its model in every run, and its gain within 0.3 dB of the
+model's, against 1.5 dB for both. After the polynomial rounds the active banks held the pairing written,
+with cross coefficients on exactly the enabled terms. Both channels reached TRACKING after two table
+rounds in both table runs. The three comparisons on the requirements' and prefilter PAs took 50, 68 and
+68 minutes on a loaded machine.
 
-The comparisons on the requirements' PA passed, and both channels reached TRACKING after two table
-rounds in ``xterm_table_aclr``. The prefilter run also reached TRACKING on both channels, but failed its
-gain check (+1.2 dB against the model's +3.0 dB). These three tests keep the zero-delay model. Their
-channel without cross terms lands 1.3 to 2.7 dB above it, and the one with the terms 0.5 to 0.9 dB, with
-ALIGN at 41/256 to 47/256 on the requirements' PA and 75/256 to 80/256 on the prefilter PA. The larger
-delay of the prefilter PA widens the gap on the channel without terms, which lowers the measured gain
-against the model's.
+The first runs fitted the float models at zero delay, which gave the figures below. The block's figures
+were the same as in the table above, because the model only judges the block. ALIGN found fractions of
+48/256 to 58/256 on the supply-line PA, 41/256 to 47/256 on the requirements' PA and 75/256 to 80/256 on
+the prefilter PA. A fit at zero delay has to follow that delay with causal memory taps. On the
+requirements' and prefilter PAs the aligned model gained 1.2 to 2.6 dB on the channel without terms and
+0.6 to 0.9 dB on the one with them. The larger delay of the prefilter PA widened the gap, so its gain
+check failed (+1.2 dB against the model's +3.0 dB), and the supply-line run failed its ACLR check.
+
+==========================  ============  ============  ===========
+Zero-delay model            No term       Two terms     Gain
+==========================  ============  ============  ===========
+xterm_memory_aclr           43.0          52.0          +9.0
+xterm_three_rounds          58.2          60.0          +1.7
+xterm_table_aclr            58.4          60.0          +1.6
+xterm_table_aclr_prefilter  56.5          59.5          +3.0
+==========================  ============  ============  ===========
 
 Solver and round time
 ^^^^^^^^^^^^^^^^^^^^^
