@@ -76,8 +76,9 @@ DR-13  the cross-term structure was attributed to the      medium    the specifi
        reference documents, which treat neither memory               the block's own and cites the generalized
        nor cross terms, and the plan held that the                   memory polynomial paper by its title. The
        requirements' PA needs no cross terms, although               cross terms are measured on the
-       the predistorter fits its inverse and so puts the             requirements' PA and on one with a filter
-       filter ahead of the nonlinearity                              on each side of the TWT
+       the predistorter fits its inverse and so puts the             requirements' PA, on one with a filter
+       filter ahead of the nonlinearity                              on each side of the TWT and on one whose
+                                                                     supply line gives it envelope memory
 =====  ==================================================  ========  ==========================================  ===========================
 
 Covering tests
@@ -118,8 +119,10 @@ README.
   reset_during_cross_swap, with every_pairing_swaps, reset_during_cross_swap and build_latency in the
   benches of ``dv/params`` up to (1, 7, 4, 64, 4). The bank-swap proof ``bank_swap`` task ``mpoly_cross``
   (k-induction at M = 2, C = 2) states atomicity on the output sample with tables and pairing.
-* DR-13: test_xterm_adapt_long.test_xterm_table_aclr and test_xterm_table_aclr_prefilter (ACLR with and
-  without cross terms against the float model of the same structure), test_xterm_adapt.test_xterm_three_rounds
-  (the same after three polynomial rounds), test_xterm_adapt.test_solve_matches_lstsq (lstsq with cross terms
-  enabled). Open: the lstsq check fails because the staged copy reads zero, and the ACLR runs have not
-  run to their end.
+* DR-13: test_xterm_memory_long.test_xterm_memory_aclr (the supply-line PA, whose envelope memory the
+  two terms model), test_xterm_adapt_long.test_xterm_table_aclr and test_xterm_table_aclr_prefilter (ACLR
+  with and without cross terms against the float model of the same structure),
+  test_xterm_adapt.test_xterm_three_rounds (the same after three polynomial rounds),
+  test_xterm_adapt.test_solve_matches_lstsq (lstsq with cross terms enabled). All five pass. On the
+  requirements' and prefilter PAs the terms gain 0.7 to 1.2 dB, inside the 1.5 dB tolerance, so only the
+  supply-line comparison tells a fitted cross term from an empty one by its ACLR.
