@@ -2038,15 +2038,19 @@ old text at their line numbers and its recorded verdict is ``proved``.
 
 The proofs were rerun on the design before the cross terms, each with its control, by ``make mutants``
 with ``MUTANT_IDS`` and a time-out of 900 s for the equivalence checker and 2,400 s to 3,000 s for eqy,
-on the shared 8-core machine at a load of 30 to 40. On the design with the cross terms M04, M28 and M46
-were proved again the same way, with their controls refused, in 71 s, 245 s and 63 s. The eqy rows were
-not rerun there, and their recorded verdict reads ``proved before the cross terms``, which CI does not
-accept. Since then ``make mutant-proofs`` has proved M01 in 789 s and M03 in 946 s on the design with
-the cross terms, each with its control refused.
+on the shared 8-core machine at a load of 30 to 40. On the design with the cross terms ``make
+mutant-proofs`` has proved M01, M03, M04, M28 and M46, and then M17, M27, M42 and M51, each with its
+control refused. M42's eqy job now leaves the cross-term core's tap decode and written-node index out
+of the matching, because eqy cut its partitions at those signals by name and saw writes to taps out of
+range that the design never makes.
 
 Twelve rows (M54 to M65) were drawn from the lines that the cross terms added or changed and run with
-``make mutants MUTANT_IDS=...`` and ``JOBS=4``. Eleven are killed, M57 by a solver test added for it
-(``test_solve.replica_loads_cross_bank_after_gap``). M63 survives, as ``dv/mutants.rst`` explains.
+``make mutants MUTANT_IDS=...`` and ``JOBS=4``. All twelve are killed, M57 by a solver test added for
+it (``test_solve.replica_loads_cross_bank_after_gap``) and M63 by the ILA round of the eight-channel
+build, where the node block that the mutant moves lands on the coefficient row. M66 and M67 were drawn
+by hand for the linearization (``dv/mutants.rst``). M67 is killed by ``test_cross_terms.lead_term_gaps``
+and M66 by ``test_xterm_memory_long.test_xterm_memory_aclr``, whose verdict ``make mutants-long``
+records in ``dv/mutants_long.tsv``, because that test takes about half an hour.
 
 .. list-table::
    :header-rows: 1
@@ -2066,24 +2070,28 @@ Twelve rows (M54 to M65) were drawn from the lines that the cross terms added or
      - passed in 29 s with the control refused
    * - M06
      - eqy, ``pdr``
-     - not proved: the mutant passed in 2,283 s, but its first control (``if (!(sum_valid[0]))``) made
-       eqy fail to partition the design, and the rerun with the second control had not finished its
-       mutant side after 40 minutes. The checker refuses ``hdp_corr`` as a top with interface ports
+     - not proved: with the LMS-end control of line 208 the mutant passed in 2,656 s, but the control
+       stopped eqy's partition step on the LMS envelope CORDIC. The job now leaves that CORDIC out of
+       the matching, and its rerun had not ended when this table was written
    * - M17
      - eqy, ``pdr``
-     - passed in 1,623 s with the control refused (no answer from the checker in 900 s)
+     - passed in 1,170 s (mutant and control) on the design with the cross terms, the control refused in
+       the ``c_re_abs`` partition
    * - M27
      - eqy, ``pdr``
-     - passed in 1,739 s with the control refused (no answer from the checker in 1,800 s)
+     - passed in 3,025 s (mutant and control) on the design with the cross terms, the control refused in
+       the ``x_q`` partitions
    * - M28
      - equivalence check
      - passed in 136 s with the control refused
    * - M42
      - eqy, ``pdr``
-     - passed in 2,426 s with the control refused (no answer from the checker in 900 s)
+     - passed in 2,524 s (mutant and control) on the design with the cross terms, the control refused in
+       12 partitions
    * - M46
      - equivalence check
      - passed in 28 s with the control refused
    * - M51
      - eqy, ``pdr``
-     - passed in 2,598 s with the control refused (no answer from the checker in 900 s)
+     - passed in 4,516 s (mutant and control) on the design with the cross terms, the control refused in
+       57 partitions
