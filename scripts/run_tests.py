@@ -10,7 +10,6 @@ import os
 import re
 import subprocess
 import sys
-import tempfile
 import threading
 import time
 import xml.etree.ElementTree as ElementTree
@@ -58,19 +57,11 @@ def test_regex(pattern):
 
 
 def make(target, bench, sim, coverage, extra=()):
-    """Runs one make call; the result carries the CPU seconds of make and everything it waited for."""
     command = ["make", "-s", "--no-print-directory", target, f"BENCH={bench}", f"SIM={sim}"]
     if coverage:
         command.append("LINE_COVERAGE=1")
     command += list(extra)
-    with tempfile.TemporaryFile("w+") as output:
-        process = subprocess.Popen(command, stdout=output, stderr=subprocess.STDOUT, text=True)
-        _, status, usage = os.wait4(process.pid, 0)
-        process.returncode = os.waitstatus_to_exitcode(status)
-        output.seek(0)
-        result = subprocess.CompletedProcess(command, process.returncode, output.read(), "")
-    result.cpu_seconds = usage.ru_utime + usage.ru_stime
-    return result
+    return subprocess.run(command, capture_output=True, text=True)
 
 
 def build(bench, sim, coverage, extra=()):
@@ -98,15 +89,10 @@ def list_tests(bench, module):
     return tests
 
 
-def previous_times(out):
-    """Seconds that each test took when it last ran into the output folder."""
+def previous_times(path):
+    """Seconds that each test took in the run that wrote the summary."""
     try:
-        times = json.loads((out / "times.json").read_text())
-        return {name: entry["seconds"] for name, entry in times.items()}
-    except (OSError, ValueError, KeyError, TypeError):
-        pass
-    try:
-        entries = json.loads((out / "summary.json").read_text())
+        entries = json.loads(Path(path).read_text())
     except (OSError, ValueError):
         return {}
     return {entry["module"]: entry.get("seconds", 0.0) for entry in entries}
@@ -151,47 +137,7 @@ def run(bench, module, sim, coverage, out, test_filter, part=""):
         "log": str(run_out / "sim.log"),
         "message": (result.stdout + result.stderr).strip()[-2000:],
         "seconds": round(seconds, 1),
-        "cpu_seconds": round(result.cpu_seconds, 1),
     }
-
-
-# TIMES
-# times.json keeps the latest wall and CPU seconds of every test that has run into the output folder,
-# so that a run of a few tests adds to the record rather than replacing it.
-
-
-def update_times(path, runs):
-    try:
-        times = json.loads(Path(path).read_text())
-    except (OSError, ValueError):
-        times = {}
-    for entry in runs:
-        if entry["status"] in ("ran", "timeout") and "seconds" in entry:
-            times[entry["module"]] = {"seconds": entry["seconds"], "cpu_seconds": entry.get("cpu_seconds")}
-    Path(path).write_text(json.dumps(dict(sorted(times.items())), indent=1))
-    return times
-
-
-def packed_minutes(seconds, cores):
-    """Wall time of the longest-first schedule of the given run times on a number of cores."""
-    finish = [0.0] * cores
-    for value in sorted(seconds, reverse=True):
-        heapq.heapreplace(finish, finish[0] + value)
-    return max(finish) / 60
-
-
-def report_times(runs, times, selected, cores):
-    print("wall s   CPU s   test")
-    for entry in sorted(runs, key=lambda entry: -entry.get("seconds", 0.0)):
-        if "seconds" in entry:
-            cpu = entry.get("cpu_seconds")
-            print(f"{entry['seconds']:6.0f}  {cpu if cpu is not None else 0:6.0f}   {entry['module']}")
-    timed = [times[name] for name in selected if name in times]
-    missing = len(selected) - len(timed)
-    wall = packed_minutes([t["seconds"] for t in timed], cores)
-    cpu = packed_minutes([t["cpu_seconds"] or t["seconds"] for t in timed], cores)
-    print(f"selection on {cores} cores, longest first: {wall:.1f} min by the wall times, {cpu:.1f} min by the "
-          f"CPU times, {len(timed)} tests timed" + (f", {missing} never timed" if missing else ""))
 
 
 def pipelined(used, tests, history, args):
@@ -275,8 +221,6 @@ def main():
     parser.add_argument("--only", help="module or module.test patterns, comma separated")
     parser.add_argument("--skip", help="module.test patterns to leave out, comma separated")
     parser.add_argument("--coverage", action="store_true")
-    parser.add_argument("--estimate-cores", type=int, default=8,
-                        help="cores of the machine that the packed run time is estimated for")
     args = parser.parse_args()
 
     benches, problems = find_benches(args.bench)
@@ -316,7 +260,7 @@ def main():
 
     args.out.mkdir(parents=True, exist_ok=True)
     used = sorted({bench for bench, _ in modules})
-    history = previous_times(args.out)
+    history = previous_times(args.out / "summary.json")
     if args.coverage:
         runs, broken = pipelined(used, tests, history, args)
     else:
@@ -378,9 +322,6 @@ def main():
     failed += len(problems)
 
     (args.out / "summary.json").write_text(json.dumps(runs, indent=1))
-    times = update_times(args.out / "times.json", runs)
-    selected = [f"{module}.{name}" if name else module for _, module, name in tests]
-    report_times(runs, times, selected, args.estimate_cores)
     for test_id in known_failed:
         print(f"known failure: {test_id} ({known[test_id]})")
     for test_id in known_passed:
