@@ -2040,7 +2040,7 @@ The proofs were rerun on the design before the cross terms, each with its contro
 with ``MUTANT_IDS`` and a time-out of 900 s for the equivalence checker and 2,400 s to 3,000 s for eqy,
 on the shared 8-core machine at a load of 30 to 40. On the design with the cross terms ``make
 mutant-proofs`` has proved M01, M03, M04, M28 and M46, and then M17, M27, M42 and M51, each with its
-control refused. M42's eqy job now leaves the cross-term core's tap decode and written-node index out
+control refused, and M06 with a third control. M42's eqy job now leaves the cross-term core's tap decode and written-node index out
 of the matching, because eqy cut its partitions at those signals by name and saw writes to taps out of
 range that the design never makes.
 
@@ -2070,9 +2070,9 @@ records in ``dv/mutants_long.tsv``, because that test takes about half an hour.
      - passed in 29 s with the control refused
    * - M06
      - eqy, ``pdr``
-     - not proved: with the LMS-end control of line 208 the mutant passed in 2,656 s, but the control
-       stopped eqy's partition step on the LMS envelope CORDIC. The job now leaves that CORDIC out of
-       the matching, and its rerun had not ended when this table was written
+     - passed in 3,113 s (mutant and control) with the LMS-end control of line 208 refused, after the
+       job left the LMS envelope CORDIC out of the matching, where the first two controls had stopped
+       eqy's partition step
    * - M17
      - eqy, ``pdr``
      - passed in 1,170 s (mutant and control) on the design with the cross terms, the control refused in
