@@ -22,8 +22,10 @@ least-squares engine.
 Release 1.0 is the block as this repository builds it, with the first of the later features added: the
 cross terms of the generalized memory polynomial in the polynomial stage, its replica, the basis and
 the solver (`CROSS_TERMS`, default 2). The cross terms are built and tested at the top level on the
-sample path and in control, but their linearization figures are not yet measured at the top level, so
-they are not yet a release and the VERSION register (0x008) still reads 0x00010000, as
+sample path, in control and in adaptation: on a PA whose envelope memory needs them, two cross terms
+gain 9.0 dB of ACLR, as the float model of the same structure predicts. They are not yet a release,
+because the layout of the shipped design still misses its sign-off and the coverage of the final RTL
+was not measured (see known issues), so the VERSION register (0x008) still reads 0x00010000, as
 `HDP_VERSION_VALUE` in `sw/hdp_regs.h` does. Every other feature below is built and tested at the top
 level. What the block misses is listed under known issues, each with its best figure.
 
@@ -104,6 +106,7 @@ make elab        # synthesis read of the default build, no latch, loop or undriv
 make formal      # the proofs in formal/
 make mutants     # the deliberate test bugs of dv/mutants.tsv, proved rows judged by their proof
 make mutant-proofs # the equivalence proofs of the surviving rows, each with its control mutant
+make mutants-long # the rows judged by a make test-long test, each verdict recorded with the test's digest
 make synth       # four-channel default at the slow corner
 make synth-units # area by unit
 make pnr-place   # four-channel default through placement and repair
@@ -141,16 +144,17 @@ the requirement.
 | Crest factor, 16 carriers of 16-QAM | as above | 8.63 dB in, 7.73 dB out, 2.09% EVM | `make test` (test_sample_cfr.cfr_papr_qam_carriers) |
 | Adaptation time, one ILA round, N = 1,024, K·M = 15 | under 60,000 cycles | 56,692 cycles from CAPTURE to commit-ready on the default build with no cross term enabled (polled every 32 cycles) | `make test` (test_adapt.test_three_rounds) |
 | Adaptation time with two cross terms enabled (n = 23) | under 120,000 cycles | 109,634 cycles from CAPTURE to commit-ready with two terms enabled, and 56,678 with none on the same build (polled every 32 cycles) | `make test` (test_xterm_adapt.test_round_cycles) |
-| ACLR after three polynomial rounds plus table adaptation, TWT plus three-tap memory PA, 16-QAM, 2 dB backoff | 20 dB better than no predistortion, within 1.5 dB of the NumPy model | 35.3 dB without, 57.4 dB after three polynomial rounds, 61.4 dB after two table rounds and TRACKING (+26.1 dB), model 60.3 dB (1.1 dB), on the design before the cross terms | `make test-long` (test_table_adapt_long.test_table_aclr) |
-| ACLR after three polynomial rounds | as above, polynomial part | 35.7 dB without, 59.3 dB after the third kept round (+23.6 dB), model 58.4 dB; the first attempt of round 2 was rolled back and repeated, see known issues | `make test` (test_adapt.test_three_rounds) |
-| ACLR with two cross terms, both PAs | within 1.5 dB of the model, gain over the design's own figure without cross terms within 1.5 dB of the model's | not measured at the top level, see known issues; the floating-point model gives 59.1 to 59.3 dB on the requirements' PA and 57.4 to 58.2 dB with a filter on each side of the TWT | `make test-long` (test_xterm_adapt_long) |
+| ACLR after three polynomial rounds plus table adaptation, TWT plus three-tap memory PA, 16-QAM, 2 dB backoff | 20 dB better than no predistortion, within 1.5 dB of the NumPy model | 35.3 dB without, 57.6 dB after the polynomial rounds (round 3 rolled back), 60.3 dB after two table rounds and TRACKING (+25.0 dB), model 60.1 dB (0.2 dB) | `make test-long` (test_table_adapt_long.test_table_aclr) |
+| ACLR after three polynomial rounds | as above, polynomial part | 35.7 dB without, 59.3 dB after the third kept round (+23.6 dB), model 58.4 dB; round 2 rolled back once and was repeated, as the specification has firmware do | `make test` (test_adapt.test_three_rounds) |
+| ACLR with two cross terms, the requirements' PA and one with a three-tap filter on each side of the TWT | within 1.5 dB of the model, gain over the design's own figure without cross terms within 1.5 dB of the model's | requirements' PA after two table rounds and TRACKING: 60.5 dB with the terms (model 60.6), 59.7 dB without (model 59.6), gain +0.7 dB (model +0.9); filter on each side: 60.4 dB (model 60.4), 59.2 dB without (model 59.1), +1.2 dB (model +1.4); after three polynomial rounds on the requirements' PA: 60.6 dB (model 60.6), +0.9 dB (model +1.1) | `make test-long` (test_xterm_adapt_long, test_xterm_adapt.test_xterm_three_rounds) |
+| ACLR gain from two cross terms on a PA with envelope memory (a TWT whose supply line follows the envelope one sample ahead and two behind) | ACLR and gain from the terms each within 1.5 dB of the model, model gain at least 5 dB | 30.7 dB without predistortion, 44.6 dB after three rounds with no term (model 44.7), 53.6 dB after three more with PAIRING 0x00007111 (model 53.4), gain +9.0 dB (model +8.7) | `make test-long` (test_xterm_memory_long.test_xterm_memory_aclr) |
 | LMS, len 1,024, 4 sweeps, 32 nodes | no target | 79,494 cycles from job to done (unit bench) | `make test` (dv/unit/solve) |
-| VERIFY of an unchanged bank (an LMS of step 2^-31 stages the active table again), twenty trials | at most one rollback | 0 of 20 rolled back, VERIFY EP 0.77 to 1.39 times its baseline, on the design before the register-file storage | `make test-long` (test_verify_unchanged_long) |
-| VERIFY of refits at lambda 2^-20 from one 1,024-sample capture, twenty trials | at most one rollback, taken from the unchanged-bank target | 7 of 20 rolled back, on the design before the register-file storage; the rolled-back refits are about three times worse in the model, see known issues | `make test-long` (test_verify_stats_long) |
-| VERIFY decisions against the model's long-run EP, twenty refits | at least 19 agree | 20 of 20 agree, 6 rolled back, on the design before the register-file storage | `make test-long` (test_verify_accuracy_long.verify_decision_accuracy_20) |
+| VERIFY of an unchanged bank (an LMS of step 2^-31 stages the active table again), twenty trials | at most one rollback | 0 of 20 rolled back, VERIFY EP 0.82 to 1.37 times its baseline | `make test-long` (test_verify_unchanged_long) |
+| VERIFY of refits at lambda 2^-20 from one 1,024-sample capture, twenty trials | at most one rollback, taken from the unchanged-bank target | 5 of 20 rolled back: three of them 2.58 to 2.96 times worse by the model's long-run EP, one at 1.62, one good refit (1.24) from a low baseline; see known issues | `make test-long` (test_verify_stats_long) |
+| VERIFY decisions against the model's long-run EP, twenty refits | at least 19 agree | 19 of 20 agree, 5 rolled back | `make test-long` (test_verify_accuracy_long.verify_decision_accuracy_20) |
 | VERIFY of a bank three or more times worse, twenty trials | at least 19 rollbacks | 20 of 20 rolled back, on the design before the register-file storage | `make test-long` (test_verify_stats_long) |
-| EP of a steady bank, twenty VERIFYs | within 25% of the least EP of each capture | 2.98e-6 to 4.79e-6, on average 2.6% above the least, a four times worse PA 4.43 times the steady EP, on the design before the cross terms | `make test-long` (test_ep_accuracy) |
-| Ten tracking rounds on a steady PA | no FAULT | no FAULT, 4 of 10 rounds rolled back, on the design before the cross terms | `make test-long` (test_recovery.test_ten_rounds_no_fault) |
+| EP of a steady bank, twenty VERIFYs | within 25% of the least EP of each capture | 2.22e-6 to 4.92e-6, equal to the model, 0.99 to 1.30 times the least EP: missed on two captures (1.30 and 1.25), see known issues; a four times worse PA 4.40 times the steady EP | `make test-long` (test_ep_accuracy) |
+| Ten tracking rounds on a steady PA | no FAULT | no FAULT, 2 of 10 rounds rolled back | `make test-long` (test_recovery.test_ten_rounds_no_fault) |
 | Alignment of captures whose coarse fraction misses the best delay by more than 32/256, at the traced VERIFY windows | EP within 25% of the least EP of the capture | rows 6468, 4804 and 3268 align at mu 46, 45 and 46 (best 46) with EP at most 1.00 times the least, equal to the model | `make test` (test_verify_trace) |
 | Singular capture | flag it and do not commit | a zero capture and a constant-envelope tone end ALIGN with ALIGN_RANGE; a tone switched on within the capture ends SOLVE with SINGULAR; COMMIT then finds nothing staged, on that channel only | `make test` (test_singular_capture) |
 | Solver against numpy.linalg.lstsq, well-conditioned captures | relative error at most 1e-3 | 1.4e-7 at K·M = 15, 6.8e-7 at K·M = 28, 2.1e-7 to 3.8e-7 on the other builds | `make test` (dv/unit/solve, dv/unit/solve_km28, dv/params) |
@@ -158,19 +162,20 @@ the requirement.
 | Every build parameter value at the top level | 1, 2, 4, 8 channels, order 3 to 7, depth 1 to 4, 16, 32, 64 nodes, 0 to 4 cross terms | builds (1,7,3,64,2), (2,6,2,16,0), (8,3,1,32,2), (1,4,4,16,1), (1,7,4,64,4) and the default (4,5,3,32,2): sample path bit-exact, swaps, reset during a swap, the last node at full scale, latency asserted, an ILA round against lstsq at every build; eight channels adapting at once each lie 3.6e-5 to 1.3e-3 from the float fit on their own captured rows (0.01 allowed) and at least 0.0168 from every other channel's | `make test` (dv/params) |
 | Ready outputs at reset | no transfer accepted while in reset | a stream sample or APB access in the first cycle of reset is not taken, one in the first cycle after reset is, at every port | `make test` (test_reset_ports) |
 | Synthesis, four channels, slow corner, 2,713 ps | met, estimate with 5% of the period to spare | 518,485 cells, 112,261 um² (macros at their library area); the estimate meets the synthesis target, which carries 200 ps more uncertainty than the constraints, with 10 ps to spare, so 210 ps (7.7%) at the clock | `make synth` |
-| Timing, four channels, through the clock tree, WC and BC | no negative slack | on the design before the cross terms: WC setup +408.1 ps, hold +24.8 ps, BC setup +669.5 ps, hold +15.0 ps after the tree and its repair, tree latency 555 to 575 ps; not one clean invocation, see known issues | `make pnr-place PLACE_STAGE=cts` |
+| Timing, four channels, through the clock tree, WC and BC | no negative slack | shipped default build with the cross terms, one invocation from an empty folder: WC setup +388.2 ps, hold +23.2 ps, BC setup +702.5 ps, hold +15.0 ps after the tree and its repair, WC tree latency 468 to 522 ps (skew 54 ps) | `make pnr-place PLACE_STAGE=cts` |
 | Layout, one channel, WC and BC | routed, no DRC violation, no negative slack | die 399.0 x 399.0 um, 41.9% utilization, 323,119 cells, 53 macros, GDS written; WC setup +419.6 ps, hold +27.9 ps; BC setup +805.7 ps, hold +10.6 ps; 54 router DRC violations at the macro pins: missed, see known issues | `make pnr` |
-| Equivalence, routed one-channel netlist against the RTL | proved | no answer within the one-hour budget (exit 2), so not proved: missed, see known issues | `make equivalence` (within `make pnr`) |
+| Equivalence, routed one-channel netlist against the RTL | proved | now two steps, the RTL against the synthesized netlist and the synthesized against the routed netlist by sequential equivalence; the first gave no answer within its one-hour budget (exit 2) and the second was stopped after 16 minutes without one, so not proved: missed, see known issues | `make equivalence` (within `make pnr`) |
 | Routed netlist from X | control outputs known after reset, one top-level test passes | on the routed netlist of the shipped design (one channel), test_gate_reset (every control output known after reset) and test_sample_path.random_traffic_identity pass | `make gate-sim` |
 | Line and branch coverage by unit, unit and top-level benches | 90% of lines and of branches per unit, every exclusion with a reason | not measured on this design; release 1.0 gave every unit at or above 90% after 15 waivers, see known issues | `make coverage` |
-| Functional coverage | every cover point of the test plan | not measured on this design; the state tests reach 99 of the 152 command cells that the specification allows, see known issues | `make coverage` |
-| Tests | every unit and top-level test passes, failures only as listed | one run of every bench on the design as it lands, in parts: 107 top-level tests passed and 5 failed, all five listed (test_adapt.test_three_rounds, the two crest-factor cases, test_pairing.pairing_held_for_solve, test_verify_stats.verify_keeps_good_bank); of the unit and parameter-build tests 172 passed and 2 failed, both listed (test_c8_k3_m1_n32.all_channels_adapt, test_solve_km28.two_pass_matches_numpy); the cross-term fits of the parameter builds passed in a separate run | `make test` |
-| Mutants, one-line test bugs | each killed, or proved equivalent, at most two waived | 62 rows, 12 of them drawn from the cross-term lines: 49 killed, 5 proved equivalent by eqy or the equivalence checker with a control mutant refused, 2 waived, and 6 open (M06, M17, M27, M42, M51 not proved on this design, M63 survived), see known issues | `make mutants`, `make mutant-proofs` |
+| Functional coverage | every cover point of the test plan | not measured by one run on this design; every command cell that the specification allows now has a directed test, 66 of them seen in the new tests' own runs and 99 in the state tests' last run, and every excluded cell carries its rule; 95 of 223 bins in the new tests' runs, see known issues | `make coverage` |
+| Tests | every unit and top-level test passes, failures only as listed | `.ci/run` on 8 cores: 286 passed and 11 failed, nine of them listed; the two others (test_lms.test_table_readback, test_full_scale_last_node) failed on a faster stimulus player that was then taken out of the bench, after which they, test_adapt.test_three_rounds and test_c8_k3_m1_n32.all_channels_adapt pass on the tree as it lands; see known issues | `make test` |
+| Mutants, one-line test bugs | each killed, or proved equivalent, at most two waived | 64 rows, 14 of them drawn from the cross-term lines (two by hand for the linearization): 52 killed (M66 by the long linearization test, recorded by `make mutants-long`), 10 proved equivalent by eqy or the equivalence checker with a control mutant refused (M06, M17, M27, M42 and M51 again on this design), 2 waived | `make mutants`, `make mutants-long`, `make mutant-proofs` |
 | Formal | bank-swap atomicity, exclusive observation grant | bank_swap proved by k-induction (depth 8) on the register-file tables for the polynomial stage at depth 1 and 3, with two cross terms at depth 2 (output sample, tables and pairing together), and for the gain table; obs_grant proved (PDR) and BMC to depth 40; sequencer proved without a depth bound (k-induction) at 1, 2, 4 and 8 channels: queue order, one record per command in push order, queue and FIFO bounds, lease exclusivity and ending, commit and rollback bank state, with covers, and the PAIRING lock and the SOLVE's copy of it at one, two and four channels; progress by BMC to 80 cycles at one channel (no slot holds a command for 64 cycles with engines that answer within bounds) | `make formal` |
 
 ### Firmware guidance on VERIFY
 
-Measured with `make test-long` (test_verify_accuracy_long) on the design before the register-file storage. Switching to a tracking lambda
+Measured with `make test-long` (test_verify_accuracy_long), the refits from bring-up on the design as it lands and
+the other two rows on the design before the register-file storage. Switching to a tracking lambda
 of 2^-16, or to the longest capture, after a bring-up at 2^-20 costs a run of rollbacks, because the
 first refits are 2.1 to 4.2 times worse than the bring-up bank by the model's long-run EP. Once one is
 kept, later refits are kept at 0.8 to 1.3 times the bank they replace.
@@ -178,7 +183,7 @@ kept, later refits are kept at 0.8 to 1.3 times the bank they replace.
 | Refits | Rolled back | Agree with the long-run EP |
 |---|---|---|
 | lambda 2^-16 after a bring-up at 2^-20, 1,024 samples, twenty | 7, all before the first kept refit | 19 of 20 |
-| lambda 2^-16 from bring-up, 1,024 samples, twenty | 3 | 17 of 20, see known issues |
+| lambda 2^-16 from bring-up, 1,024 samples, twenty (on the design as it lands) | 2 | 19 of 20 |
 | lambda 2^-20, 3,960 samples (the longest capture), ten | 5, all before the first kept refit | 10 of 10 |
 
 ### Area by unit
@@ -247,38 +252,55 @@ with its reason. Test cases that fail for a listed reason are also in `dv/known_
 `make test` reports them without failing, and mutant rows that are neither killed nor proved are in
 `dv/mutants_open.txt`.
 
-- The cross terms are not yet measured for linearization at the top level. The two ACLR comparisons
-  of `test_xterm_adapt_long` (the requirements' PA, and one with a three-tap filter on each side of the
-  TWT) and the three-round comparison `test_xterm_adapt.test_xterm_three_rounds` were written but not run
-  to their end, because the shared machine ran 150 to 270 simulated cycles a second while they were
-  tried. The three-round comparison takes over half an hour even on a quiet machine, so it runs with
-  `make test-long`. The floating-point model of the same structure gives 59.1 dB without and 59.3 dB
-  with two cross terms on the requirements' PA, and 57.4 and 58.2 dB on the second PA, so the gain the
-  cross terms can show is 0.2 and 0.8 dB, inside the 1.5 dB tolerance of the comparison. The tests
-  therefore also read back the active pairing and cross coefficients. DR-13 stays open.
-- DR-11 stays open on one check. `test_pairing.pairing_held_for_solve` (listed as failing) shows the
-  PAIRING lock and a SOLVE that stages the pushed pairing, with coefficients 2.3e-3 from lstsq of that
-  pairing against 4.7e-2 between the fits of the two pairings. Its check asks 1e-3 of lstsq on a
-  basis whose cross columns are saturated to 18 bits without the order shift, which clamps large
-  values that the correlator keeps. `test_pairing.pairing_held_for_solve_spec_basis` runs the same
-  stimulus, lock sequence and SOLVE against lstsq on the specified float basis and passes at 1.5e-5.
-  The two cross-term cases at equal conditioning fail the written check in the same way and lie within
-  5.3e-5 of the specified basis (test plan, DR-11 fit check at equal conditioning). Against lstsq on
-  the correlator's own basis the solver is within 2.2e-7 (`test_xterm_adapt.test_solve_matches_lstsq`).
-- The one-channel layout (`make pnr`, 29 minutes, one invocation from an empty folder on the design as
-  it ships) meets setup and hold at both corners with the port clock model taken from a register of the
-  block, but the router leaves 54 DRC violations (30 end-of-line keep-outs, 13 end-of-line spacings, 10
-  metal spacings, one cut spacing), 53 of them on M5 in a band 360 to 390 um up the 399 um die, so the
-  layout check fails. An earlier run of the same settings on a design whose polynomial tables synthesis
-  had dropped left 8, on M5 at the pin columns of the solver's 128 x 64 register files. Wider channels
-  between the macro columns, or fewer wires over them, were not tried. This is the best figure after three layout runs. `syn/route_again.tcl` stays,
-  because one router call does not close the route. The equivalence proof of that routed netlist against
-  the RTL, with the macros as black boxes, ran out of its one-hour budget without an answer. The routed
-  netlist of release 1.0, with 34 macros against 53 now, had been proved equal.
-- The four-channel clock-tree figures (`make pnr-place PLACE_STAGE=cts`) are of the design before the
-  cross terms, with the CFR product and power-limiter fixes, and come from the clock-tree stage rerun on
-  the same placement after the hook that reads the constraints was fixed, not from one invocation. No
-  four-channel layout is routed.
+- The cross terms are not release 1.1 yet, because the layout sign-off below is not clean and `make
+  coverage` was not run on this design. Their linearization is measured: on a PA whose supply line
+  gives it envelope memory around each sample (test plan, cross terms in adaptation) the block gains
+  +9.0 dB of ACLR from two cross terms against the float model's +8.7 dB
+  (`test_xterm_memory_long.test_xterm_memory_aclr`), and a copy whose cross products never reach the
+  output (M66) is killed by that test, because VERIFY rolls every cross round back.
+- On the requirements' PA and on the PA with a filter on each side of the TWT the cross terms gain only
+  0.7 to 1.2 dB (0.9 to 1.4 dB in the model), inside the 1.5 dB tolerance of the comparison, so those
+  two comparisons cannot tell a fitted cross term from an empty one and also read back the active
+  pairing and cross coefficients. The supply-line comparison is the one whose pass depends on the
+  terms. Its float model and those of the other cross-term comparisons delay the reference by the
+  fraction of each capture, as ALIGN does; the float models of `test_adapt`, `test_table_adapt_long`
+  and `dv/params` still fit at zero delay, which puts the block up to 0.9 dB above them there.
+- DR-11 stays open on the check as written. `test_pairing.pairing_held_for_solve` (listed as failing)
+  shows the PAIRING lock and a SOLVE that stages the pushed pairing, with coefficients 2.3e-3 from lstsq
+  of that pairing against 4.7e-2 between the fits of the two pairings. Its reference forms the cross
+  columns at Q15 without the order shift and clamps them to 18 bits, which moves that reference 7e-3 to
+  1.5e-2 from lstsq on the specified double-precision basis. The same stimulus, lock sequence and SOLVE
+  against lstsq on the specified basis (`pairing_held_for_solve_spec_basis`) passes at 1.5e-5, and the
+  two cross-term cases at equal conditioning (`pairing_pushed_at_dr11_condition`,
+  `pairing_well_scaled`, listed as failing on the written check) lie within 5.3e-5 of it, against 4.8e-6
+  for PAIRING 0 at the same condition number (test plan, DR-11 fit check at equal conditioning). The
+  correlator's fixed order shifts cost a factor of 2 to 11 against unshifted cross columns, no worse
+  than a memory-only fit of similar conditioning and at most a third of the tolerance
+  (`dv/unit/obs_xt` test_cross_fit_precision), so they stay.
+- On band-limited 16-QAM with d = 0 and l = ±1 (condition number about 1e10, far outside the
+  well-conditioned captures of the requirement) the order shifts of the cross columns cost ten times in
+  coefficient accuracy against unshifted columns, with the fitted output still within 1.7e-5 of lstsq.
+  A per-column scale taken from the data is not built.
+- The one-channel layout (`make pnr`) still leaves 54 router DRC violations, 53 of them on M5 in a
+  band 360 to 390 um up the 399 um die, so the layout check fails (best figure, from the last complete run of
+  these settings, with setup and hold met at both corners and a GDS written; a rerun of them was
+  stopped in its third router iteration once its markers had been read). The band is the top row of the solver's 21 working
+  store register files (128 x 64), which the macro placer stacks up to five high in the top right
+  corner with 10 um between pin columns and one column against the die edge; 1,872 of the 4,876
+  markers of the third router iteration sit on their pin columns, and 159 of the 203 port pins sit on
+  M5 along the top edge. Two placements of those register files in rows with wider channels were
+  tried. The first put M5 strap pairs over their pin columns (1,260 pins without access); the second,
+  at the strap pitch with every pin accessible, cut the global-route overflows to 2 but left more
+  markers at the pin columns (6,379 after five iterations) and moved the macro placer's other macros
+  into a new hot spot. Neither gave a finished route, so the macro placer's arrangement
+  and `syn/route_again.tcl` stay. Channels kept free of cell rows, the capture RAMs locked as well and
+  the top-edge port pins moved were not tried.
+- Equivalence of the routed netlist is not proved. `make equivalence` now runs two steps: the
+  equivalence checker on the RTL against the synthesized netlist, which ran out of its one-hour budget
+  (exit 2) on the loaded machine, and a sequential equivalence of the synthesized against the routed
+  netlist on AIGER files (3,203 inputs, about 1.6 million gates), which was stopped after 16 minutes
+  without an answer. Whether the sequential step pairs the unnamed clock input correctly was not
+  checked.
 - The crest-factor requirement, on fully loaded NR carriers with thresholds set from each input's rms
   (`cfr_papr_nr_full_load`, listed as failing), is met on 15 of 16 seeds: seed 14 on channel 2 gives
   7.74 dB at 2.53% added EVM, equal to the model. With the thresholds firmware would program for 8.0 dB
@@ -286,55 +308,65 @@ with its reason. Test cases that fail for a listed reason are also in `dv/known_
   (`cfr_papr_target`, listed as failing) is a stress case beyond the requirement: its input PAPR of 10.1
   to 10.5 dB lies well above the 8.4 dB of a complex Gaussian signal, and no CFR reaches 8.0 dB within
   2.5% EVM on it, because clipping all but the 16 largest samples to one level already adds 2.5 to 3.8%.
-- VERIFY at lambda 2^-16 from bring-up: the rollbacks of good refits (VERIFY EP 2.4, 11.2 and 2.0 times
-  the baseline) come from misaligned captures. The three probe passes of the fractional delay could move
-  the fraction at most 32/256 of a sample from the coarse fraction of the envelope parabola, which on the
-  closed loop misses the best delay by up to 78/256, and such a capture measures 9 to 82 times the least
-  EP of the same capture (test plan, rollbacks from a misaligned capture). The alignment now repeats the
-  probe round around an outer probe, up to five rounds. The directed test of the traced windows
-  (`test_verify_trace`) now passes: the three windows align at mu 45 to 46 of the best 46, at the least
-  EP of their capture. The twenty-refit accuracy run (`test_verify_accuracy_long`, listed at 17 of 20
-  from the older design) was not rerun with that change, so the 19-of-20 target is not shown.
 - Before convergence VERIFY can roll back a refit that is better than the bank it replaced, because
   the EP of a bank one round old spreads up to 6.4 times between 1,024-sample captures. The interface
   specification has firmware repeat such a round, at most twice. `test_adapt.test_three_rounds` does
-  so and passes. Its first attempt at round 2 rolls back on the design with the cross terms built,
-  and the repeat is kept (test plan, rollback in the three-round test).
-- Most statistical runs of `make test-long` were not repeated on this design: the VERIFY trials, the
-  decision accuracy and the refit rates are from the design before the register-file storage, and the
-  table ACLR from release 1.0. `test_ep_accuracy` and `test_recovery.test_ten_rounds_no_fault` were run
-  on the design before the cross terms.
-- VERIFY of refits at lambda 2^-20 from one 1,024-sample capture rolls back 7 of 20
+  so and passes: its first attempt at round 2 rolls back and the repeat is kept (test plan, rollback in
+  the three-round test). `test_table_adapt_long.test_table_aclr` does not follow that rule yet and
+  rolled back its third polynomial round in its last run.
+- VERIFY of refits at lambda 2^-20 from one 1,024-sample capture rolls back 5 of 20
   (`test_verify_stats_long` and the CI-sized `test_verify_stats.verify_keeps_good_bank`, listed as
-  failing). The rolled-back refits are about three times worse by the model's long-run EP, and VERIFY
-  agrees with the long-run EP in 20 of 20 refits, so the rule is right to roll them back.
+  failing). Three of them are 2.58 to 2.96 times worse by the model's long-run EP, one lies in the band
+  where either decision agrees (1.62), and one (1.24) is a good refit rolled back from a low baseline.
+  VERIFY agrees with the long-run EP in 19 of 20 refits.
+- `test_ep_accuracy.ep_spread_steady_bank` (listed as failing): every SOLVE and VERIFY EP equals the
+  model's, but two VERIFYs of the steady bank read 1.30 and 1.25 times the least EP of their capture,
+  against at most 1.25. Nearly all of the excess is the gain: the alignment's gain pass sums every
+  sample, while EP leaves out the samples around peaks, so the gain no longer minimizes the error over
+  the samples that EP sums. Leaving the same samples out of the gain pass is not built.
+- Runs of `make test-long` not repeated on this design: `verify_rolls_back_worse_bank_20` (20 of 20
+  on the design before the register-file storage), `verify_refits_tracking_lambda_20` (stopped at 11 of
+  20 refits, one rolled back) and `verify_refits_longest_capture_10`. `verify_decision_accuracy_20`
+  repeats the simulation of `verify_keeps_good_bank_20` with the same seed and makes the same twenty
+  decisions, so `make test-long` spends about 70 minutes on a duplicate.
 - `make coverage` was not run on this design. A run on the design before the cross terms was stopped
   after 132 minutes on the loaded machine with 100 test runs done, which gave 96.6% of lines and 97.1%
   of branches after waivers but left cap below 90% and 45 of 223 functional bins, so no figure of it is
-  quoted above. The state tests (`test_cover_states`) reach 99 of the 152 command cells that the
-  specification allows, and `test_cover_outcomes` adds the IDLE cells, ROLLED_BACK and SINGULAR in POLY,
-  TABLE and TRACKING, the LMS refusals in POLY and CLEAR in those states (test plan, coverage). Of
-  those tests only `idle_outcomes` was also run under the simulator of `make test`, which managed 37
-  cycles a second on the loaded machine, and `test_cover_states` was not rerun on this design. Under Verilator, `test_adapt.test_rollback_rules` gets ROLLED_BACK where the
-  model and the simulator run give OK, which was not traced.
+  quoted above. The state tests (`test_cover_states`, not rerun on this design) reached 99 of the 152
+  command cells that the specification allows, and `test_cover_outcomes` reaches the rest that were
+  missing (the IDLE cells, ROLLED_BACK and SINGULAR in POLY, TABLE and TRACKING, the LMS refusals in
+  POLY and CLEAR in those states), 66 cells in its own Verilator runs. Every excluded cell carries the
+  rule of the specification that rules it out. The functional bins hit in those runs are 95 of 223; the
+  test plan names the test of every other bin, but no single run measured them together. The coverage
+  waivers quote hits for the 18-bit clamps of the aligned reference and of the normalized observation,
+  which the observation note's arithmetic says cannot be reached from 16-bit capture words; this was not
+  traced.
+- `test_adapt.test_rollback_rules` now gives the same records, cycles and EPs under the simulator,
+  Verilator and the Verilator coverage build at seed 1, and passes in all three. The earlier ROLLED_BACK
+  under the coverage build was not reproduced on this design, and its cause is not known.
 - An LMS at the top level leaves the table range only when the aligned observation of one node is
   about twice the reference and inverted, which the gain normalisation allows only for a node that
   holds little of the capture's energy, so that node adapts slowly. The tests reach it with full-scale
   corners whose observation the testbench inverts, and need 12,288 sample updates (about 234,000
-  cycles) in one LMS in POLY, which leaves the last node at 4.06, or two kept rounds of 4,096 in TABLE
-  and TRACKING.
-- Mutants: six rows are open and listed in `dv/mutants_open.txt`, so `make mutants` reports them
-  without failing. M17, M27, M42 and M51 were proved with eqy's pdr strategy and a refused control on
-  the design before the cross terms (26 to 43 minutes each), and `make mutant-proofs` was not run on
-  them again. M06 is equivalent by reading, but its first control broke eqy's partitioning and the second
-  was not run to its end. M63 survives the solver bench and the ILA round of the (1,7,4,64,4) build.
-  A proof is now accepted only when the same job refuses a known non-equivalent control mutant, and
-  the script refuses a proof by the sat strategy.
+  cycles) in one LMS in POLY, which leaves the last node at 4.06, only 1.6% past the range limit, or two
+  kept rounds of 4,096 in TABLE and TRACKING.
+- Mutants: M06 is open and listed in `dv/mutants_open.txt`. It is equivalent by reading, and with the
+  LMS-end control of line 208 the mutant passed eqy (2,656 s), but the control stopped eqy's partition
+  step on the LMS envelope CORDIC; the rerun with that CORDIC left out of the matching did not end. A
+  recorded proof or long-run kill is checked only against its own line (and a long-run kill against the
+  digest of its test module), so a change elsewhere in a file that its job reads is not caught.
 - Sequencer progress is proved only to 80 cycles at one channel, with the engines, the sample path and
   the completion reads assumed to answer within bounds; the unbounded proof was undecided after 39
   minutes. `test_progress.test_every_record_within_bound` asserts in simulation that every record
   arrives within (a + 1)(480 + 16) + 128 cycles of its push, a being the commands of its slot ahead of
   it (worst seen 1,011 cycles).
+- Several delay lines give element 0 of an unpacked array by a continuous assignment while a loop in an
+  `always_ff` block writes the other elements (for example `data_q`, `index_q` and `frac_q` in
+  `hdp_mpoly_core`, and lines in `hdp_cfr`, `hdp_corr_basis` and `hdp_align_stream`). Lint, the
+  elaboration check and synthesis accept them and every simulator gives the same result, but the
+  simulator warns of a second writer, and the language's rule on the longest static prefix reads the
+  loop's write as one to the whole array. They were not rewritten, because each would
+  move the lines that proved mutant rows were proved on.
 - EP_PEAK must be set to the 0.1% CCDF amplitude of the channel's signal. Its reset value suits the
   signal of the tests (rms 0.2 of full scale). EP leaves out the samples around the largest peaks, so a
   bank that only worsens the largest peaks is judged on the rest of the signal.
@@ -351,12 +383,18 @@ with its reason. Test cases that fail for a listed reason are also in `dv/known_
   uses a tone switched on within the capture.
 - `JOB_STATUS_EP` is routed to the solver by the sequencer but never issued, and the solver would refuse
   it. Its branch is waived in the coverage report as unreachable.
-- `.ci/run` was not run as a whole on this landing, because the machine was shared with the runs above
-  until the end of the work. Its parts were run on the design as it lands: lint clean (2.4 minutes),
-  elaboration clean, the mutant run of the CI units 13 minutes (rc 0 with the six open rows), and the
-  tests as above, which took over 90 minutes on the loaded machine with 8 jobs. The formal run passed
-  every task but the eight-channel sequencer proof, which ran past the half-hour limit of a proof job
-  with the pairing properties on a loaded machine; those properties now stay at one, two and four
-  channels and a proof job may take an hour. No CI time on a quiet machine was measured; the top-level
-  tests with cross-term SOLVEs take 15 to 20 minutes each, so CI will take well over the half hour it
-  aims at.
+- CI takes far more than the half hour it aims at on 8 cores. One `.ci/run` in a fresh clone with an
+  empty HOME, on a machine that was also running layout, proof and simulation jobs, took about 95
+  minutes: lint 1 min 11 s (clean), `make test` 76 min 12 s (286 passed, 11 failed, nine listed; by the
+  runner's own estimate 75.5 minutes on 8 cores by the wall times and 48.9 by the CPU times), elaboration
+  1 s (clean), formal 13 min 23 s (every task passed) and the mutants of the CI units 2 min 49 s (51
+  killed, 9 accepted from their proofs, 2 waived, and M06 and M66 open as listed at that commit). The
+  run failed on two unlisted tests, test_lms.test_table_readback and test_full_scale_last_node: that
+  clone carried a stimulus player in the testbench top, which woke Python once per 32-cycle block and
+  cut the CPU time of the closed-loop tests 1.2 to 1.7 times, but lost the sample index where those
+  tests hand the ports from the loop to the sample stimulus. The player was taken out again, and the
+  two tests pass on the tree as it lands, with test_adapt.test_three_rounds and
+  test_c8_k3_m1_n32.all_channels_adapt, which that clone still listed. `.ci/run` was not rerun as a
+  whole after that. The top-level tests are bound by the simulation of the four-channel design (about
+  1.8 ms of CPU a cycle with live traffic); a one-channel bench for the tests that adapt one channel
+  ran twice as fast per cycle but was not built.
