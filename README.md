@@ -363,7 +363,7 @@ with its reason. Test cases that fail for a listed reason are also in `dv/known_
 - Several delay lines give element 0 of an unpacked array by a continuous assignment while a loop in an
   `always_ff` block writes the other elements (for example `data_q`, `index_q` and `frac_q` in
   `hdp_mpoly_core`, and lines in `hdp_cfr`, `hdp_corr_basis` and `hdp_align_stream`). Lint, the
-  elaboration check and synthesis accept them and every simulator gives the same result, but the
+  elaboration check and synthesis accept them and the tests pass under both simulators, but the
   simulator warns of a second writer, and the language's rule on the longest static prefix reads the
   loop's write as one to the whole array. They were not rewritten, because each would
   move the lines that proved mutant rows were proved on.
