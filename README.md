@@ -394,7 +394,8 @@ with its reason. Test cases that fail for a listed reason are also in `dv/known_
   cut the CPU time of the closed-loop tests 1.2 to 1.7 times, but lost the sample index where those
   tests hand the ports from the loop to the sample stimulus. The player was taken out again, and the
   two tests pass on the tree as it lands, with test_adapt.test_three_rounds and
-  test_c8_k3_m1_n32.all_channels_adapt, which that clone still listed. `.ci/run` was not rerun as a
-  whole after that. The top-level tests are bound by the simulation of the four-channel design (about
+  test_c8_k3_m1_n32.all_channels_adapt, which that clone still listed, and the passing cases of
+  test_pairing. `make mutants` of the CI units on the tree as it lands gives 52 killed (M66 from its
+  record), 10 proved, 2 waived and none open. `.ci/run` was not rerun as a whole after that. The top-level tests are bound by the simulation of the four-channel design (about
   1.8 ms of CPU a cycle with live traffic); a one-channel bench for the tests that adapt one channel
   ran twice as fast per cycle but was not built.
