@@ -7,13 +7,13 @@ from model import align, control, lsq, pa, signals, verify_stats
 from model.control import At, ControlModel, Outcome, Status
 from tb_control import Bench
 from tb_loop import LAT_PORT, LAT_TAP, LOOP_DELAY, configure_channels, qam_loop, read_capture
+from tb_rounds import RepeatedRounds
 from tb_verify_trace import CaptureTracer, trace_folder
 
 CAPTURE_LEN = 1024
 ROUND_BUDGET = 60000
 ACLR_GAIN_MIN = 20.0
 ACLR_MODEL_TOLERANCE = 1.5
-ROUND_REPEATS_MAX = 2  # repeats of one rolled-back round before firmware treats it as a worsening
 WORSE_TAPS = (1.0, 0.45 + 0.3j, -0.25j)
 MODEL_MARGIN = 16  # source rows ahead of a capture that fill the memory taps of the float model
 
@@ -101,11 +101,9 @@ async def test_three_rounds(dut):
     model_aclr.append(model_window(loop.cycle - 8192))
     cycles = []
     kept = []
-    rolled_back = []
-    kept_rounds = 0
-    repeats = 0
-    while kept_rounds < 3:
-        round_number = kept_rounds + 1
+    rounds = RepeatedRounds(3)
+    while rounds.more():
+        round_number = rounds.number
 
         # CAPTURE to commit-ready
         commands = [control.capture(ch, CAPTURE_LEN, trig_tdd=True), control.align(ch, 64), control.solve(ch, 20)]
@@ -132,17 +130,14 @@ async def test_three_rounds(dut):
         target = loop.cycle + 3000
         await chan.step(control.commit(ch, At.SAMPLE, target), next_index=loop.cycle)
         record = await chan.step(control.verify(ch))
-        traced.append({"round": round_number, "attempt": repeats + 1, "status": record.status,
+        traced.append({"round": round_number, "attempt": rounds.attempt, "status": record.status,
                        "solve_ep": solve_ep, "verify_ep": chan.last_ep, "solve_block": solve_block,
                        "verify_block": tracer.block_alignment(), "capture_start": c0, "row": row,
                        "commit_sample": target})
-        bench.log.info(f"round {round_number} attempt {repeats + 1}: VERIFY {Status(record.status).name}, "
+        bench.log.info(f"round {round_number} attempt {rounds.attempt}: VERIFY {Status(record.status).name}, "
                        f"baseline {solve_ep:.3e}, EP {chan.last_ep:.3e}, SOLVE alignment {solve_block[:3]}, "
                        f"VERIFY alignment {traced[-1]['verify_block'][:3]}")
-        if record.status == Status.ROLLED_BACK:
-            rolled_back.append(round_number)
-        else:
-            kept_rounds += 1
+        if record.status != Status.ROLLED_BACK:
             reference.round(np.roll(x, MODEL_MARGIN - row), start=MODEL_MARGIN)
             model_out = reference.output(x)
         status = await chan.check_status()
@@ -157,13 +152,8 @@ async def test_three_rounds(dut):
                        f"ACLR {aclr[-1]:.1f} dB (model {model_aclr[-1]:.1f} dB), EP {await bench.ep(ch):.3e}, "
                        f"capture from source row {row}")
 
-        # Repeat a rolled-back round from the bank that is active again
-        if record.status != Status.ROLLED_BACK:
-            repeats = 0
-        elif repeats < ROUND_REPEATS_MAX:
-            repeats += 1
-        else:
-            break
+        # A rolled-back round is repeated from the bank that is active again
+        rounds.record(record.status)
 
     bench.log.info(f"ACLR without predistortion {aclr[0]:.1f} dB (model {model_aclr[0]:.1f} dB)")
     tracer.stop()
@@ -171,13 +161,10 @@ async def test_three_rounds(dut):
              "tdd_override": dict(loop.tdd_override), "input_offset": loop.input_offset}
     with open(trace_folder() / "three_rounds.pickle", "wb") as file:
         pickle.dump(saved, file)
-    errors = []
-    if kept_rounds < 3:
-        errors.append(f"VERIFY rolled back round {round_number} {ROUND_REPEATS_MAX + 1} times in a row")
-    if kept[-1] != kept_rounds:
-        errors.append(f"STATUS round {kept[-1]} after {kept_rounds} kept rounds")
-    if rolled_back:
-        bench.log.info(f"VERIFY rolled back attempts of rounds {rolled_back}")
+    errors = [rounds.failure()] if rounds.given_up else []
+    if kept[-1] != rounds.kept:
+        errors.append(f"STATUS round {kept[-1]} after {rounds.kept} kept rounds")
+    bench.log.info(f"polynomial rounds: {rounds.text()}")
     if max(cycles) >= ROUND_BUDGET:
         errors.append(f"CAPTURE to commit-ready {cycles} cycles, budget {ROUND_BUDGET}")
     if aclr[-1] - aclr[0] < ACLR_GAIN_MIN:
