@@ -704,7 +704,8 @@ test_table_adapt: lms_model               the model's binary32 LMS against float
 test_table_adapt: table_rounds            polynomial rounds of 512 samples to convergence, LMS refused before,
                                           LMS rounds of 256 samples with COMMIT at next_tdd and VERIFY until
                                           TRACKING, SOLVE refused in TABLE, both table copies bit for bit
-test_table_adapt_long: table_aclr         three polynomial rounds, then table rounds until TRACKING with default
+test_table_adapt_long: table_aclr         three kept polynomial rounds, a rolled-back round repeated at most
+                                          twice as firmware does, then table rounds until TRACKING with default
                                           registers: ACLR at least 20 dB better than without predistortion and
                                           within 1.5 dB of the model after table adaptation; LMS cycles logged
 test_bringup: bring_up                    the eight commands of the requirements on channel 2, read from

@@ -6,6 +6,7 @@ from model.build import LAT_TOTAL
 from model.control import At, ControlModel, Outcome, State, Status
 from tb_control import Bench
 from tb_loop import LAT_TAP, AdaptingChannel, outputs_by_row, start_loop, wait_loop
+from tb_rounds import RepeatedRounds
 
 LATENCY = LAT_TOTAL
 SOURCE_PERIOD = 16384
@@ -83,9 +84,10 @@ async def test_table_aclr(dut):
     first = loop.cycle - ACLR_WINDOW
     aclr = {"none": (measured_aclr(first), model_aclr(first))}
 
-    # Polynomial rounds
+    # Polynomial rounds, a rolled-back one repeated as firmware does
     verify = []
-    for _ in range(POLY_ROUNDS):
+    rounds = RepeatedRounds(POLY_ROUNDS)
+    while rounds.more():
         await chan.step(control.capture(ch, CAPTURE_LEN, trig_tdd=True))
         await chan.step(control.align(ch, WIN))
         rows = captured_source(chan)
@@ -95,11 +97,12 @@ async def test_table_aclr(dut):
         verify.append(Status(record.status).name)
         if record.status == Status.OK:
             reference.round(rows, start=MODEL_MARGIN)
+        rounds.record(record.status)
         await chan.check_status()
     await wait_loop(bench, loop, loop.cycle + ACLR_WINDOW + 200)
     first = loop.cycle - ACLR_WINDOW
     aclr["polynomial"] = (measured_aclr(first), model_aclr(first))
-    bench.log.info(f"polynomial rounds: VERIFY {verify}, {c.round} kept, converged {c.converged}, "
+    bench.log.info(f"polynomial rounds: VERIFY {verify}, {rounds.text()}, round {c.round}, converged {c.converged}, "
                    f"float model EPs {[f'{ep:.2e}' for ep in reference.eps]}")
 
     # Table rounds
@@ -127,6 +130,8 @@ async def test_table_aclr(dut):
         bench.log.info(f"ACLR {name}: {seen:.1f} dB, float model {expected:.1f} dB")
 
     errors = list(chan.errors)
+    if rounds.given_up:
+        errors.append(rounds.failure())
     if c.state != State.TRACKING:
         errors.append(f"state {State(c.state).name} after {len(verify)} table rounds, EPs {c.kept_table_eps}")
     gain = aclr["table"][0] - aclr["none"][0]
