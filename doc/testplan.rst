@@ -1531,7 +1531,7 @@ Task                    Method and size                         Shows
 Sequencer progress
 ~~~~~~~~~~~~~~~~~~
 
-The tasks above prove safety only. ``formal/seq_progress.sby`` adds progress within a bound at one
+The tasks above prove safety only. ``formal/seq_progress.sby`` proves progress within a bound at one
 channel (``seq_progress_wrap``), with the engines, the sample path and the completion reader abstracted
 as answering within fixed bounds. Everything else is free as in ``seq.sby``: opcodes, fields, statuses,
 EP flags, trips and pushes.
@@ -1554,39 +1554,107 @@ WAIT_TIMEOUT and LEASE_TIMEOUT, taken in reset      at most 4
    * - Task
      - Method
      - Shows
-   * - ``seq_progress_bmc``
-     - BMC, 80 cycles
-     - from reset, no channel slot holds one command for 64 cycles or more (checker
-       ``seq_progress_slot``, bound into every slot)
+   * - ``seq_progress_prove``
+     - k-induction (depth 1)
+     - for all time after reset, no channel slot holds one command for 54 cycles or more (checker
+       ``seq_progress_slot``, bound into every slot), and every accepted push has its record at the
+       head of the completion FIFO within ``(a + 1) (S + 2) + 15 (POP_MAX + 1) + 2`` cycles of the push
+       (checker ``seq_progress_e2e``)
    * - ``seq_progress_cover``
      - BMC, 60 cycles
-     - a followed command reaches the head of the completion FIFO 24 cycles or more after its push, so
-       the bounds leave commands room to run
+     - a followed command reaches the head of the completion FIFO 24 cycles or more after its push, and
+       a channel command pushed behind another of its slot reaches the head with a record written ahead
+       of it, so the bounds leave commands room to run and the followed command of the proof is reached
 
-Both tasks pass on the design with the cross terms: the BMC in 16 minutes of wall-clock time (8 minutes
-of process time on a loaded machine), the cover at step 28 in 81 s.
+Both tasks pass. Run by the command that ``make formal`` gives the job, the proof took 29 s of
+wall-clock time (15 s of process time) and the cover reached its statements at steps 10 and 28 in 70 s.
+The proof needs no depth bound and shows all that a BMC from reset would, so the job has no BMC task.
 
-The same slot bound was also given to ABC (``pdr``) for a proof without a depth bound. It reached
-frame 67 in 39 minutes without a counterexample and without an invariant, and was stopped. The bound is
-therefore proved for the first 80 cycles after reset only, which covers every command dispatched in the
-first 16 cycles. A first BMC run failed at step 86 on an environment that
-let both swaps come with the tag itself, a cycle before the slot waits for them. The ingress never does
-that, because the tagged sample takes the pipeline latency to reach the tables, and the wrapper now
-rules it out.
+Slot bound
+^^^^^^^^^^
 
-The end-to-end bound follows from the slot bound, because a command waits only for the commands of its own
-slot and leaves the queue within one cycle per older entry once its slot is free. A command with ``a``
-commands of its slot ahead of it therefore has its record within ``(a + 1) (S + 16)`` cycles plus the
-reading of at most 16 records, where ``S`` is the slot bound. The control bench checks the same rule on
-the design with its own engine stand-ins: ``test_progress.test_every_record_within_bound`` pushes 400
-commands on channel 0 (bring-up rounds with LMS, COMMIT, VERIFY, STATUS, CLEAR and refused channel fields
-mixed in) whenever the queue has room, with every engine job taking 1 to 40 cycles, WAIT_TIMEOUT at 300
-and the swaps 20 cycles after the tag, and pops the FIFO at least every 8 cycles. With ``S = WAIT_TIMEOUT
-+ 3 (40 + 8) + 20 + 16 = 480`` every record must arrive within ``(a + 1) (480 + 16) + 128`` cycles of its
-push. In its run on the design with the cross terms the longest waits were 39 cycles with none ahead and
-1,011 cycles with 16 ahead, against bounds of 624 and 8,560. This simulated bound is the one the release
-states for every command. It is checked with the bench's own engines and one channel issuing commands, and
-the formal bound for one slot holds for the first 80 cycles.
+The invariants that close the proof are assertions of ``seq_progress_inv`` (``formal/seq_progress_inv.sv``),
+which only the proof task reads. Each is proved together with the bound and none is assumed. They cut a
+command's time in the slot into stages, a stage being one phase of the slot and, in ``PH_JOB``, one job
+kind. The checker counts the cycles since the stage began and asserts that the slot age is at most the
+largest age at which that stage can begin plus that count. The largest age at the start of a stage is
+the one its longest predecessor leaves.
+
+==========================================  ===============  ====================================
+Stage                                       Cycles at most   Slot age on its first cycle, at most
+==========================================  ===============  ====================================
+``PH_CHECK``                                1                0
+``PH_LEASE``                                1                1
+``PH_JOB``, capture, SOLVE or LMS job       11               2
+``PH_JOB``, alignment job                   11               13
+``PH_JOB``, EP job                          11               24
+``PH_ARM``                                  1                35
+``PH_TAG``                                  5                36
+``PH_FLIP``                                 5                41
+``PH_DONE``                                 7                46
+==========================================  ===============  ====================================
+
+A slot therefore holds one command for 53 cycles at most, which is the slot bound ``S``. The longest
+path is a VERIFY whose three jobs take their full time and end in a rollback. We have not shown that
+this path can be reached with every stage at its longest, so 53 is an upper bound only. The stage
+lengths rest on these invariants:
+
+* the engine of a job is free only on the job's first cycle. A request has waited one cycle more than
+  the wrapper's ready counter, and a running job at most ``READY_MAX + 2`` cycles more than its done
+  counter. An engine that is not free is held by the slot for the matching job kind, and the wrapper's
+  running flag is set exactly while its engine runs,
+* the sample path is armed exactly while the slot is in ``PH_TAG``, whose cycles equal the tag counter.
+  In ``PH_FLIP`` the swap counter is at least the cycles spent there,
+* in ``PH_DONE`` the cycles spent plus the wait still possible are at most 6. The record waits for a pop
+  when the FIFO is full and for a refused record that finished first. With both, up to
+  ``2 POP_MAX + 2`` cycles less the reader's wait counter remain, and with one of them
+  ``POP_MAX + 1`` less that counter,
+* with one channel the lease is granted in the cycle it is requested, because the lease and the engines
+  have no owner but channel 0. ``PH_CHECK``, ``PH_LEASE`` and ``PH_ARM`` last one cycle,
+* the wait counters of the wrapper are 0 outside their state and within their bounds, the timeouts
+  taken in reset stay within theirs, the FIFO holds 16 records at most and the completion age order
+  never has two slots each older than the other.
+
+In any state that meets the invariants the environment can meet its assumptions, because an engine is
+never asked to accept and to finish a job in the same state. The proof can therefore not pass on an
+environment that has no legal move. We checked that it is not vacuous on two copies of the RTL with a
+planted fault: a slot that keeps one tag in ``PH_DONE`` after its write, and a lease that is never
+granted at one LEASE_TIMEOUT. BMC from reset finds the slot bound broken on each. These runs are not
+part of ``make formal``.
+
+End-to-end bound
+^^^^^^^^^^^^^^^^
+
+``seq_progress_e2e`` (``formal/seq_progress_e2e.sv``) follows one accepted push, chosen freely, from
+the queue through its slot into the FIFO by position: its queue index, the records ahead of it in the
+FIFO and the pops. The number ``a`` is taken in the push cycle as the commands of its slot that are
+queued or hold the slot. ``S`` is 53 for a channel command and ``2 POP_MAX + 3`` (7) for a refused
+one, whose slot holds it until its record is written. It asserts that the cycles since the push plus an
+upper bound on the cycles left never exceed the stated bound. The bound left is the sum of
+
+* the rest of the hold time of the command in its slot, from the slot age,
+* ``S + 2`` for each command of its slot ahead of it. One cycle is the free cycle after a write, and
+  one a dispatch of an older command of the other slot, after which that slot is busy,
+* ``15 (POP_MAX + 1) + 1`` for the records ahead of it in the FIFO, less the reader's wait counter once
+  it is there.
+
+The proof uses two invariants beyond those of the slot bound: a refused record waits as a channel
+record does in ``PH_DONE``, and two waiting records are always ordered one way. That the record written
+while the command holds its slot is the command's own, and that the FIFO keeps the order of its
+writes, is shown by ``seq_system1`` to ``seq_system8`` and ``seq_compl``. For a channel command with
+16 commands of its slot ahead the bound is 982 cycles.
+
+The simulated bound of ``test_progress.test_every_record_within_bound`` still stands for the bench's
+own engines, which are slower than the formal environment. It pushes 400 commands on channel 0
+(bring-up rounds with LMS, COMMIT, VERIFY, STATUS, CLEAR and refused channel fields mixed in) whenever
+the queue has room, with every engine job taking 1 to 40 cycles, WAIT_TIMEOUT at 300 and the swaps 20
+cycles after the tag, and pops the FIFO at least every 8 cycles. With ``S = WAIT_TIMEOUT + 3 (40 + 8) +
+20 + 16 = 480`` every record must arrive within ``(a + 1) (480 + 16) + 128`` cycles of its push. In its
+run on the design with the cross terms the longest waits were 39 cycles with none ahead and 1,011 cycles
+with 16 ahead, against bounds of 624 and 8,560.
+
+The proofs hold at one channel and for the environment bounds of the table. More channels add the
+round-robin waits for the engines and the lease, which the invariants do not describe.
 
 Coverage
 --------

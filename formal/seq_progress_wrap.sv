@@ -270,7 +270,7 @@ endmodule
 
 // Cycles a channel slot holds one command, from dispatch to the cycle its record is written.
 module seq_progress_slot #(
-    parameter int unsigned BOUND = 64
+    parameter int unsigned BOUND = 54
 ) (
     input logic       clk,
     input logic       rst_n,
