@@ -1559,15 +1559,16 @@ WAIT_TIMEOUT and LEASE_TIMEOUT, taken in reset      at most 4
      - for all time after reset, no channel slot holds one command for 54 cycles or more (checker
        ``seq_progress_slot``, bound into every slot), and every accepted push has its record at the
        head of the completion FIFO within ``(a + 1) (S + 2) + 15 (POP_MAX + 1) + 2`` cycles of the push
-       (checker ``seq_progress_e2e``)
+       (checker ``seq_progress_e2e``, ``a`` and ``S`` as below)
    * - ``seq_progress_cover``
      - BMC, 60 cycles
      - a followed command reaches the head of the completion FIFO 24 cycles or more after its push, and
        a channel command pushed behind another of its slot reaches the head with a record written ahead
        of it, so the bounds leave commands room to run and the followed command of the proof is reached
 
-Both tasks pass. Run by the command that ``make formal`` gives the job, the proof took 29 s of
-wall-clock time (15 s of process time) and the cover reached its statements at steps 10 and 28 in 70 s.
+Both tasks pass. Run by the command that ``make formal`` gives the job, the proof took 24 to 29 s of
+wall-clock time (13 to 15 s of process time) in two runs, and the cover reached its statements at steps
+10 and 28 in about 70 s.
 The proof needs no depth bound and shows all that a BMC from reset would, so the job has no BMC task.
 
 Slot bound
