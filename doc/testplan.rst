@@ -1620,8 +1620,10 @@ In any state that meets the invariants the environment can meet its assumptions,
 never asked to accept and to finish a job in the same state. The proof can therefore not pass on an
 environment that has no legal move. We checked that it is not vacuous on two copies of the RTL with a
 planted fault: a slot that keeps one tag in ``PH_DONE`` after its write, and a lease that is never
-granted at one LEASE_TIMEOUT. BMC from reset finds the slot bound broken on each. These runs are not
-part of ``make formal``.
+granted at one LEASE_TIMEOUT. BMC from reset finds the slot bound broken on each. On a third copy,
+whose queue dispatches a refused command only while the channel slot is free, BMC finds the end-to-end
+bound below broken for a refused command queued behind channel commands. These runs are not part of
+``make formal``.
 
 End-to-end bound
 ^^^^^^^^^^^^^^^^
@@ -1643,7 +1645,9 @@ The proof uses two invariants beyond those of the slot bound: a refused record w
 record does in ``PH_DONE``, and two waiting records are always ordered one way. That the record written
 while the command holds its slot is the command's own, and that the FIFO keeps the order of its
 writes, is shown by ``seq_system1`` to ``seq_system8`` and ``seq_compl``. For a channel command with
-16 commands of its slot ahead the bound is 982 cycles.
+16 commands of its slot ahead the bound is 982 cycles. The wrapper's rule for its cover, that no push
+takes the tag of the command it follows, also holds in the proof. Tags only go into the records, so
+the rule removes no control behaviour.
 
 The simulated bound of ``test_progress.test_every_record_within_bound`` still stands for the bench's
 own engines, which are slower than the formal environment. It pushes 400 commands on channel 0
