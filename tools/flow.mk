@@ -9,11 +9,51 @@ EQCHECK ?= eqcheck
 # poppy compiles and runs in one call, so a bench has no separate build step. The sample path
 # starts from a random state drawn from SEED. A failed cocotb test still exits 0, so
 # scripts/run_tests.py reads results.xml as well as the exit code.
+#
+# FLAVOUR=fast is built by poppy verilate with cocotb's Verilator harness, which poppy compiles to a
+# program of its own. A force or a concurrent assertion anywhere in the build steps that program down
+# to the slow form, which poppy reports at build time; the build then fails, because the tests of the
+# fast flavour are only sized for the fast form. The run draws every register and memory of the
+# build from SEED (+verilator+rand+reset+2), where the checked flavour draws those of DUT only.
+POPPY_FAST_FLAGS = -cc --exe --vpi --public-flat-rw --prefix Vtop -o Vtop --timescale 1ns/1ps --assert \
+  --x-assign unique --x-initial unique
+POPPY_FAST_BIN = $(BENCH_OUT)/pv/Vtop
+
 .PHONY: bench-build-poppy bench-run-poppy
+ifeq ($(FLAVOUR),fast)
+bench-build-poppy: $(POPPY_FAST_BIN)
+
+$(POPPY_FAST_BIN): $(BENCH_DEPS) tools/flow.mk
+	@rm -rf $(BENCH_OUT)/pv && mkdir -p $(BENCH_OUT)/pv
+	libdir=$$($(VENV_PYTHON) -m cocotb_tools.config --lib-dir)
+	share=$$($(VENV_PYTHON) -m cocotb_tools.config --share)
+	$(POPPY) verilate -Mdir $(BENCH_OUT)/pv --top-module $(TOPLEVEL) $(POPPY_FAST_FLAGS) \
+	  $(addprefix -G,$(PARAMETERS)) $(addprefix +define+,$(BENCH_DEFINES)) \
+	  -LDFLAGS "-Wl,-rpath,$$libdir -L$$libdir -lcocotbvpi_verilator" \
+	  $(addprefix -f ,$(SOURCES)) $(BENCH_SOURCES) $(addprefix -v ,$(MACRO_FILES)) \
+	  $$share/lib/verilator/verilator.cpp > $(BENCH_OUT)/build.log 2>&1 \
+	  || { tail -20 $(BENCH_OUT)/build.log; exit 1; }
+	if grep -q 'stepped down to a slower program' $(BENCH_OUT)/build.log; then
+	  grep 'stepped down' $(BENCH_OUT)/build.log
+	  echo "$(BENCH) FLAVOUR=fast: poppy built the slow form, see $(BENCH_OUT)/build.log"
+	  exit 1
+	fi
+	$(MAKE) -s -j $(JOBS) -C $(BENCH_OUT)/pv -f Vtop.mk >> $(BENCH_OUT)/build.log 2>&1 \
+	  || { tail -20 $(BENCH_OUT)/build.log; exit 1; }
+
+bench-run-poppy: $(POPPY_FAST_BIN)
+	@rm -rf $(RUN_OUT) && mkdir -p $(RUN_OUT)
+	status=0
+	$(COCOTB_ENV) timeout $(TIMEOUT) $(POPPY_FAST_BIN) +verilator+rand+reset+2 +verilator+seed+$(SEED) \
+	  > $(RUN_OUT)/sim.log 2>&1 || status=$$?
+	echo $$status > $(RUN_OUT)/exit_code
+	exit $$status
+else
 bench-build-poppy:
 	@mkdir -p $(BENCH_OUT)
-	$(POPPY) elab --top $(TOPLEVEL) $(foreach p,$(PARAMETERS),-G $(p)) $(addprefix -f ,$(SOURCES)) \
-	  $(CHECKER_FILES) $(BENCH_SOURCES) $(addprefix -v ,$(MACRO_FILES)) > $(BENCH_OUT)/build.log 2>&1
+	$(POPPY) elab --top $(TOPLEVEL) $(foreach p,$(PARAMETERS),-G $(p)) $(addprefix +define+,$(BENCH_DEFINES)) \
+	  $(addprefix -f ,$(SOURCES)) $(CHECKER_FILES) $(BENCH_SOURCES) $(addprefix -v ,$(MACRO_FILES)) \
+	  > $(BENCH_OUT)/build.log 2>&1
 
 bench-run-poppy:
 	@rm -rf $(RUN_OUT) && mkdir -p $(RUN_OUT)
@@ -22,10 +62,11 @@ bench-run-poppy:
 	  --timescale 1ns/1ps --seed $(SEED) --two-state=random:$(SEED) --two-state-module $(DUT) \
 	  --cache $(abspath $(BENCH_OUT))/cache \
 	  -vpi $$($(VENV_PYTHON) -m cocotb_tools.config --lib-name-path vpi icarus) \
-	  $(addprefix -f ,$(SOURCES)) $(CHECKER_FILES) $(BENCH_SOURCES) $(addprefix -v ,$(MACRO_FILES)) \
-	  > $(RUN_OUT)/sim.log 2>&1 || status=$$?
+	  $(addprefix +define+,$(BENCH_DEFINES)) $(addprefix -f ,$(SOURCES)) $(CHECKER_FILES) $(BENCH_SOURCES) \
+	  $(addprefix -v ,$(MACRO_FILES)) > $(RUN_OUT)/sim.log 2>&1 || status=$$?
 	echo $$status > $(RUN_OUT)/exit_code
 	exit $$status
+endif
 
 # ELABORATION CHECK
 # The chip rules refuse latches, combinational loops, undriven and multiply driven nets.
