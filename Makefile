@@ -93,8 +93,13 @@ LONG_TESTS ?= test_*_long test_ep_accuracy test_recovery.test_ten_rounds_no_faul
 comma := ,
 empty :=
 space := $(empty) $(empty)
+# Benches with a fast flavour run the tests of $(CHECKED_TESTS) in the checked build and the rest in
+# the fast one. TEST_FLAVOUR=checked or fast puts every test of those benches in one build.
+CHECKED_TESTS := dv/checked_tests.txt
+TEST_FLAVOUR ?= split
 run_tests = $(PYTHON) scripts/run_tests.py --sim $(SIM) --jobs $(JOBS) --out $(BUILD)/test/$(SIM) \
-  --known $(KNOWN_FAILURES) $(if $(BENCHES),$(addprefix --bench ,$(BENCHES)))
+  --known $(KNOWN_FAILURES) --checked $(CHECKED_TESTS) --flavour $(TEST_FLAVOUR) \
+  $(if $(BENCHES),$(addprefix --bench ,$(BENCHES)))
 
 test: venv-check
 	@$(run_tests) $(if $(ONLY),--only '$(ONLY)',--skip '$(subst $(space),$(comma),$(strip $(LONG_TESTS)))')
@@ -122,10 +127,26 @@ PARAMETERS ?=
 DUT ?= $(TOPLEVEL)
 TIMEOUT ?= 1800
 BENCH_NAME := $(subst /,-,$(patsubst dv/%,%,$(patsubst %/,%,$(BENCH))))
-BENCH_OUT ?= $(BUILD)/sim/$(SIM)$(if $(LINE_COVERAGE),-coverage)/$(BENCH_NAME)
+
+# FLAVOURS
+# A bench whose bench.mk sets FAST_DEFINES also builds as FLAVOUR=fast: its testbench top without the
+# stand-ins, and without the bound checkers. The simulator runs that build several times faster.
+# scripts/run_tests.py runs the tests of dv/checked_tests.txt in the checked build and the rest fast.
+FLAVOUR ?= checked
+ifeq ($(FLAVOUR),fast)
+ifndef FAST_DEFINES
+$(error $(BENCH) has no fast flavour (its bench.mk sets no FAST_DEFINES))
+endif
+BENCH_DEFINES := $(FAST_DEFINES)
+else ifneq ($(FLAVOUR),checked)
+$(error FLAVOUR is checked or fast, not $(FLAVOUR))
+endif
+BENCH_DEFINES ?=
+
+BENCH_OUT ?= $(BUILD)/sim/$(SIM)$(if $(LINE_COVERAGE),-coverage)/$(BENCH_NAME)$(if $(filter fast,$(FLAVOUR)),-fast)
 RUN_OUT ?= $(BENCH_OUT)/$(MODULE)
 BENCH_RTL := $(call list_files,$(SOURCES))
-CHECKER_FILES := $(wildcard $(patsubst rtl/%.sv,rtl/checkers/%_chk.sv,$(filter rtl/%.sv,$(BENCH_RTL))))
+CHECKER_FILES := $(if $(filter fast,$(FLAVOUR)),,$(wildcard $(patsubst rtl/%.sv,rtl/checkers/%_chk.sv,$(filter rtl/%.sv,$(BENCH_RTL)))))
 BENCH_DEPS := $(SOURCES) $(BENCH_RTL) $(CHECKER_FILES) $(BENCH_SOURCES) $(MACRO_FILES) $(BENCH)/bench.mk \
   $(if $(LINE_COVERAGE),$(COVERAGE_CONFIG))
 
@@ -136,9 +157,12 @@ COCOTB_ENV = COCOTB_TEST_MODULES=$(MODULE) COCOTB_TOPLEVEL=$(TOPLEVEL) \
   GPI_USERS="$$($(VENV_PYTHON) -m cocotb_tools.config --libpython);$$($(VENV_PYTHON) -m cocotb_tools.config --pygpi-entry-point)"
 endif
 
-.PHONY: bench-build bench-run venv-check
+.PHONY: bench-build bench-run bench-flavours venv-check
 bench-build: bench-build-$(SIM)
 bench-run: bench-run-$(SIM)
+
+bench-flavours:
+	@echo checked $(if $(FAST_DEFINES),fast)
 
 # Verilator builds every bench too, for line and branch coverage and as a second simulator.
 VERILATOR_BENCH_FLAGS = --vpi --public-flat-rw --prefix Vtop -o Vtop --timescale 1ns/1ps --assert \
@@ -153,7 +177,7 @@ $(BENCH_OUT)/obj/Vtop: $(BENCH_DEPS)
 	libdir=$$($(VENV_PYTHON) -m cocotb_tools.config --lib-dir)
 	share=$$($(VENV_PYTHON) -m cocotb_tools.config --share)
 	verilator -cc --exe -Mdir $(BENCH_OUT)/obj --top-module $(TOPLEVEL) $(VERILATOR_BENCH_FLAGS) \
-	  $(addprefix -G,$(PARAMETERS)) -LDFLAGS "-Wl,-rpath,$$libdir -L$$libdir -lcocotbvpi_verilator" \
+	  $(addprefix -G,$(PARAMETERS)) $(addprefix +define+,$(BENCH_DEFINES)) -LDFLAGS "-Wl,-rpath,$$libdir -L$$libdir -lcocotbvpi_verilator" \
 	  $(addprefix -f ,$(SOURCES)) $(CHECKER_FILES) $(BENCH_SOURCES) $(addprefix -v ,$(MACRO_FILES)) \
 	  $$share/lib/verilator/verilator.cpp > $(BENCH_OUT)/build.log 2>&1
 	$(MAKE) -s -j $(JOBS) -C $(BENCH_OUT)/obj -f Vtop.mk >> $(BENCH_OUT)/build.log 2>&1
@@ -181,7 +205,7 @@ coverage: venv-check
 	if [ -s $$history ]; then cp $$history $(COVERAGE_OUT)/summary.json; fi
 	rm -f $$history
 	$(PYTHON) scripts/run_tests.py --sim verilator --coverage --jobs $(JOBS) --out $(COVERAGE_OUT) \
-	  --known $(KNOWN_FAILURES) --skip '$(subst $(space),$(comma),$(strip $(LONG_TESTS)))' \
+	  --known $(KNOWN_FAILURES) --checked $(CHECKED_TESTS) --skip '$(subst $(space),$(comma),$(strip $(LONG_TESTS)))' \
 	  > $(BUILD)/coverage/tests.log 2>&1 || true
 	tail -1 $(BUILD)/coverage/tests.log
 	echo "coverage: builds and tests took $$(( (SECONDS - start) / 60 )) min $$(( (SECONDS - start) % 60 )) s with $(JOBS) jobs"
@@ -199,29 +223,62 @@ coverage: venv-check
 
 # FORMAL
 # Paths in the [files] section of a job are taken from the repository root. Every task of every job
-# must end in PASS; a time-out is a failure.
+# runs as a call of its own, JOBS at a time, the longest of the last run first. Every task must end
+# in PASS; a task that did not run, a time-out and an unfinished proof are failures.
 # The eight-channel sequencer proof with the pairing properties takes up to 25 minutes.
 FORMAL_TIMEOUT ?= 3600
+FORMAL_OUT = $(BUILD)/formal
+FORMAL_TIMES = $(BUILD)/formal-times.txt
 
 formal:
 	@jobs=$$(ls formal/*.sby 2>/dev/null) || { echo "formal: no formal/*.sby to prove"; exit 1; }
-	rm -rf $(BUILD)/formal && mkdir -p $(BUILD)/formal
-	status=0
+	rm -rf $(FORMAL_OUT) && mkdir -p $(FORMAL_OUT)
+	start=$$SECONDS
+	# one line per task: job, work folder, task name (none for a job without tasks)
 	for job in $$jobs; do
 	  name=$$(basename $$job .sby)
-	  timeout $(FORMAL_TIMEOUT) sby -f --prefix $(BUILD)/formal/$$name $$job > $(BUILD)/formal/$$name.log 2>&1 \
-	    || { echo "formal $$name: sby exit $$?, $$(grep -m1 -E 'ERROR|Error' $(BUILD)/formal/$$name.log || echo 'see the log')"; status=1; }
-	  tasks=$$(ls -d $(BUILD)/formal/$$name/config.sby $(BUILD)/formal/$${name}_*/config.sby 2>/dev/null | xargs -r dirname) || true
-	  test -n "$$tasks" || { echo "formal $$name: no task ran"; status=1; }
-	  for task in $$tasks; do
-	    result=$$(cut -d' ' -f1 $$task/status 2>/dev/null || echo UNFINISHED)
-	    mode=$$(sed -n 's/^mode \+//p' $$task/config.sby)
-	    depth=$$(sed -n 's/^depth \+//p' $$task/config.sby)
-	    engine=$$(sed -n '/^\[engines\]/{n;p}' $$task/config.sby)
-	    echo "formal $$(basename $$task): $$result (mode $$mode, depth $${depth:-20}, $$engine)"
-	    [ "$$result" = PASS ] || status=1
-	  done
-	done
+	  tasks=$$(sed -n '/^\[tasks\]/,/^\[/{/^\[/d;s/#.*//;s/:.*//;p}' $$job | xargs)
+	  if [ -z "$$tasks" ]; then
+	    echo "$$job $$name"
+	  else
+	    for task in $$tasks; do echo "$$job $${name}_$$task $$task"; done
+	  fi
+	done > $(FORMAL_OUT)/tasks.txt
+	while read -r job folder task; do
+	  echo "$$(awk -v f=$$folder '$$2 == f {print $$1}' $(FORMAL_TIMES) 2>/dev/null | head -1) $$job $$folder $$task"
+	done < $(FORMAL_OUT)/tasks.txt | sort -k1,1nr | cut -d' ' -f2- > $(FORMAL_OUT)/order.txt
+	export FORMAL_OUT=$(FORMAL_OUT) FORMAL_TIMEOUT=$(FORMAL_TIMEOUT)
+	xargs -P $(JOBS) -L 1 bash -c '
+	  job=$$0 folder=$$1 task=$${2:-}
+	  begin=$$SECONDS
+	  timeout $$FORMAL_TIMEOUT sby -f --prefix $$FORMAL_OUT/$$(basename $$job .sby) $$job $$task \
+	    > $$FORMAL_OUT/$$folder.log 2>&1
+	  echo $$? > $$FORMAL_OUT/$$folder.exit
+	  echo $$(( SECONDS - begin )) > $$FORMAL_OUT/$$folder.seconds' < $(FORMAL_OUT)/order.txt
+	status=0
+	: > $(FORMAL_TIMES).new
+	while read -r job folder task; do
+	  seconds=$$(cat $(FORMAL_OUT)/$$folder.seconds 2>/dev/null || echo 0)
+	  echo "$$seconds $$folder" >> $(FORMAL_TIMES).new
+	  code=$$(cat $(FORMAL_OUT)/$$folder.exit 2>/dev/null || echo none)
+	  if [ ! -f $(FORMAL_OUT)/$$folder/config.sby ]; then
+	    echo "formal $$folder: no task ran (sby exit $$code), see $(FORMAL_OUT)/$$folder.log"
+	    status=1
+	    continue
+	  fi
+	  result=$$(cut -d' ' -f1 $(FORMAL_OUT)/$$folder/status 2>/dev/null || echo UNFINISHED)
+	  mode=$$(sed -n 's/^mode \+//p' $(FORMAL_OUT)/$$folder/config.sby)
+	  depth=$$(sed -n 's/^depth \+//p' $(FORMAL_OUT)/$$folder/config.sby)
+	  engine=$$(sed -n '/^\[engines\]/{n;p}' $(FORMAL_OUT)/$$folder/config.sby)
+	  echo "formal $$folder: $$result (mode $$mode, depth $${depth:-20}, $$engine, $$seconds s)"
+	  if [ "$$code" != 0 ]; then
+	    echo "formal $$folder: sby exit $$code, $$(grep -m1 -E 'ERROR|Error' $(FORMAL_OUT)/$$folder.log || echo 'see the log')"
+	    status=1
+	  fi
+	  [ "$$result" = PASS ] || status=1
+	done < $(FORMAL_OUT)/tasks.txt
+	mv $(FORMAL_TIMES).new $(FORMAL_TIMES)
+	echo "formal: $$(wc -l < $(FORMAL_OUT)/tasks.txt) tasks in $$(( (SECONDS - start) / 60 )) min $$(( (SECONDS - start) % 60 )) s with $(JOBS) jobs"
 	exit $$status
 
 # MUTANTS

@@ -10,12 +10,14 @@ import os
 import re
 import subprocess
 import sys
+import tempfile
 import threading
 import time
 import xml.etree.ElementTree as ElementTree
 from pathlib import Path
 
 BENCH_PATTERNS = ("dv/unit/*", "dv/top", "dv/params/*")
+ESTIMATE_CORES = 8
 
 
 def find_benches(explicit):
@@ -38,6 +40,18 @@ def find_benches(explicit):
     return benches, problems
 
 
+def read_checked(path):
+    """Patterns (module or module.test) of the tests that must run in the checked build."""
+    patterns = []
+    if not path:
+        return patterns
+    for line in Path(path).read_text().splitlines():
+        line = line.strip()
+        if line and not line.startswith("#"):
+            patterns.append(line.split()[0])
+    return patterns
+
+
 def read_known(path):
     known = {}
     if not Path(path).is_file():
@@ -56,17 +70,41 @@ def test_regex(pattern):
     return r"\." + "".join(r"\w*" if char == "*" else re.escape(char) for char in pattern) + r"\b"
 
 
-def make(target, bench, sim, coverage, extra=()):
-    command = ["make", "-s", "--no-print-directory", target, f"BENCH={bench}", f"SIM={sim}"]
+class Finished:
+    """Exit code, output and the wall and CPU seconds of one make call with all its children."""
+
+    def __init__(self, returncode, output, wall, cpu):
+        self.returncode = returncode
+        self.output = output
+        self.wall = wall
+        self.cpu = cpu
+
+
+def make(target, bench, sim, coverage, extra=(), flavour="checked"):
+    command = ["make", "-s", "--no-print-directory", target, f"BENCH={bench}", f"SIM={sim}", f"FLAVOUR={flavour}"]
     if coverage:
         command.append("LINE_COVERAGE=1")
     command += list(extra)
-    return subprocess.run(command, capture_output=True, text=True)
+    started = time.monotonic()
+    with tempfile.TemporaryFile(mode="w+") as output:
+        process = subprocess.Popen(command, stdout=output, stderr=subprocess.STDOUT, text=True)
+        # wait4 gives the CPU time of make and of every process below it that was waited for.
+        _, status, usage = os.wait4(process.pid, 0)
+        process.returncode = os.waitstatus_to_exitcode(status)
+        output.seek(0)
+        text = output.read()
+    return Finished(process.returncode, text, time.monotonic() - started, usage.ru_utime + usage.ru_stime)
 
 
-def build(bench, sim, coverage, extra=()):
-    result = make("bench-build", bench, sim, coverage, extra)
-    return bench, result.returncode, result.stdout + result.stderr
+def build(unit, sim, coverage, extra=()):
+    bench, flavour = unit
+    result = make("bench-build", bench, sim, coverage, extra, flavour)
+    return unit, result.returncode, result.output, result.wall, result.cpu
+
+
+def bench_flavours(bench, sim):
+    result = make("bench-flavours", bench, sim, False)
+    return result.output.split() if result.returncode == 0 else ["checked"]
 
 
 def defined_tests(path):
@@ -98,14 +136,12 @@ def previous_times(path):
     return {entry["module"]: entry.get("seconds", 0.0) for entry in entries}
 
 
-def run(bench, module, sim, coverage, out, test_filter, part=""):
+def run(bench, module, sim, coverage, out, test_filter, part="", flavour="checked"):
     run_out = out / bench.name / module / part if part else out / bench.name / module
     extra = [f"MODULE={module}", f"RUN_OUT={run_out}"]
     if test_filter:
         extra.append(f"TEST_FILTER={test_filter}")
-    started = time.monotonic()
-    result = make("bench-run", bench, sim, coverage, extra)
-    seconds = time.monotonic() - started
+    result = make("bench-run", bench, sim, coverage, extra, flavour)
     cases = []
     results_file = run_out / "results.xml"
     if results_file.is_file():
@@ -135,30 +171,33 @@ def run(bench, module, sim, coverage, out, test_filter, part=""):
         "exit": exit_code,
         "cases": cases,
         "log": str(run_out / "sim.log"),
-        "message": (result.stdout + result.stderr).strip()[-2000:],
-        "seconds": round(seconds, 1),
+        "message": result.output.strip()[-2000:],
+        "flavour": flavour,
+        "seconds": round(result.wall, 1),
+        "cpu_seconds": round(result.cpu, 1),
     }
 
 
 def pipelined(used, tests, history, args):
-    """Builds and tests on one pool of single-core workers, each test queued as soon as its bench is built.
+    """Builds and tests on one pool of single-core workers, each test queued as soon as its build is done.
 
     The instrumented builds take minutes each, so building every bench before the first test would
-    leave most cores idle. The bench with the most test time (or the most tests) builds first, and
+    leave most cores idle. The build with the most test time (or the most tests) comes first, and
     while others are still to build, one worker builds and the rest run the longest tests ready."""
-    def test_time(bench):
-        return sum(history.get(f"{module}.{name}", 0.0) for b, module, name in tests if b == bench)
+    def test_time(unit):
+        return sum(history.get(f"{module}.{name}", 0.0) for b, module, name, f in tests if (b, f) == unit)
 
-    def test_count(bench):
-        return sum(1 for b, _, _ in tests if b == bench)
+    def test_count(unit):
+        return sum(1 for b, _, _, f in tests if (b, f) == unit)
 
-    order = sorted(used, key=lambda bench: (-test_time(bench), -test_count(bench), str(bench)))
+    order = sorted(used, key=lambda unit: (-test_time(unit), -test_count(unit), str(unit)))
     builds = list(order)
     queue = []
     waiting = len(order)
     building = 0
     broken = {}
     runs = []
+    builds_done = []
     ready = threading.Condition()
 
     def worker():
@@ -177,29 +216,31 @@ def pipelined(used, tests, history, args):
                     return
             if kind == "build":
                 try:
-                    bench, code, output = build(item, args.sim, args.coverage, ["JOBS=1"])
+                    unit, code, output, wall, cpu = build(item, args.sim, args.coverage, ["JOBS=1"])
                 except OSError as error:
-                    bench, code, output = item, 1, str(error)
+                    unit, code, output, wall, cpu = item, 1, str(error), 0.0, 0.0
                 with ready:
+                    builds_done.append((wall, cpu))
                     if code != 0:
-                        broken[bench] = output.strip()[-3000:]
-                        print(f"BUILD FAILED {bench}\n{broken[bench]}", flush=True)
+                        broken[unit] = output.strip()[-3000:]
+                        print(f"BUILD FAILED {unit_name(unit)}\n{broken[unit]}", flush=True)
                     else:
                         # Without a history the benches take turns, so that a run cut short still
                         # has data from every bench.
                         turn = 0
-                        for b, module, name in tests:
-                            if b == bench:
-                                seconds = history.get(f"{module}.{name}", 0.0)
-                                rank = (-seconds, turn, order.index(bench))
-                                heapq.heappush(queue, (rank, len(runs) + len(queue), ("run", (b, module, name))))
+                        for test in tests:
+                            if (test[0], test[3]) == unit:
+                                seconds = history.get(f"{test[1]}.{test[2]}", 0.0)
+                                rank = (-seconds, turn, order.index(unit))
+                                heapq.heappush(queue, (rank, len(runs) + len(queue), ("run", test)))
                                 turn += 1
                     waiting -= 1
                     building -= 1
                     ready.notify_all()
             else:
-                bench, module, name = item
-                entry = run(bench, module, args.sim, args.coverage, args.out, test_regex(name) if name else "", name)
+                bench, module, name, flavour = item
+                entry = run(bench, module, args.sim, args.coverage, args.out, test_regex(name) if name else "", name,
+                            flavour)
                 with ready:
                     runs.append(entry)
 
@@ -208,7 +249,20 @@ def pipelined(used, tests, history, args):
         thread.start()
     for thread in threads:
         thread.join()
-    return runs, broken
+    return runs, broken, builds_done
+
+
+def unit_name(unit):
+    bench, flavour = unit
+    return f"{bench} ({flavour})"
+
+
+def makespan(durations, cores):
+    """Length of the longest-first schedule of the durations on the given number of cores."""
+    loads = [0.0] * cores
+    for duration in sorted(durations, reverse=True):
+        heapq.heapreplace(loads, loads[0] + duration)
+    return max(loads)
 
 
 def main():
@@ -221,6 +275,9 @@ def main():
     parser.add_argument("--only", help="module or module.test patterns, comma separated")
     parser.add_argument("--skip", help="module.test patterns to leave out, comma separated")
     parser.add_argument("--coverage", action="store_true")
+    parser.add_argument("--checked", help="tests that run in the checked build of a bench with a fast flavour")
+    parser.add_argument("--flavour", choices=("split", "checked", "fast"), default="split",
+                        help="split by --checked, or every test of such a bench in one build")
     args = parser.parse_args()
 
     benches, problems = find_benches(args.bench)
@@ -248,10 +305,30 @@ def main():
                 return True
         return False
 
+    # FLAVOURS
+    # A bench with a fast flavour runs the tests of --checked in its checked build and the rest in the
+    # fast one. A pattern that names no test is an error, so that a renamed test cannot slip out of
+    # the checked build unnoticed.
+    checked = read_checked(args.checked)
+    fast_benches = {bench for bench in benches if "fast" in bench_flavours(bench, args.sim)}
+    for pattern in checked:
+        if not any(bench in fast_benches and matches(bench, module, name, [pattern]) for bench, module, name in tests):
+            problems.append(f"{args.checked}: {pattern} names no test of a bench with a fast flavour")
+            print(f"ERROR {problems[-1]}")
+
+    def flavour_of(bench, module, name):
+        if bench not in fast_benches or args.flavour == "checked":
+            return "checked"
+        if args.flavour == "fast":
+            return "fast"
+        return "checked" if matches(bench, module, name, checked) else "fast"
+
+    tests = [(bench, module, name, flavour_of(bench, module, name)) for bench, module, name in tests]
+
     if args.only:
-        tests = [test for test in tests if matches(*test, args.only.split(","))]
+        tests = [test for test in tests if matches(*test[:3], args.only.split(","))]
     if args.skip:
-        tests = [test for test in tests if not (test[2] and matches(*test, args.skip.split(",")))]
+        tests = [test for test in tests if not (test[2] and matches(*test[:3], args.skip.split(",")))]
     modules = [(bench, module) for bench, module in modules if any(t[:2] == (bench, module) for t in tests)]
     if not modules:
         print("ERROR no test modules found")
@@ -259,37 +336,40 @@ def main():
         return 1
 
     args.out.mkdir(parents=True, exist_ok=True)
-    used = sorted({bench for bench, _ in modules})
+    used = sorted({(bench, flavour) for bench, _, _, flavour in tests}, key=str)
     history = previous_times(args.out / "summary.json")
+    started = time.monotonic()
     if args.coverage:
-        runs, broken = pipelined(used, tests, history, args)
+        runs, broken, builds_done = pipelined(used, tests, history, args)
     else:
         with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-            built = list(pool.map(lambda bench: build(bench, args.sim, args.coverage), used))
+            built = list(pool.map(lambda unit: build(unit, args.sim, args.coverage), used))
         broken = {}
-        for bench, code, output in built:
+        builds_done = []
+        for unit, code, output, wall, cpu in built:
+            builds_done.append((wall, cpu))
             if code != 0:
-                broken[bench] = output.strip()[-3000:]
-                print(f"BUILD FAILED {bench}\n{broken[bench]}")
+                broken[unit] = output.strip()[-3000:]
+                print(f"BUILD FAILED {unit_name(unit)}\n{broken[unit]}")
 
         # The longest tests of the last run start first. Without one, the benches of the whole block do.
-        runnable = [(bench, module, test_regex(name) if name else "", name)
-                    for bench, module, name in tests if bench not in broken]
+        runnable = [(bench, module, test_regex(name) if name else "", name, flavour)
+                    for bench, module, name, flavour in tests if (bench, flavour) not in broken]
         runnable.sort(key=lambda item: (-history.get(f"{item[1]}.{item[3]}", 0.0),
                                         str(item[0]).startswith("dv/unit")))
         with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
             runs = list(
                 pool.map(
-                    lambda item: run(item[0], item[1], args.sim, args.coverage, args.out, item[2], item[3]),
+                    lambda item: run(item[0], item[1], args.sim, args.coverage, args.out, item[2], item[3], item[4]),
                     runnable,
                 )
             )
-    for bench, module in modules:
-        if bench in broken:
-            runs.append(
-                {"bench": str(bench), "module": module, "status": "build", "exit": 1, "cases": [],
-                 "log": "", "message": broken[bench]}
-            )
+    elapsed = time.monotonic() - started
+    for bench, module, flavour in sorted({(b, m, f) for b, m, _, f in tests if (b, f) in broken}, key=str):
+        runs.append(
+            {"bench": str(bench), "module": module, "status": "build", "exit": 1, "cases": [],
+             "log": "", "message": broken[(bench, flavour)], "flavour": flavour}
+        )
 
     # JUDGEMENT
     known = read_known(args.known)
@@ -328,6 +408,19 @@ def main():
         print(f"listed as failing but passed: {test_id}")
     for test_id in unlisted:
         print(f"unlisted failure: {test_id}")
+
+    # TIME
+    # The run itself depends on the load of the machine, so the estimate schedules the measured
+    # times of the builds and tests, longest first, on an otherwise idle machine.
+    flavours = {flavour: sum(1 for test in tests if test[3] == flavour) for flavour in ("checked", "fast")}
+    print(f"selection: {flavours['checked']} tests in checked builds, {flavours['fast']} in fast builds")
+    estimate = {}
+    for kind, index in (("wall", 0), ("CPU", 1)):
+        build_time = makespan([done[index] for done in builds_done], ESTIMATE_CORES) if builds_done else 0.0
+        test_times = [entry.get("seconds" if index == 0 else "cpu_seconds", 0.0) for entry in runs]
+        estimate[kind] = (build_time + makespan(test_times, ESTIMATE_CORES)) / 60
+    print(f"took {elapsed / 60:.1f} min with {args.jobs} jobs; estimate on {ESTIMATE_CORES} cores "
+          f"{estimate['wall']:.1f} min by the wall times, {estimate['CPU']:.1f} min by the CPU times")
     print(f"{passed} passed, {failed} failed")
     return 1 if unlisted or problems else 0
 

@@ -5,3 +5,4 @@ DUT := hdp_top
 # A SOLVE with cross terms takes about twice the cycles of one without, and n = 52 ten times
 TIMEOUT ?= 3600
 export HDP_PARAMETERS := $(PARAMETERS)
+FAST_DEFINES := HDP_TB_NO_STANDIN

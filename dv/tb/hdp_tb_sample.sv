@@ -156,6 +156,7 @@ module hdp_tb_sample
 
   assign standin_on = tb_standin === STANDIN_KEY;
 
+`ifndef HDP_TB_NO_STANDIN
   /* verilator lint_off LATCH */  // forces only, no storage is meant
   always @* begin
     if (standin_on) begin
@@ -221,6 +222,27 @@ module hdp_tb_sample
     end
   end
   /* verilator lint_on LATCH */
+`else
+  // NO STAND-INS
+  // The build without forces runs only tests that use the design's own solver, sequencer and
+  // registers. A test that drives a stand-in with the key set, or asks for the forced registers,
+  // is stopped here rather than passing on a design that ignores its writes.
+  always_ff @(posedge clk) begin
+    if (standin_on && (tb_tbl_valid === 1'b1 || tb_tbl_pairing_wr === 1'b1 || |tb_arm === 1'b1
+        || |tb_disarm === 1'b1 || |tb_clear === 1'b1)) begin
+      $fatal(1, "stand-in table write, arm, disarm or clear in a build without stand-ins");
+    end
+    if (tb_pulse_valid === 1'b1) begin
+      $fatal(1, "stand-in pulse write in a build without stand-ins");
+    end
+  end
+
+  initial begin
+    if ($test$plusargs("hdp_cfg_force")) begin
+      $fatal(1, "plusarg hdp_cfg_force given to a build without stand-ins");
+    end
+  end
+`endif
 
   // MONITORS
   assign tb_armed = dut.bank.armed;
