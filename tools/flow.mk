@@ -19,11 +19,11 @@ POPPY_FAST_FLAGS = -cc --exe --vpi --public-flat-rw --prefix Vtop -o Vtop --time
   --x-assign unique --x-initial unique
 POPPY_FAST_BIN = $(BENCH_OUT)/pv/Vtop
 
+# This file is read before the bench's settings, so the fast build is a recipe rather than a file
+# target: bench-build always builds, and bench-run refuses a program older than its sources.
 .PHONY: bench-build-poppy bench-run-poppy
 ifeq ($(FLAVOUR),fast)
-bench-build-poppy: $(POPPY_FAST_BIN)
-
-$(POPPY_FAST_BIN): $(BENCH_DEPS) tools/flow.mk
+bench-build-poppy:
 	@rm -rf $(BENCH_OUT)/pv && mkdir -p $(BENCH_OUT)/pv
 	libdir=$$($(VENV_PYTHON) -m cocotb_tools.config --lib-dir)
 	share=$$($(VENV_PYTHON) -m cocotb_tools.config --share)
@@ -41,8 +41,11 @@ $(POPPY_FAST_BIN): $(BENCH_DEPS) tools/flow.mk
 	$(MAKE) -s -j $(JOBS) -C $(BENCH_OUT)/pv -f Vtop.mk >> $(BENCH_OUT)/build.log 2>&1 \
 	  || { tail -20 $(BENCH_OUT)/build.log; exit 1; }
 
-bench-run-poppy: $(POPPY_FAST_BIN)
-	@rm -rf $(RUN_OUT) && mkdir -p $(RUN_OUT)
+bench-run-poppy:
+	@test -x $(POPPY_FAST_BIN) || { echo "no fast build of $(BENCH): run make bench-build FLAVOUR=fast"; exit 1; }
+	stale=$$(find $(BENCH_DEPS) tools/flow.mk -newer $(POPPY_FAST_BIN))
+	test -z "$$stale" || { echo "the fast build of $(BENCH) is older than $$stale: run make bench-build FLAVOUR=fast"; exit 1; }
+	rm -rf $(RUN_OUT) && mkdir -p $(RUN_OUT)
 	status=0
 	$(COCOTB_ENV) timeout $(TIMEOUT) $(POPPY_FAST_BIN) +verilator+rand+reset+2 +verilator+seed+$(SEED) \
 	  > $(RUN_OUT)/sim.log 2>&1 || status=$$?
