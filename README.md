@@ -114,6 +114,17 @@ make pnr         # one-channel build to routed layout, with the layout check and
 make gate-sim    # the routed one-channel netlist from X, with two top-level tests
 ```
 
+`make test` runs most top-level tests (those of `dv/top` and `dv/params`) in a fast build of their
+bench, which leaves out the testbench's stand-ins and every bound checker of `rtl/checkers/`, because
+the simulator runs the design several times faster without forces and concurrent assertions. The
+tests that use a stand-in run in the checked build as before, and so do short closed-loop tests that
+keep the checkers of cap, align, corr, solve, seq and regs running at the top level:
+`test_adapt.test_commit_tag_in_flight_at_timeout` (all six), `test_capture.test_capture_each_channel`,
+`test_capture.test_alignment_lags`, `test_commands.test_dispatch_errors` and
+`test_regs.test_read_write_behaviour`. The checkers of the sample-path units run with the stand-in
+tests. `dv/checked_tests.txt` lists the checked tests, and `dv/README.rst` gives the two builds. The
+unit benches keep their checkers.
+
 `make test` also runs the bring-up of transmitter 2 from its command script,
 `dv/tests/cases/bringup_ch2.txt`, written exactly as the requirements give it.
 
