@@ -310,7 +310,9 @@ def main():
     # fast one. A pattern that names no test is an error, so that a renamed test cannot slip out of
     # the checked build unnoticed.
     checked = read_checked(args.checked)
-    fast_benches = {bench for bench in benches if "fast" in bench_flavours(bench, args.sim)}
+    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
+        flavours = dict(zip(benches, pool.map(lambda bench: bench_flavours(bench, args.sim), benches)))
+    fast_benches = {bench for bench in benches if "fast" in flavours[bench]}
     for pattern in checked:
         if not any(bench in fast_benches and matches(bench, module, name, [pattern]) for bench, module, name in tests):
             problems.append(f"{args.checked}: {pattern} names no test of a bench with a fast flavour")
@@ -412,8 +414,8 @@ def main():
     # TIME
     # The run itself depends on the load of the machine, so the estimate schedules the measured
     # times of the builds and tests, longest first, on an otherwise idle machine.
-    flavours = {flavour: sum(1 for test in tests if test[3] == flavour) for flavour in ("checked", "fast")}
-    print(f"selection: {flavours['checked']} tests in checked builds, {flavours['fast']} in fast builds")
+    placed = {flavour: sum(1 for test in tests if test[3] == flavour) for flavour in ("checked", "fast")}
+    print(f"selection: {placed['checked']} tests in checked builds, {placed['fast']} in fast builds")
     estimate = {}
     for kind, index in (("wall", 0), ("CPU", 1)):
         build_time = makespan([done[index] for done in builds_done], ESTIMATE_CORES) if builds_done else 0.0
