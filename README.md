@@ -120,7 +120,7 @@ the simulator runs the design several times faster without forces and concurrent
 tests that use a stand-in run in the checked build as before, and so do short closed-loop tests that
 keep the checkers of cap, align, corr, solve, seq and regs running at the top level:
 `test_adapt.test_commit_tag_in_flight_at_timeout` (all six), `test_capture.test_capture_each_channel`,
-`test_capture.test_alignment_lags`, `test_commands.test_dispatch_errors` and
+`test_capture.test_alignment_zero_capture`, `test_commands.test_dispatch_errors` and
 `test_regs.test_read_write_behaviour`. The checkers of the sample-path units run with the stand-in
 tests. `dv/checked_tests.txt` lists the checked tests, and `dv/README.rst` gives the two builds. The
 unit benches keep their checkers.
