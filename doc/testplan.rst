@@ -752,16 +752,26 @@ Result                                                    Target          Measur
 CAPTURE to commit-ready (1,024 samples, 15 coefficients)  under 60,000    56,692 cycles at most
 ACLR without predistortion (three_rounds, table_aclr)                     35.7, 35.3 dB (model 35.6, 35.2 dB)
 ACLR after three polynomial rounds (three_rounds)         20 dB better    59.3 dB, 23.6 dB better (model 58.4 dB)
-ACLR after table adaptation (table_aclr)                  20 dB better    60.3 dB, 25.0 dB better
-Difference from the floating-point model after table      1.5 dB or less  0.2 dB (model 60.1 dB)
+ACLR after table adaptation (table_aclr)                  20 dB better    59.4 dB, 24.1 dB better
+Difference from the floating-point model after table      1.5 dB or less  1.4 dB (model 58.0 dB)
 adaptation
 LMS, 1,024 samples, 4 sweeps, 32 nodes                                    79,548 cycles from push to record
 ========================================================  ==============  ===================================
 
-Both tests ran on the design as it lands. In ``three_rounds`` VERIFY rolled back the first attempt
-of round 2, and the repeated round 2 was kept (rollback in the three-round test, below). In
-``table_aclr`` VERIFY rolled back the third polynomial round, the two kept rounds gave 57.6 dB (model
-57.8 dB) and converged, and two table rounds reached TRACKING.
+Both tests ran on the design as it lands, ``three_rounds`` in the checked build of the bench and
+``table_aclr`` in the fast one. In ``three_rounds`` VERIFY rolled back the first attempt of round 2,
+and the repeated round 2 was kept (rollback in the three-round test, below).
+
+``table_aclr`` follows the same firmware rule. VERIFY rolled back the first attempt at round 3, whose
+SOLVE capture measured 2.511e-6 and whose VERIFY capture 7.896e-6, above the limit of 4.81e-6. The
+repeated round 3 (baseline 2.625e-6, VERIFY 2.410e-6) was kept and the channel converged. The three
+kept rounds gave 59.7 dB (model 59.2 dB), and two table rounds, both kept, reached TRACKING. The table
+rounds took the block from 59.7 to 59.4 dB and the model from 59.2 to 58.0 dB, so the block ends 1.4
+dB above the model, inside the tolerance but close to it. The float model of this test still fits at
+zero delay, while ALIGN delays the reference by the fraction of each capture. In the run before the
+rule, round 3 was
+rolled back and not repeated, and two kept rounds then gave 57.6 dB and 60.3 dB after the table
+rounds (model 57.8 and 60.1 dB).
 
 Cross terms in adaptation
 ~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1062,8 +1072,9 @@ to the threshold.
 
 The same runs at lambda 2^-16 and with the longest capture measure the rollback rate that firmware can
 expect from tracking refits. The channel converges on 1,024-sample rounds at lambda 2^-20 first,
-except in one run at lambda 2^-16 that converges at 2^-16 as well. The longest capture is 3,960 samples (the CAPTURE range), so a 4,096-sample capture cannot be asked for,
-and a round on it takes three times as long, so that run has ten refits and allows one disagreement as
+except in one run at lambda 2^-16 that converges at 2^-16 as well. The longest capture is 3,956
+samples in the default build (the CAPTURE range), so a 4,096-sample capture cannot be asked for, and
+a round on it takes three times as long, so that run has ten refits and allows one disagreement as
 the twenty-refit rule does.
 
 Worse bank
@@ -1102,19 +1113,19 @@ Results
    * - ``test_verify_accuracy_long.verify_refits_tracking_lambda_20`` (lambda 2^-16 after bring-up at 2^-20)
      - 20
      - at least 19 agree
-     - 19 agree, 7 rolled back
+     - 19 agree, 2 rolled back, on the design as it lands
    * - ``test_verify_accuracy_long.verify_refits_tracking_lambda_from_bring_up_20`` (lambda 2^-16 throughout)
      - 20
      - at least 19 agree
      - 19 agree, 2 rolled back, on the design as it lands
-   * - ``test_verify_accuracy_long.verify_refits_longest_capture_10`` (3,960 samples)
+   * - ``test_verify_accuracy_long.verify_refits_longest_capture_10`` (3,956 samples)
      - 10
      - at least 9 agree
-     - 10 agree, 5 rolled back
+     - 10 agree, none rolled back, on the design as it lands
    * - ``test_verify_stats.verify_keeps_good_bank`` (refits)
      - 3
      - no rollback
-     - 2 of 3, listed as failing
+     - 1 of 3, on the design as it lands, listed as failing
    * - ``test_verify_stats.verify_rolls_back_worse_bank``
      - 3
      - three rollbacks
@@ -1126,7 +1137,7 @@ Results
    * - ``test_verify_stats_long.verify_rolls_back_worse_bank_20``
      - 20
      - at least 19 rollbacks
-     - 20 of 20
+     - 20 of 20, on the design as it lands
 
 The refit tests of ``test_verify_stats`` keep the target of an unchanged bank, although a refit is not
 an unchanged bank. On the design as it lands, ``verify_keeps_good_bank_20`` rolled back refits 3, 4,
@@ -1139,10 +1150,19 @@ the same procedure rolls back 1 to 10 of 20 such refits (median 5.5).
 ``verify_decision_accuracy_20`` runs the same refits from the same seed, and on the design as it lands
 it made the same twenty decisions, so refit 9 is its one disagreement (19 of 20 agree).
 
-At lambda 2^-16 after bring-up at 2^-20, the first seven refits were rolled back against the 2^-20
-bank, the eighth was kept and none of the twelve after it was rolled back. The eighth is the one
-disagreement: its long-run EP is 3.03 times the bank it replaced, but its baseline was 8.9e-6, where
-the seven captures before it measured the same bank at 2.3e-6 to 3.3e-6, so VERIFY kept it.
+At lambda 2^-16 after bring-up at 2^-20, on the design as it lands, 2 of 20 refits were rolled back
+and 19 of 20 decisions agree with the long-run EP. Refit 9 is the one disagreement (VERIFY 2.29 times
+its baseline, long-run EP 1.33 times the bank it replaced), and refit 17 (2.12, long run 1.46) lies in
+the band where either decision agrees. The other eighteen were kept at 0.48 to 1.54. Refits 9 and 17
+lie within 0.01 of their figures in the run at lambda 2^-16 from bring-up (2.30 and 1.34, 2.11 and
+1.45), so on this design the switch of lambda after a bring-up at 2^-20 no longer costs a run of
+rollbacks. Why the two runs come this close was not traced. On the design before the register-file
+storage the first seven refits were rolled back against the 2^-20 bank, and the eighth was kept at a
+long-run EP of 3.03 from a baseline of 8.9e-6, the one disagreement of that run.
+
+The worse banks of ``verify_rolls_back_worse_bank_20`` were all rolled back on the design as it
+lands. The model puts their long-run EP at 16.9 to 28.0 times that of the converged bank (9.44e-6),
+and VERIFY measured 15.5 to 29.0 times the baseline (median 20.2).
 
 With lambda 2^-16 from bring-up, on the design as it lands, 2 of 20 refits were rolled back and 19
 of 20 decisions agree with the long-run EP, which meets the target. Refit 9 is the one disagreement.
@@ -1253,10 +1273,11 @@ On the VERIFY rows refit 9 is 1.42 times the kept bank, and the kept bank is 1.6
 those rows than on its SOLVE rows, so the two together cross the limit. The run took 83 minutes on
 the loaded machine.
 
-The 3,960-sample refits behave as the lambda 2^-16 refits after bring-up at 2^-20. The first five
-were 2.10 to 2.39 times worse than the bank from bring-up by the long-run EP and were rolled back, the
-sixth (1.86, close to the threshold) was kept, and the four after it were kept at 0.98 to 1.31 times
-the bank they replaced.
+On the design as it lands no 3,956-sample refit was rolled back. All ten were kept at 0.40 to 1.15
+times the bank they replaced by the long-run EP, with VERIFY at 0.38 to 1.24 times the baseline, and
+every decision agrees. On the design before the register-file storage the first five 3,960-sample
+refits were 2.10 to 2.39 times worse than the bank from bring-up and were rolled back, and the sixth
+(1.86) was kept.
 
 The runs on the design as it lands shared the eight cores with other work, at a load of about 25 at
 first. A twenty-trial run took 30 minutes for the unchanged bank and 69 to 83 minutes for refits on
@@ -1264,6 +1285,22 @@ first. A twenty-trial run took 30 minutes for the unchanged bank and 69 to 83 mi
 at a load of about 20 with its repeated round. On
 the older design the ten refits on 3,960-sample captures took 62 minutes. A round on the longest
 capture takes about three times the simulated time of a round on 1,024 samples.
+
+In the fast build of the bench the runs on the design as it lands went four side by side, each a
+``make test-long`` of its own with its build, at a load of about 15. The make calls took:
+
+==============================================================  ===================  ===================
+Test                                                            Wall                 CPU
+==============================================================  ===================  ===================
+``test_verify_stats_long.verify_rolls_back_worse_bank_20``      8 min 58 s           8 min 45 s
+``test_verify_accuracy_long.verify_refits_tracking_lambda_20``  9 min 12 s           8 min 57 s
+``test_verify_accuracy_long.verify_refits_longest_capture_10``  11 min 32 s          11 min 10 s
+``test_table_adapt_long.test_table_aclr``                       2 min 59 s           2 min 51 s
+``test_verify_stats.verify_keeps_good_bank``                    2 min 30 s           2 min 22 s
+==============================================================  ===================  ===================
+
+The simulator ran 7,250 to 8,300 ns of simulated time a second in the fast build, against 1,343 for
+``test_adapt.test_three_rounds`` in the checked build on the same machine.
 
 Rollback in the three-round test
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
