@@ -48,7 +48,7 @@ module hdp_align_stream
 
   typedef logic signed [PRODUCT_W:0] wide_t;
 
-  hdp_iq_t x_line[LAT_REPLICA+1];
+  hdp_iq_t x_line[1:LAT_REPLICA];
   hdp_iq_t replica_out;
   hdp_iq_t y_raw_q[LAT_FILTER];
   logic signed [PRODUCT_W-1:0] y_product_q[4];
@@ -85,10 +85,9 @@ module hdp_align_stream
   endfunction
 
   // REFERENCE AND REPLICA
-  assign x_line[0] = hdp_iq_t'(in_ref);
-
-  for (genvar stage = 1; stage <= LAT_REPLICA; stage++) begin : g_x_line
-    always_ff @(posedge clk) x_line[stage] <= x_line[stage-1];
+  always_ff @(posedge clk) begin
+    x_line[1] <= hdp_iq_t'(in_ref);
+    for (int stage = 2; stage <= LAT_REPLICA; stage++) x_line[stage] <= x_line[stage-1];
   end
 
   hdp_replica #(

@@ -21,8 +21,10 @@ module hdp_cfr
     $error("hdp_cfr: CHANNEL %0d out of range", CHANNEL);
   end
 
-  hdp_iq_t stage_data[CFR_STAGES+1];
-  hdp_side_t stage_side[CFR_STAGES+1];
+  hdp_iq_t stage_in_data[CFR_STAGES];
+  hdp_side_t stage_in_side[CFR_STAGES];
+  hdp_iq_t stage_out_data[CFR_STAGES];
+  hdp_side_t stage_out_side[CFR_STAGES];
   logic [CFR_STAGES-1:0] skipped;
   logic [COUNT_W-1:0] skipped_count;
   hdp_iq_t [CFR_STAGES-1:0] line_in;
@@ -37,11 +39,18 @@ module hdp_cfr
   logic signed [CFR_STAGES-1:0][TERM_W-1:0] tap0_term_q;
   logic pulse_mine;
 
-  assign stage_data[0] = in.data;
-  assign stage_side[0] = in.side;
   assign pulse_mine = pulse_wr.valid && pulse_wr.channel == CHANNEL_W'(CHANNEL);
 
   // STAGES
+  always_comb begin
+    stage_in_data[0] = in.data;
+    stage_in_side[0] = in.side;
+    for (int s = 1; s < CFR_STAGES; s++) begin
+      stage_in_data[s] = stage_out_data[s-1];
+      stage_in_side[s] = stage_out_side[s-1];
+    end
+  end
+
   for (genvar s = 0; s < CFR_STAGES; s++) begin : g_stage
     hdp_cfr_stage #(
         .LINE_DELAY(LINE_DELAY),
@@ -54,8 +63,8 @@ module hdp_cfr
         .pulse_write(pulse_mine && pulse_wr.stage == 1'(s)),
         .pulse_tap  (pulse_wr.tap),
         .pulse_data (pulse_wr.data),
-        .in_data    (stage_data[s]),
-        .in_side    (stage_side[s]),
+        .in_data    (stage_in_data[s]),
+        .in_side    (stage_in_side[s]),
         .line_in    (line_in[s]),
         .line_out   (line_out[s]),
         .power      (power[s]),
@@ -66,8 +75,8 @@ module hdp_cfr
         .excess     (excess[s]),
         .tap0_term_i(tap0_term_i[s]),
         .tap0_term_q(tap0_term_q[s]),
-        .out_data   (stage_data[s+1]),
-        .out_side   (stage_side[s+1]),
+        .out_data   (stage_out_data[s]),
+        .out_side   (stage_out_side[s]),
         .skipped    (skipped[s])
     );
   end
@@ -98,8 +107,8 @@ module hdp_cfr
       .out_data(line_out)
   );
 
-  assign out.data = stage_data[CFR_STAGES];
-  assign out.side = stage_side[CFR_STAGES];
+  assign out.data = stage_out_data[CFR_STAGES-1];
+  assign out.side = stage_out_side[CFR_STAGES-1];
 
   // SKIPPED PEAKS
   always_ff @(posedge clk) begin

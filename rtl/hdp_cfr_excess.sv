@@ -99,8 +99,12 @@ module hdp_cfr_excess
   end
 
   always_ff @(posedge clk) begin
-    if (!rst_n) slot_line[0] <= '0;
-    else slot_line[0] <= '{stage: owner, waited: request[owner]};
+    if (!rst_n) begin
+      slot_line <= '{default: '0};
+    end else begin
+      slot_line[0] <= '{stage: owner, waited: request[owner]};
+      for (int k = 1; k <= TERM_AT; k++) slot_line[k] <= slot_line[k-1];
+    end
   end
 
   always_ff @(posedge clk) begin
@@ -113,13 +117,6 @@ module hdp_cfr_excess
       slot_shift <= fresh_shift[owner];
       slot_index <= fresh_index[owner];
       slot_mant  <= fresh_mant[owner];
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    for (int k = 1; k <= TERM_AT; k++) begin
-      if (!rst_n) slot_line[k] <= '0;
-      else slot_line[k] <= slot_line[k-1];
     end
   end
 

@@ -100,20 +100,20 @@ module hdp_corr_basis
   hdp_env_if mag_out ();
 
   cvalue_t s_q;
-  cvalue_t side_x[LAT_OUT+1];
-  cvalue_t side_r[LAT_OUT+1];
-  cvalue_t side_y[LAT_OUT+1];
-  cvalue_t side_s[LAT_OUT+1];
-  logic [FLAGS_W-1:0] side_flags[LAT_OUT+1];
-  logic side_drop[LAT_DROP+1];
+  cvalue_t side_x[1:LAT_OUT];
+  cvalue_t side_r[1:LAT_OUT];
+  cvalue_t side_y[1:LAT_OUT];
+  cvalue_t side_s[1:LAT_OUT];
+  logic [FLAGS_W-1:0] side_flags[1:LAT_OUT];
+  logic side_drop[1:LAT_DROP];
   logic [POS_W-1:0] position;
   logic [R_W-1:0] r_q[LAT_HORNER+1];
-  poly_t horner_q[LAT_HORNER+1][K];
+  poly_t horner_q[1:LAT_HORNER][K];
   logic signed [H_W+R_W-1:0] product_q[HORNER_STEPS][K];
   product_t psi_product_i[K];
   product_t psi_product_q[K];
   cvalue_t psi_now[K];
-  cvalue_t psi_delay[M+LEAD][K];
+  cvalue_t psi_tap[M+LEAD][K];
 
   // BASIS SIGNAL
   always_ff @(posedge clk) begin
@@ -133,36 +133,39 @@ module hdp_corr_basis
   );
 
   // SIDE DELAY LINES
-  assign side_x[0] = cvalue_t'(in_x);
-  assign side_r[0] = cvalue_t'(in_r);
-  assign side_y[0] = cvalue_t'(in_y);
-  assign side_s[0] = in_basis_on_x ? cvalue_t'(in_x) : cvalue_t'(in_y);
-  assign side_flags[0] = in_flags;
-
-  for (genvar stage = 1; stage <= LAT_OUT; stage++) begin : g_side
-    always_ff @(posedge clk) begin
+  always_ff @(posedge clk) begin
+    side_x[1] <= cvalue_t'(in_x);
+    side_r[1] <= cvalue_t'(in_r);
+    side_y[1] <= cvalue_t'(in_y);
+    side_s[1] <= in_basis_on_x ? cvalue_t'(in_x) : cvalue_t'(in_y);
+    for (int stage = 2; stage <= LAT_OUT; stage++) begin
       side_x[stage] <= side_x[stage-1];
       side_r[stage] <= side_r[stage-1];
       side_y[stage] <= side_y[stage-1];
       side_s[stage] <= side_s[stage-1];
     end
-    always_ff @(posedge clk) begin
-      if (!rst_n) side_flags[stage] <= '0;
-      else side_flags[stage] <= side_flags[stage-1];
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      side_flags <= '{default: '0};
+    end else begin
+      side_flags[1] <= in_flags;
+      for (int stage = 2; stage <= LAT_OUT; stage++) side_flags[stage] <= side_flags[stage-1];
     end
   end
 
   // DROP FLAG
-  if (DROP_DELAY > LAT_OUT) begin : g_drop_late
-    $error("DROP_DELAY exceeds the basis latency");
+  if (DROP_DELAY >= LAT_OUT) begin : g_drop_late
+    $error("DROP_DELAY must be below the basis latency");
   end
 
-  assign side_drop[0] = in_drop;
-
-  for (genvar stage = 1; stage <= LAT_DROP; stage++) begin : g_drop
-    always_ff @(posedge clk) begin
-      if (!rst_n) side_drop[stage] <= 1'b0;
-      else side_drop[stage] <= side_drop[stage-1];
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      side_drop <= '{default: 1'b0};
+    end else begin
+      side_drop[1] <= in_drop;
+      for (int stage = 2; stage <= LAT_DROP; stage++) side_drop[stage] <= side_drop[stage-1];
     end
   end
 
@@ -174,17 +177,21 @@ module hdp_corr_basis
                    RECIP_SHIFT);
   end
 
-  for (genvar k = 1; k <= K; k++) begin : g_horner_start
-    assign horner_q[0][k-1] = poly_t'(coef(k, K) <<< H_FRAC);
-  end
-
   // HORNER STEPS
   for (genvar step = 1; step <= HORNER_STEPS; step++) begin : g_step
     localparam int unsigned L = K - step;
     for (genvar k = 1; k <= K; k++) begin : g_order
+      poly_t previous;  // q_k before this step
+
+      if (step == 1) begin : g_start
+        assign previous = poly_t'(coef(k, K) <<< H_FRAC);
+      end else begin : g_next
+        assign previous = horner_q[2*step-2][k-1];
+      end
+
       always_ff @(posedge clk) begin
-        product_q[step-1][k-1]  <= horner_q[2*step-2][k-1] * $signed({1'b0, r_q[2*step-2]});
-        horner_q[2*step-1][k-1] <= horner_q[2*step-2][k-1];
+        product_q[step-1][k-1]  <= previous * $signed({1'b0, r_q[2*step-2]});
+        horner_q[2*step-1][k-1] <= previous;
       end
       always_ff @(posedge clk) begin
         horner_q[2*step][k-1] <= poly_t'(product_q[step-1][k-1] >>> 15) +
@@ -210,15 +217,26 @@ module hdp_corr_basis
   end
 
   // MEMORY TAPS
-  for (genvar k = 0; k < K; k++) begin : g_tap_order
-    assign psi_delay[0][k] = psi_now[k];
-    for (genvar m = 1; m < M + LEAD; m++) begin : g_tap
-      always_ff @(posedge clk) begin
-        if (side_flags[LAT_SIDE][0]) psi_delay[m][k] <= psi_delay[m-1][k];
+  if (M + LEAD > 1) begin : g_tap_line
+    cvalue_t psi_delay[1:M+LEAD-1][K];
+
+    always_comb begin
+      psi_tap[0] = psi_now;
+      for (int m = 1; m < M + LEAD; m++) psi_tap[m] = psi_delay[m];
+    end
+
+    always_ff @(posedge clk) begin
+      if (side_flags[LAT_SIDE][0]) begin
+        for (int m = 1; m < M + LEAD; m++) psi_delay[m] <= psi_tap[m-1];
       end
     end
+  end else begin : g_tap_now
+    assign psi_tap[0] = psi_now;
+  end
+
+  for (genvar k = 0; k < K; k++) begin : g_tap_order
     for (genvar m = 0; m < M; m++) begin : g_out
-      assign psi[k*M+m] = psi_delay[m+LEAD][k];
+      assign psi[k*M+m] = psi_tap[m+LEAD][k];
     end
   end
 
@@ -239,6 +257,8 @@ module hdp_corr_basis
     hdp_xterm_t terms[CROSS_TERMS];
     cvalue_t s_history[S_DEPTH+1];
     poly_t q_history[Q_DEPTH+1][K];
+    cvalue_t s_line[1:S_DEPTH];
+    poly_t q_line[1:Q_DEPTH][K];
     s_select_t s_select[CROSS_TERMS];
     q_select_t q_select[CROSS_TERMS];
     cvalue_t s_pick[CROSS_TERMS];
@@ -252,22 +272,17 @@ module hdp_corr_basis
     end
 
     // history of s and q, sample t at index 0
-    assign s_history[0] = side_s[P];
-    for (genvar k = 0; k < K; k++) begin : g_q_now
-      assign q_history[0][k] = horner_q[LAT_HORNER][k];
+    always_comb begin
+      s_history[0] = side_s[P];
+      q_history[0] = horner_q[LAT_HORNER];
+      for (int a = 1; a <= S_DEPTH; a++) s_history[a] = s_line[a];
+      for (int b = 1; b <= Q_DEPTH; b++) q_history[b] = q_line[b];
     end
 
-    for (genvar a = 1; a <= S_DEPTH; a++) begin : g_s_history
-      always_ff @(posedge clk) begin
-        if (side_flags[P][0]) s_history[a] <= s_history[a-1];
-      end
-    end
-
-    for (genvar b = 1; b <= Q_DEPTH; b++) begin : g_q_history
-      for (genvar k = 0; k < K; k++) begin : g_order
-        always_ff @(posedge clk) begin
-          if (side_flags[P][0]) q_history[b][k] <= q_history[b-1][k];
-        end
+    always_ff @(posedge clk) begin
+      if (side_flags[P][0]) begin
+        for (int a = 1; a <= S_DEPTH; a++) s_line[a] <= s_history[a-1];
+        for (int b = 1; b <= Q_DEPTH; b++) q_line[b] <= q_history[b-1];
       end
     end
 

@@ -153,17 +153,39 @@ module hdp_mpoly_core
   hdp_iq_t data_q[DATA_DELAY+1];
   logic [NODE_W-1:0] index_q[INDEX_DEPTH];
   logic [FRAC_W:0] frac_q[INDEX_DEPTH];
+  hdp_iq_t data_line[1:DATA_DELAY];
 
-  assign data_q[0]  = mag_out.data;
-  assign index_q[0] = mag_out.index;
-  assign frac_q[0]  = mag_out.frac;
+  always_comb begin
+    data_q[0] = mag_out.data;
+    for (int unsigned stage = 1; stage <= DATA_DELAY; stage++) data_q[stage] = data_line[stage];
+  end
 
   always_ff @(posedge clk) begin
-    for (int unsigned stage = 1; stage <= DATA_DELAY; stage++) data_q[stage] <= data_q[stage-1];
-    for (int unsigned tap = 1; tap < INDEX_DEPTH; tap++) begin
-      index_q[tap] <= index_q[tap-1];
-      frac_q[tap]  <= frac_q[tap-1];
+    for (int unsigned stage = 1; stage <= DATA_DELAY; stage++) data_line[stage] <= data_q[stage-1];
+  end
+
+  if (INDEX_DEPTH > 1) begin : g_index_line
+    logic [NODE_W-1:0] index_line[1:INDEX_DEPTH-1];
+    logic [  FRAC_W:0] frac_line [1:INDEX_DEPTH-1];
+
+    always_comb begin
+      index_q[0] = mag_out.index;
+      frac_q[0]  = mag_out.frac;
+      for (int unsigned tap = 1; tap < INDEX_DEPTH; tap++) begin
+        index_q[tap] = index_line[tap];
+        frac_q[tap]  = frac_line[tap];
+      end
     end
+
+    always_ff @(posedge clk) begin
+      for (int unsigned tap = 1; tap < INDEX_DEPTH; tap++) begin
+        index_line[tap] <= index_q[tap-1];
+        frac_line[tap]  <= frac_q[tap-1];
+      end
+    end
+  end else begin : g_index_now
+    assign index_q[0] = mag_out.index;
+    assign frac_q[0]  = mag_out.frac;
   end
 
   // TAP TABLES AND PRODUCTS
