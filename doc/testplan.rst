@@ -1286,21 +1286,24 @@ at a load of about 20 with its repeated round. On
 the older design the ten refits on 3,960-sample captures took 62 minutes. A round on the longest
 capture takes about three times the simulated time of a round on 1,024 samples.
 
-In the fast build of the bench the runs on the design as it lands went four side by side, each a
-``make test-long`` of its own with its build, at a load of about 15. The make calls took:
+We ran these tests in the fast build of the bench, each as a ``make test-long`` of its own with its
+build, four at a time at a load of about 15, once before and once after the delay lines were given a
+single writer. Both sets logged the same APB accesses, statuses and EPs at the same simulated times,
+and the checked build gave that log for ``verify_keeps_good_bank`` as well, so the fast build makes
+the same decisions. The make calls of the second set took:
 
 ==============================================================  ===================  ===================
 Test                                                            Wall                 CPU
 ==============================================================  ===================  ===================
-``test_verify_stats_long.verify_rolls_back_worse_bank_20``      8 min 58 s           8 min 45 s
-``test_verify_accuracy_long.verify_refits_tracking_lambda_20``  9 min 12 s           8 min 57 s
-``test_verify_accuracy_long.verify_refits_longest_capture_10``  11 min 32 s          11 min 10 s
-``test_table_adapt_long.test_table_aclr``                       2 min 59 s           2 min 51 s
-``test_verify_stats.verify_keeps_good_bank``                    2 min 30 s           2 min 22 s
+``test_verify_stats_long.verify_rolls_back_worse_bank_20``      10 min 18 s          9 min 34 s
+``test_verify_accuracy_long.verify_refits_tracking_lambda_20``  9 min 55 s           9 min 12 s
+``test_verify_accuracy_long.verify_refits_longest_capture_10``  12 min 43 s          11 min 56 s
+``test_table_adapt_long.test_table_aclr``                       3 min 28 s           3 min 17 s
+``test_verify_stats.verify_keeps_good_bank``                    2 min 51 s           2 min 23 s
 ==============================================================  ===================  ===================
 
-The simulator ran 7,250 to 8,300 ns of simulated time a second in the fast build, against 1,343 for
-``test_adapt.test_three_rounds`` in the checked build on the same machine.
+The simulator ran 6,350 to 7,170 ns of simulated time a second in the fast build. In the checked
+build ``verify_keeps_good_bank`` ran at 1,409 ns a second and took 11 min 14 s.
 
 Rollback in the three-round test
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
