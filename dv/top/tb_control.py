@@ -1,9 +1,11 @@
+import logging
 import os
 from dataclasses import dataclass
 from pathlib import Path
 
 import cocotb
 from cocotb.clock import Clock
+from cocotb.simtime import convert, get_sim_time
 from cocotb.triggers import FallingEdge, RisingEdge, Timer
 from cocotbext.apb import ApbBus, ApbMaster
 
@@ -14,6 +16,7 @@ from model.build import simulated_build
 from model.control import GLOBAL, At, Command, Op, Record, chan_addr
 
 CLOCK_PERIOD_PS = 2714
+CLOCK_LOW_PS = CLOCK_PERIOD_PS // 2
 
 
 def parameter(dut, name, default):
@@ -36,8 +39,10 @@ class Bench:
         self.cross_terms = parameter(dut, "CROSS_TERMS", simulated_build().cross_terms)
         self.regs = control.RegisterFile(self.channels, self.order, self.depth, self.nodes, self.cross_terms)
         self.apb = None
-        self.cycle = 0
         self.next_tag = 1
+        self._first_edge = None
+        self._period = convert(CLOCK_PERIOD_PS, "ps", to="step")
+        self._low = convert(CLOCK_LOW_PS, "ps", to="step")
 
     # CLOCK AND RESET
 
@@ -51,19 +56,26 @@ class Bench:
         for name in ("tb_standin", "tb_tbl_valid", "tb_arm", "tb_disarm", "tb_clear", "tb_pulse_valid"):
             if hasattr(dut, name):
                 getattr(dut, name).value = 0
+        if hasattr(dut, "loop"):
+            dut.loop.run.value = 0
+            dut.loop.drive.value = 0
         self.apb = ApbMaster(ApbBus.from_entity(dut), dut.clk, timeout_max=20000)
+        self.apb.log.setLevel(logging.WARNING)
 
         # Reset is driven before the first clock edge so that no checker sees a random rst_n
         await Timer(CLOCK_PERIOD_PS // 2, "ps")
-        cocotb.start_soon(Clock(dut.clk, CLOCK_PERIOD_PS, unit="ps").start(start_high=False))
-        cocotb.start_soon(self._count())
+        Clock(dut.clk, CLOCK_PERIOD_PS, unit="ps", impl="gpi").start(start_high=False)
+        self._first_edge = get_sim_time() + self._low
         coverage_model.attach(dut)
         await self.reset(reset_cycles)
 
-    async def _count(self):
-        while True:
-            await RisingEdge(self.dut.clk)
-            self.cycle += 1
+    @property
+    def cycle(self):
+        """Rising edges of the clock since start, the one of this time step included."""
+        if self._first_edge is None:
+            return 0
+        now = get_sim_time()
+        return 0 if now < self._first_edge else (now - self._first_edge) // self._period + 1
 
     async def reset(self, cycles=8):
         await FallingEdge(self.dut.clk)
@@ -76,8 +88,15 @@ class Bench:
         await RisingEdge(self.dut.clk)
 
     async def cycles(self, count):
-        for _ in range(count):
-            await RisingEdge(self.dut.clk)
+        """Waits for the count-th rising edge from now, sleeping up to the falling edge before it."""
+        if count <= 0:
+            return
+        if self._first_edge is not None and count > 1:
+            falling = self._first_edge + (self.cycle + count - 1) * self._period - self._low
+            delay = falling - get_sim_time()
+            if delay > 0:
+                await Timer(delay, "step")
+        await RisingEdge(self.dut.clk)
 
     # REGISTER ACCESS
 
