@@ -1,6 +1,6 @@
 TOPLEVEL := hdp_tb_sample
 SOURCES := rtl/hdp_top.f
-BENCH_SOURCES := dv/tb/hdp_tb_sample.sv
+BENCH_SOURCES := dv/tb/hdp_tb_loop.sv dv/tb/hdp_tb_sample.sv
 DUT := hdp_top
 # A SOLVE with cross terms takes about twice the cycles of one without, and n = 52 ten times
 TIMEOUT ?= 3600

@@ -86,6 +86,72 @@ module hdp_tb_sample
     input logic [                       2*SAMPLE_W-1:0] tb_pulse_data      // {q, i}
 );
 
+  // STREAM PLAYER
+  // While the player drives, the stream ports of this top are not connected to the design. The
+  // reset and the observation input are taken from the player only in the modes that play them.
+  localparam int unsigned WATCH_W = NUM_CHANNELS * (2 + 2 * SAMPLE_W + 5);
+
+  logic                                 loop_drive;
+  logic                                 loop_reset_drive;
+  logic                                 loop_observe;
+  logic                                 loop_rst_n;
+  logic [                  WATCH_W-1:0] loop_watch;
+  logic [NUM_CHANNELS*2*SAMPLE_W-1:0] loop_tx_tdata;
+  logic [             NUM_CHANNELS-1:0] loop_tx_tvalid;
+  logic [             NUM_CHANNELS-1:0] loop_tdd_tx_on;
+  logic [                  2*OBS_W-1:0] loop_obs_tdata;
+  logic [                CHANNEL_W-1:0] loop_obs_tdest;
+  logic                                 loop_obs_tvalid;
+
+  // {poly_swapped, lut_swapped, tag_issued, poly_active, lut_active, tx_out_data, tx_out_valid, tready}
+  assign loop_watch = {
+    tb_poly_swapped,
+    tb_lut_swapped,
+    tb_tag_issued,
+    tb_poly_active,
+    tb_lut_active,
+    tx_out_data,
+    tx_out_valid,
+    s_axis_tx_tready
+  };
+
+  hdp_tb_loop #(
+      .NUM_CHANNELS(NUM_CHANNELS),
+      .WATCH_W(WATCH_W)
+  ) loop (
+      .clk(clk),
+      .tx_out_data(tx_out_data),
+      .orx_sel(orx_sel),
+      .orx_en(orx_en),
+      .watch(loop_watch),
+      .drive(loop_drive),
+      .reset_drive(loop_reset_drive),
+      .observe(loop_observe),
+      .rst_n(loop_rst_n),
+      .tx_tdata(loop_tx_tdata),
+      .tx_tvalid(loop_tx_tvalid),
+      .tdd_tx_on(loop_tdd_tx_on),
+      .obs_tdata(loop_obs_tdata),
+      .obs_tdest(loop_obs_tdest),
+      .obs_tvalid(loop_obs_tvalid)
+  );
+
+  logic                                 dut_rst_n;
+  logic [NUM_CHANNELS*2*SAMPLE_W-1:0] dut_tx_tdata;
+  logic [             NUM_CHANNELS-1:0] dut_tx_tvalid;
+  logic [             NUM_CHANNELS-1:0] dut_tdd_tx_on;
+  logic [                  2*OBS_W-1:0] dut_obs_tdata;
+  logic [                CHANNEL_W-1:0] dut_obs_tdest;
+  logic                                 dut_obs_tvalid;
+
+  assign dut_rst_n = loop_drive && loop_reset_drive ? loop_rst_n : rst_n;
+  assign dut_tx_tdata = loop_drive ? loop_tx_tdata : s_axis_tx_tdata;
+  assign dut_tx_tvalid = loop_drive ? loop_tx_tvalid : s_axis_tx_tvalid;
+  assign dut_tdd_tx_on = loop_drive ? loop_tdd_tx_on : tdd_tx_on;
+  assign dut_obs_tdata = loop_drive && loop_observe ? loop_obs_tdata : s_axis_obs_tdata;
+  assign dut_obs_tdest = loop_drive && loop_observe ? loop_obs_tdest : s_axis_obs_tdest;
+  assign dut_obs_tvalid = loop_drive && loop_observe ? loop_obs_tvalid : s_axis_obs_tvalid;
+
   hdp_top #(
       .NUM_CHANNELS(NUM_CHANNELS),
       .POLY_ORDER(POLY_ORDER),
@@ -94,7 +160,7 @@ module hdp_tb_sample
       .CROSS_TERMS(CROSS_TERMS)
   ) dut (
       .clk(clk),
-      .rst_n(rst_n),
+      .rst_n(dut_rst_n),
       .paddr(paddr),
       .psel(psel),
       .penable(penable),
@@ -105,15 +171,15 @@ module hdp_tb_sample
       .prdata(prdata),
       .pready(pready),
       .pslverr(pslverr),
-      .s_axis_tx_tdata(s_axis_tx_tdata),
-      .s_axis_tx_tvalid(s_axis_tx_tvalid),
+      .s_axis_tx_tdata(dut_tx_tdata),
+      .s_axis_tx_tvalid(dut_tx_tvalid),
       .s_axis_tx_tready(s_axis_tx_tready),
-      .tdd_tx_on(tdd_tx_on),
+      .tdd_tx_on(dut_tdd_tx_on),
       .tx_out_data(tx_out_data),
       .tx_out_valid(tx_out_valid),
-      .s_axis_obs_tdata(s_axis_obs_tdata),
-      .s_axis_obs_tdest(s_axis_obs_tdest),
-      .s_axis_obs_tvalid(s_axis_obs_tvalid),
+      .s_axis_obs_tdata(dut_obs_tdata),
+      .s_axis_obs_tdest(dut_obs_tdest),
+      .s_axis_obs_tvalid(dut_obs_tvalid),
       .s_axis_obs_tready(s_axis_obs_tready),
       .orx_sel(orx_sel),
       .orx_en(orx_en),

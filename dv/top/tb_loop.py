@@ -1,11 +1,11 @@
-from collections import deque
-
 import cocotb
 import numpy as np
-from cocotb.triggers import FallingEdge
+from cocotb.simtime import convert, get_sim_time
+from cocotb.triggers import FallingEdge, ValueChange
 
 from model import align, control, lms, pa, signals
 from model.build import LAT_CFR, LAT_EGRESS, LAT_INGRESS, LAT_LUT, LAT_MPOLY, LAT_PROT
+from tb_control import CLOCK_PERIOD_PS
 
 LAT_TAP = LAT_INGRESS + LAT_CFR  # input to the reference tap
 LAT_TAP_TO_OUT = LAT_LUT + LAT_MPOLY + LAT_PROT + LAT_EGRESS  # reference tap to tx_out
@@ -13,6 +13,11 @@ BLOCK = 32
 TB_DELAY = 160  # tx_out to the observation input, at least BLOCK
 LOOP_DELAY = LAT_TAP_TO_OUT + TB_DELAY + pa.FractionalDelay.CENTRE
 LAT_PORT = LAT_TAP + LAT_TAP_TO_OUT  # s_axis_tx to tx_out
+
+# Sizes of the loop player in the testbench top
+CHANNEL_W = 3
+OBS_WORD_W = 2 * pa.OBS_W
+NOISE_WORDS = 64
 
 
 def as_int(handle):
@@ -42,22 +47,164 @@ class Source:
         self.x[:, channel] = signals.from_fixed(i, q)
 
     def words(self):
-        data = []
-        for row in range(self.length):
-            word = 0
-            for c in range(self.channels):
-                word |= ((int(self.q[row, c]) & 0xFFFF) << 16 | (int(self.i[row, c]) & 0xFFFF)) << (32 * c)
-            data.append(word)
-        valid = [int(sum(int(v) << c for c, v in enumerate(row))) for row in self.valid]
-        tdd = [int(sum(int(v) << c for c, v in enumerate(row))) for row in self.tdd]
+        lanes = (self.q.astype(np.int64) & 0xFFFF) << 16 | (self.i.astype(np.int64) & 0xFFFF)
+        packed = np.ascontiguousarray(lanes.astype("<u4"))
+        data = [int.from_bytes(row.tobytes(), "little") for row in packed]
+        shifts = np.arange(self.channels)
+        valid = (self.valid.astype(np.int64) << shifts).sum(axis=1).tolist()
+        tdd = (self.tdd.astype(np.int64) << shifts).sum(axis=1).tolist()
         return data, valid, tdd
+
+
+class CycleRecord(list):
+    """Per-cycle record that brings itself up to the current cycle before it is read."""
+
+    def __init__(self, sync):
+        super().__init__()
+        self._sync = sync
+
+    def __getitem__(self, index):
+        if not (isinstance(index, int) and 0 <= index < list.__len__(self)):
+            self._sync()
+        return list.__getitem__(self, index)
+
+    def __len__(self):
+        self._sync()
+        return list.__len__(self)
+
+    def __iter__(self):
+        self._sync()
+        return list.__iter__(self)
+
+
+class CycleOverrides(dict):
+    """Values by loop cycle that tell the loop of every change, so that a cycle already loaded into the
+    player is loaded again."""
+
+    def __init__(self, changed, *args):
+        super().__init__(*args)
+        self._changed = changed
+
+    def __setitem__(self, cycle, value):
+        super().__setitem__(cycle, value)
+        self._changed(cycle)
+
+    def __delitem__(self, cycle):
+        super().__delitem__(cycle)
+        self._changed(cycle)
+
+    def pop(self, cycle, *default):
+        value = super().pop(cycle, *default)
+        self._changed(cycle)
+        return value
+
+    def popitem(self):
+        item = super().popitem()
+        self._changed(item[0])
+        return item
+
+    def setdefault(self, cycle, value=None):
+        value = super().setdefault(cycle, value)
+        self._changed(cycle)
+        return value
+
+    def update(self, *args, **kwargs):
+        super().update(*args, **kwargs)
+        self._changed(None)
+
+    def clear(self):
+        super().clear()
+        self._changed(None)
+
+    def __ior__(self, other):
+        self.update(other)
+        return self
+
+    def __reduce__(self):
+        return dict, (dict(self),)
+
+
+class CycleSet(set):
+    """Loop cycles that tell the loop of every change, as CycleOverrides does."""
+
+    def __init__(self, changed, *args):
+        super().__init__(*args)
+        self._changed = changed
+
+    def add(self, cycle):
+        super().add(cycle)
+        self._changed(cycle)
+
+    def discard(self, cycle):
+        super().discard(cycle)
+        self._changed(cycle)
+
+    def remove(self, cycle):
+        super().remove(cycle)
+        self._changed(cycle)
+
+    def pop(self):
+        cycle = super().pop()
+        self._changed(cycle)
+        return cycle
+
+    def clear(self):
+        super().clear()
+        self._changed(None)
+
+    def update(self, *others):
+        super().update(*others)
+        self._changed(None)
+
+    def difference_update(self, *others):
+        super().difference_update(*others)
+        self._changed(None)
+
+    def intersection_update(self, *others):
+        super().intersection_update(*others)
+        self._changed(None)
+
+    def symmetric_difference_update(self, other):
+        super().symmetric_difference_update(other)
+        self._changed(None)
+
+    def __ior__(self, other):
+        self.update(other)
+        return self
+
+    def __iand__(self, other):
+        self.intersection_update(other)
+        return self
+
+    def __isub__(self, other):
+        self.difference_update(other)
+        return self
+
+    def __ixor__(self, other):
+        self.symmetric_difference_update(other)
+        return self
+
+    def __reduce__(self):
+        return set, (set(self),)
+
+
+def known_bits(value):
+    """Integer value of a simulator value, with unknown bits read as zero."""
+    text = str(value)
+    if text.strip("01"):
+        text = "".join(bit if bit in "01" else "0" for bit in text)
+    return int(text, 2)
 
 
 class Loop:
     """Closed loop tx_out -> PA -> RF switch -> ADC -> s_axis_obs, plus the transmit source.
 
     Everything is driven and sampled at the falling edge, so cycle k of the records is the cycle that
-    ends with rising edge k of the clock after the loop started."""
+    ends with rising edge k of the clock after the loop started.
+
+    The testbench top (hdp_tb_loop) plays the streams and records the outputs cycle by cycle. Python
+    wakes once per block: it reads the block's records, runs the PA on them and loads the observation
+    words TB_DELAY cycles ahead, and loads the transmit inputs and overrides of the next block."""
 
     def __init__(self, bench, source, drive, fraction=0.0, gain=1.0, settle=96, taps=pa.MEMORY_TAPS,
                  adc_scale=0.7):
@@ -65,29 +212,158 @@ class Loop:
         self.dut = bench.dut
         self.channels = bench.channels
         self.source = source
-        self.words, self.valid_words, self.tdd_words = source.words()
+        self._words, self._valid_words, self._tdd_words = source.words()
         self.paths = [pa.ObservationPath(drive, fraction, adc_scale, taps, gain) for _ in range(self.channels)]
         self.switch = pa.Switch(settle)
-        self.cycle = 0
-        self.tx_raw = []
-        self.obs_ready = [deque() for _ in range(self.channels)]
-        self.obs_base = [0] * self.channels
+        self.tx_raw = CycleRecord(self._sync)
         self.pa_out = [[] for _ in range(self.channels)]
         self.processed = 0
-        self.obs_sent = []  # (valid, tdest, data) per cycle
-        self.gaps = set()
-        self.wrong_tags = {}
-        self.tdd_override = {}
-        self.input_offset = 0
+        self.obs_sent = CycleRecord(self._sync)  # (valid, tdest, data) per cycle
+        self._gaps = CycleSet(self._changed)
+        self._wrong_tags = CycleOverrides(self._changed)
+        self._tdd_override = CycleOverrides(self._changed)
+        self._input_offset = 0
         self.task = None
 
+        # Player state
+        self._player = None
+        self._start_cycle = 0
+        self._first_edge = None
+        self._recorded = 0
+        self._synced_at = None
+        self._loaded_block = None
+        self._obs_loads = 0
+        self._noise = []  # switch noise words from the player's noise_read count on
+        self._switch_state = (0, 0, 0)  # quiet, position, enabled
+
+    # STIMULUS
+    # Whatever the player has already loaded is loaded again when the stimulus changes.
+
+    def _changed(self, cycle):
+        if self.task is None or self._loaded_block is None:
+            return
+        if cycle is None or cycle // BLOCK == self._loaded_block:
+            self._load_inputs(self._loaded_block)
+
+    @property
+    def words(self):
+        return self._words
+
+    @words.setter
+    def words(self, words):
+        self._words = words
+        self._changed(None)
+
+    @property
+    def valid_words(self):
+        return self._valid_words
+
+    @valid_words.setter
+    def valid_words(self, words):
+        self._valid_words = words
+        self._changed(None)
+
+    @property
+    def tdd_words(self):
+        return self._tdd_words
+
+    @tdd_words.setter
+    def tdd_words(self, words):
+        self._tdd_words = words
+        self._changed(None)
+
+    @property
+    def input_offset(self):
+        return self._input_offset
+
+    @input_offset.setter
+    def input_offset(self, offset):
+        self._input_offset = offset
+        self._changed(None)
+
+    @property
+    def tdd_override(self):
+        return self._tdd_override
+
+    @tdd_override.setter
+    def tdd_override(self, overrides):
+        self._tdd_override = CycleOverrides(self._changed, overrides)
+        self._changed(None)
+
+    @property
+    def wrong_tags(self):
+        return self._wrong_tags
+
+    @wrong_tags.setter
+    def wrong_tags(self, tags):
+        self._wrong_tags = CycleOverrides(self._changed, tags)
+        self._changed(None)
+
+    @property
+    def gaps(self):
+        return self._gaps
+
+    @gaps.setter
+    def gaps(self, cycles):
+        self._gaps = CycleSet(self._changed, cycles)
+        self._changed(None)
+
+    # RUN
+
+    @property
+    def cycle(self):
+        """Falling edges since the start, the one of this time step included."""
+        if self.task is None or self._first_edge is None:
+            return self._start_cycle
+        return self._start_cycle + (get_sim_time() - self._first_edge) // self._period + 1
+
     def start(self):
+        player = getattr(self.dut, "loop", None)
+        if player is None:
+            raise RuntimeError("the testbench top has no loop player (hdp_tb_loop)")
+        self._player = player
+        player.observe.value = 1
+        player.reset_drive.value = 0
+        player.start_cycle.value = self._start_cycle
+        player.start_quiet.value, player.start_position.value, player.start_enabled.value = self._switch_state
+        player.settle.value = self.switch.settle
+        self._fill_noise(0, force=True)
+        self._obs_loads = int(player.obs_load.value)
+        if self._start_cycle == 0:
+            player.obs_clear.value = 1
+            self._obs_loads += 1
+            player.obs_load.value = self._obs_loads
+        self._load_inputs(self._start_cycle // BLOCK)
+        player.generation.value = int(player.generation.value) + 1
+        player.run.value = 1
+        self._period = convert(CLOCK_PERIOD_PS, "ps", to="step")
+        self._first_edge = None
+        self._synced_at = None
         self.task = cocotb.start_soon(self._run())
 
     def stop(self):
-        if self.task is not None:
-            self.task.cancel()
-            self.task = None
+        if self.task is None:
+            return
+        self.task.cancel()
+        player = self._player
+        if self._first_edge is not None:
+            self._sync(force=True)
+            self._start_cycle = self._recorded
+            self._switch_state = (int(player.quiet.value), int(player.position.value), int(player.enabled.value))
+            self._noise = self._noise[int(player.noise_read.value):]
+
+            # The inputs keep their last values, as they would if the loop drove the ports itself
+            dut = self.dut
+            dut.s_axis_tx_tdata.value = known_bits(player.tx_tdata.value)
+            dut.s_axis_tx_tvalid.value = known_bits(player.tx_tvalid.value)
+            dut.tdd_tx_on.value = known_bits(player.tdd_tx_on.value)
+            dut.s_axis_obs_tdata.value = known_bits(player.obs_tdata.value)
+            dut.s_axis_obs_tdest.value = known_bits(player.obs_tdest.value)
+            dut.s_axis_obs_tvalid.value = known_bits(player.obs_tvalid.value)
+        player.run.value = 0
+        player.drive.value = 0
+        self.task = None
+        self._loaded_block = None
 
     def set_pa(self, channel, drive=None, taps=None):
         path = self.paths[channel]
@@ -100,10 +376,91 @@ class Loop:
         """Source row presented in a loop cycle."""
         return (cycle - self.input_offset) % self.source.length
 
-    def _process(self):
-        rows = self.tx_raw[self.processed:]
-        if not rows:
+    async def _run(self):
+        player = self._player
+        await FallingEdge(self.dut.clk)
+        self._first_edge = get_sim_time()
+        while True:
+            await ValueChange(player.blocks)
+            self._sync(force=True)
+            if self._recorded % BLOCK:
+                raise RuntimeError(f"loop player ended a block at cycle {self._recorded}")
+            self._process()
+            self._load_inputs(self._recorded // BLOCK)
+            self._fill_noise(int(player.noise_read.value))
+
+    def _load_inputs(self, block):
+        """Transmit words, valid and TDD flags, observation gaps and wrong tags of one block."""
+        channels = self.channels
+        mask = (1 << channels) - 1
+        lanes_width = 32 * channels
+        control_width = 2 * channels + 3 + CHANNEL_W
+        words, valid_words, tdd_words = self._words, self._valid_words, self._tdd_words
+        tdd_override, gaps, wrong_tags = self._tdd_override, self._gaps, self._wrong_tags
+        length = self.source.length
+        data = control = 0
+        for n in range(BLOCK):
+            k = block * BLOCK + n
+            row = (k - self._input_offset) % length
+            word = valid_words[row] & mask | (tdd_override.get(k, tdd_words[row]) & mask) << channels
+            if k in gaps:
+                word |= 1 << (2 * channels)
+            tag = wrong_tags.get(k)
+            if tag is not None:
+                word |= 1 << (2 * channels + 1) | (tag & (1 << CHANNEL_W) - 1) << (2 * channels + 2)
+            data |= words[row] << (n * lanes_width)
+            control |= word << (n * control_width)
+        player = self._player
+        if block % 2:
+            player.data_odd.value = data
+            player.control_odd.value = control
+        else:
+            player.data_even.value = data
+            player.control_even.value = control
+        self._loaded_block = block
+
+    def _fill_noise(self, used, force=False):
+        """Keeps NOISE_WORDS switch noise words ahead of the player."""
+        if len(self._noise) >= used + NOISE_WORDS and not force:
             return
+        while len(self._noise) < used + NOISE_WORDS:
+            self._noise.append(self.switch.noise())
+        ring = [0] * NOISE_WORDS
+        for index in range(used, used + NOISE_WORDS):
+            ring[index % NOISE_WORDS] = self._noise[index]
+        self._player.noise.value = sum(word << (n * OBS_WORD_W) for n, word in enumerate(ring))
+
+    def _sync(self, force=False):
+        """Appends the cycles that the player has recorded since the last call."""
+        if self.task is None or self._first_edge is None:
+            return
+        now = get_sim_time()
+        if now == self._synced_at and not force:
+            return
+        self._synced_at = now
+        player = self._player
+        played = int(player.cycle.value)
+        if played <= self._recorded:
+            return
+        if played - self._recorded > BLOCK:
+            raise RuntimeError(f"loop records lost: {played - self._recorded} cycles since the last block")
+        channels = self.channels
+        lanes_width = 32 * channels
+        lanes_mask = (1 << lanes_width) - 1
+        sent_width = 1 + CHANNEL_W + OBS_WORD_W
+        tx = known_bits(player.tx_record.value)
+        sent = known_bits(player.sent_record.value)
+        for k in range(self._recorded, played):
+            entry = k % BLOCK
+            list.append(self.tx_raw, tx >> (entry * lanes_width) & lanes_mask)
+            word = sent >> (entry * sent_width)
+            list.append(self.obs_sent, (word >> (sent_width - 1) & 1, word >> OBS_WORD_W & (1 << CHANNEL_W) - 1,
+                                        word & (1 << OBS_WORD_W) - 1))
+        self._recorded = played
+
+    def _process(self):
+        """The PA and ADC of every channel on the last block, loaded TB_DELAY cycles after it."""
+        rows = self.tx_raw[self.processed:]
         lanes = np.zeros((len(rows), self.channels), dtype=complex)
         for n, word in enumerate(rows):
             for c in range(self.channels):
@@ -113,55 +470,19 @@ class Loop:
                 i -= (i >> 15) << 16
                 q -= (q >> 15) << 16
                 lanes[n, c] = (i + 1j * q) / 32768.0
+        data = 0
         for c in range(self.channels):
             words, y = self.paths[c].stream(lanes[:, c])
-            self.obs_ready[c].extend(int(w) for w in words)
+            for n, word in enumerate(words):
+                data |= int(word) << ((c * BLOCK + n) * OBS_WORD_W)
             self.pa_out[c].extend(y)
-        self.processed = len(self.tx_raw)
-
-    def obs_word(self, channel, cycle):
-        """ADC word that reaches the observation input in a loop cycle."""
-        index = cycle - TB_DELAY - self.obs_base[channel]
-        queue = self.obs_ready[channel]
-        while index > 0 and len(queue) > 1:
-            queue.popleft()
-            self.obs_base[channel] += 1
-            index -= 1
-        if index < 0 or not queue:
-            return 0
-        return queue[0]
-
-    async def _run(self):
-        dut = self.dut
-        length = self.source.length
-        while True:
-            await FallingEdge(dut.clk)
-            k = self.cycle
-            row = (k - self.input_offset) % length
-            dut.s_axis_tx_tdata.value = self.words[row]
-            dut.s_axis_tx_tvalid.value = self.valid_words[row]
-            dut.tdd_tx_on.value = self.tdd_override.get(k, self.tdd_words[row])
-
-            self.tx_raw.append(as_int(dut.tx_out_data))
-            sel = as_int(dut.orx_sel)
-            enabled = bool(as_int(dut.orx_en))
-            if len(self.tx_raw) - self.processed >= BLOCK:
-                self._process()
-
-            settling = self.switch.step(sel, enabled)
-            valid = int(enabled and k not in self.gaps)
-            tdest = self.wrong_tags.get(k, sel)
-            if not enabled:
-                data = 0
-            elif settling:
-                data = self.switch.noise()
-            else:
-                data = self.obs_word(sel, k)
-            dut.s_axis_obs_tvalid.value = valid
-            dut.s_axis_obs_tdest.value = tdest
-            dut.s_axis_obs_tdata.value = data
-            self.obs_sent.append((valid, tdest, data))
-            self.cycle += 1
+        player = self._player
+        player.obs_clear.value = 0
+        player.obs_load_block.value = (self.processed + TB_DELAY) // BLOCK
+        player.obs_load_data.value = data
+        self._obs_loads += 1
+        player.obs_load.value = self._obs_loads
+        self.processed += len(rows)
 
     # RECORDS
 

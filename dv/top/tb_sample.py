@@ -1,9 +1,11 @@
+import heapq
 import os
 from dataclasses import dataclass, field
 
 import numpy as np
 from cocotb.clock import Clock
-from cocotb.triggers import FallingEdge, ReadOnly, RisingEdge
+from cocotb.simtime import convert, get_sim_time
+from cocotb.triggers import FallingEdge, RisingEdge, Timer
 
 from model.build import LAT_CFR, LAT_INGRESS, LAT_MAG, LAT_TOTAL, STAGE_LUT, STAGE_POLY, Build, simulated_build
 from model.channel import poly_read_offset
@@ -14,6 +16,11 @@ import coverage_model
 
 CLOCK_PERIOD_PS = 2713
 CLOCK_HIGH_PS = 1357
+
+# Sizes of the stream player in the testbench top
+BLOCK = 32
+CHANNEL_W = 3
+SAMPLE_W = 16
 
 REG_CHAN_BASE = 0x100
 REG_CHAN_STRIDE = 0x40
@@ -213,6 +220,9 @@ class SampleBench:
         dut.s_axis_obs_tvalid.value = 0
         self.idle_tables()
         self.idle_arms()
+        if hasattr(dut, "loop"):
+            dut.loop.run.value = 0
+            dut.loop.drive.value = 0
         dut.tb_cfr_threshold.value = int("8000" * 2 * self.channels, 16)
         dut.tb_cfr_window.value = int("44" * self.channels, 16)
         dut.tb_pulse_valid.value = 0
@@ -220,7 +230,7 @@ class SampleBench:
         dut.tb_pulse_stage.value = 0
         dut.tb_pulse_tap.value = 0
         dut.tb_pulse_data.value = 0
-        Clock(dut.clk, CLOCK_PERIOD_PS, unit="ps", period_high=CLOCK_HIGH_PS).start(start_high=False)
+        Clock(dut.clk, CLOCK_PERIOD_PS, unit="ps", period_high=CLOCK_HIGH_PS, impl="gpi").start(start_high=False)
         coverage_model.attach(dut)
         for _ in range(seed_cycles):
             await RisingEdge(dut.clk)
@@ -353,7 +363,11 @@ class SampleBench:
         return ops
 
     async def run(self, stim: Stimulus) -> Record:
-        """Drive the stimulus cycle by cycle and record the outputs of the same cycles."""
+        """Drive the stimulus cycle by cycle and record the outputs of the same cycles.
+
+        The testbench top plays the streams and the reset from blocks loaded ahead and records the
+        outputs. Python wakes at the falling edges that carry a side action or its release, and once
+        per block to load the next block and read the records of the last one."""
         dut = self.dut
         n = stim.cycles
         ch = self.channels
@@ -375,46 +389,113 @@ class SampleBench:
             lut_swapped=np.zeros((n, ch), dtype=np.int64),
             poly_swapped=np.zeros((n, ch), dtype=np.int64),
         )
-        monitors = [(name, getattr(dut, "tb_" + name)) for name in
-                    ("lut_active", "poly_active", "tag_issued", "lut_swapped", "poly_swapped")]
+        player = dut.loop
+        lanes_width = 2 * SAMPLE_W * ch
+        control_width = 2 * ch + 3 + CHANNEL_W
+        watch_width = ch * (2 + 2 * SAMPLE_W + 5)
         lanes = np.arange(ch)
-        # Inputs change at the falling edge, half a period from the rising edges on either side, so
-        # no write races the flops that sample it. Outputs are read once the writes have settled.
-        pending = []
         unknown_logged = set()
-        for k in range(n):
-            await FallingEdge(dut.clk)
+
+        # Cycle n holds the inputs of the last cycle with tvalid low, as the port would be left
+        def load(block):
+            data = control = 0
+            for entry in range(BLOCK):
+                k = block * BLOCK + entry
+                last = min(k, n - 1)
+                valid = int(valid_bits[k]) if k < n else 0
+                word = valid | int(tdd_bits[last]) << ch | int(stim.rst_n[last]) << (control_width - 1)
+                data |= words[last] << (entry * lanes_width)
+                control |= word << (entry * control_width)
+            if block % 2:
+                player.data_odd.value = data
+                player.control_odd.value = control
+            else:
+                player.data_even.value = data
+                player.control_even.value = control
+
+        def part(entry, low, width):
+            bits = entry[len(entry) - low - width:len(entry) - low]
+            if bits.strip("01"):
+                return 0, False, bits
+            return int(bits, 2), True, bits
+
+        def read(block):
+            text = str((player.watch_odd if block % 2 else player.watch_even).value)
+            size = len(text)
+            for entry in range(BLOCK):
+                k = block * BLOCK + entry
+                if k >= n:
+                    break
+                bits = text[size - (entry + 1) * watch_width:size - entry * watch_width]
+                ready, ok_ready, ready_text = part(bits, 0, ch)
+                out_valid, ok_valid, valid_text = part(bits, ch, ch)
+                data, ok_data, data_text = part(bits, 2 * ch, lanes_width)
+                rec.known[k] = ok_ready and ok_valid and ok_data
+                if not rec.known[k] and len(unknown_logged) < 4:
+                    unknown_logged.add(k)
+                    dut._log.warning("cycle %d: tready %s valid %s data %s", k, ready_text, valid_text, data_text)
+                rec.tready[k] = (ready >> lanes) & 1
+                rec.valid[k] = (out_valid >> lanes) & 1
+                rec.i[k], rec.q[k] = unpack_iq(data, ch)
+                low = 2 * ch + lanes_width
+                for name in ("lut_active", "poly_active", "tag_issued", "lut_swapped", "poly_swapped"):
+                    value, _, _ = part(bits, low, ch)
+                    getattr(rec, name)[k] = (value >> lanes) & 1
+                    low += ch
+
+        load(0)
+        player.observe.value = 0
+        player.reset_drive.value = 1
+        player.start_cycle.value = 0
+        player.start_quiet.value = 0
+        player.start_enabled.value = 0
+        player.generation.value = int(player.generation.value) + 1
+        player.run.value = 1
+
+        # Inputs change at the falling edge, half a period from the rising edges on either side, so
+        # no write races the flops that sample it.
+        period = convert(CLOCK_PERIOD_PS, "ps", to="step")
+        await FallingEdge(dut.clk)
+        first = get_sim_time()
+        wakes = sorted(set(ops) | set(range(0, n, BLOCK)) | {n})
+        heapq.heapify(wakes)
+        pending = []
+        previous = None
+        while wakes:
+            k = heapq.heappop(wakes)
+            if k == previous:
+                continue
+            previous = k
+            # Sleep to just before the edge, so that the edge itself wakes us, as it did the old
+            # cycle loop, and code after the run sees the edge as past.
+            delay = first + k * period - get_sim_time() - 1
+            if delay > 0:
+                await Timer(delay, "step")
+            if get_sim_time() < first + k * period:
+                await FallingEdge(dut.clk)
             for release in pending:
                 release()
             pending = []
-            dut.rst_n.value = int(stim.rst_n[k])
-            dut.s_axis_tx_tdata.value = words[k]
-            dut.s_axis_tx_tvalid.value = int(valid_bits[k])
-            dut.tdd_tx_on.value = int(tdd_bits[k])
+            if k == n:
+                break
             for action in ops.get(k, ()):
                 release = action()
                 if release is not None:
                     pending.append(release)
+            if pending:
+                heapq.heappush(wakes, k + 1)
+            if k % BLOCK == 0:
+                load(k // BLOCK + 1)
+                if k:
+                    read(k // BLOCK - 1)
 
-            await ReadOnly()
-            ready, ok_ready = _bits(dut.s_axis_tx_tready)
-            out_valid, ok_valid = _bits(dut.tx_out_valid)
-            data, ok_data = _bits(dut.tx_out_data)
-            rec.known[k] = ok_ready and ok_valid and ok_data
-            if not rec.known[k] and len(unknown_logged) < 4:
-                unknown_logged.add(k)
-                dut._log.warning("cycle %d: tready %s valid %s data %s", k, dut.s_axis_tx_tready.value,
-                                 dut.tx_out_valid.value, dut.tx_out_data.value)
-            rec.tready[k] = (ready >> lanes) & 1
-            rec.valid[k] = (out_valid >> lanes) & 1
-            rec.i[k], rec.q[k] = unpack_iq(data, ch)
-            for name, handle in monitors:
-                bits, _ = _bits(handle)
-                getattr(rec, name)[k] = (bits >> lanes) & 1
-        await FallingEdge(dut.clk)
-        for release in pending:
-            release()
+        player.run.value = 0
+        dut.rst_n.value = int(stim.rst_n[n - 1])
+        dut.s_axis_tx_tdata.value = words[n - 1]
+        dut.tdd_tx_on.value = int(tdd_bits[n - 1])
         dut.s_axis_tx_tvalid.value = 0
+        player.drive.value = 0
+        read((n - 1) // BLOCK)
         return rec
 
     # SIDE ACTIONS, EACH RETURNS ITS RELEASE OR NONE
