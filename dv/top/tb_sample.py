@@ -5,7 +5,7 @@ from dataclasses import dataclass, field
 import numpy as np
 from cocotb.clock import Clock
 from cocotb.simtime import convert, get_sim_time
-from cocotb.triggers import FallingEdge, RisingEdge, Timer
+from cocotb.triggers import FallingEdge, ReadOnly, RisingEdge, Timer
 
 from model.build import LAT_CFR, LAT_INGRESS, LAT_MAG, LAT_TOTAL, STAGE_LUT, STAGE_POLY, Build, simulated_build
 from model.channel import poly_read_offset
@@ -369,6 +369,8 @@ class SampleBench:
         outputs. Python wakes at the falling edges that carry a side action or its release, and once
         per block to load the next block and read the records of the last one."""
         dut = self.dut
+        if not hasattr(dut, "loop"):
+            return await self.run_by_cycle(stim)
         n = stim.cycles
         ch = self.channels
         ops = self._ops(stim)
@@ -496,6 +498,72 @@ class SampleBench:
         dut.s_axis_tx_tvalid.value = 0
         player.drive.value = 0
         read((n - 1) // BLOCK)
+        return rec
+
+    async def run_by_cycle(self, stim: Stimulus) -> Record:
+        """Drive the stimulus cycle by cycle from Python, on a top without the stream player (the
+        gate-level top)."""
+        dut = self.dut
+        n = stim.cycles
+        ch = self.channels
+        ops = self._ops(stim)
+        words = [
+            pack_iq(stim.i[k], stim.q[k]) if stim.valid[k].any() else 0 for k in range(n)
+        ]
+        valid_bits = (stim.valid << np.arange(ch)).sum(axis=1)
+        tdd_bits = (stim.tdd << np.arange(ch)).sum(axis=1)
+        rec = Record(
+            tready=np.zeros((n, ch), dtype=np.int64),
+            valid=np.zeros((n, ch), dtype=np.int64),
+            i=np.zeros((n, ch), dtype=np.int64),
+            q=np.zeros((n, ch), dtype=np.int64),
+            known=np.zeros(n, dtype=bool),
+            lut_active=np.zeros((n, ch), dtype=np.int64),
+            poly_active=np.zeros((n, ch), dtype=np.int64),
+            tag_issued=np.zeros((n, ch), dtype=np.int64),
+            lut_swapped=np.zeros((n, ch), dtype=np.int64),
+            poly_swapped=np.zeros((n, ch), dtype=np.int64),
+        )
+        monitors = [(name, getattr(dut, "tb_" + name)) for name in
+                    ("lut_active", "poly_active", "tag_issued", "lut_swapped", "poly_swapped")]
+        lanes = np.arange(ch)
+        # Inputs change at the falling edge, half a period from the rising edges on either side, so
+        # no write races the flops that sample it. Outputs are read once the writes have settled.
+        pending = []
+        unknown_logged = set()
+        for k in range(n):
+            await FallingEdge(dut.clk)
+            for release in pending:
+                release()
+            pending = []
+            dut.rst_n.value = int(stim.rst_n[k])
+            dut.s_axis_tx_tdata.value = words[k]
+            dut.s_axis_tx_tvalid.value = int(valid_bits[k])
+            dut.tdd_tx_on.value = int(tdd_bits[k])
+            for action in ops.get(k, ()):
+                release = action()
+                if release is not None:
+                    pending.append(release)
+
+            await ReadOnly()
+            ready, ok_ready = _bits(dut.s_axis_tx_tready)
+            out_valid, ok_valid = _bits(dut.tx_out_valid)
+            data, ok_data = _bits(dut.tx_out_data)
+            rec.known[k] = ok_ready and ok_valid and ok_data
+            if not rec.known[k] and len(unknown_logged) < 4:
+                unknown_logged.add(k)
+                dut._log.warning("cycle %d: tready %s valid %s data %s", k, dut.s_axis_tx_tready.value,
+                                 dut.tx_out_valid.value, dut.tx_out_data.value)
+            rec.tready[k] = (ready >> lanes) & 1
+            rec.valid[k] = (out_valid >> lanes) & 1
+            rec.i[k], rec.q[k] = unpack_iq(data, ch)
+            for name, handle in monitors:
+                bits, _ = _bits(handle)
+                getattr(rec, name)[k] = (bits >> lanes) & 1
+        await FallingEdge(dut.clk)
+        for release in pending:
+            release()
+        dut.s_axis_tx_tvalid.value = 0
         return rec
 
     # SIDE ACTIONS, EACH RETURNS ITS RELEASE OR NONE
