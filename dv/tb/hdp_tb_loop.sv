@@ -12,21 +12,21 @@ module hdp_tb_loop
 
     // design outputs
     input logic [NUM_CHANNELS*2*SAMPLE_W-1:0] tx_out_data,
-    input logic [                CHANNEL_W-1:0] orx_sel,
-    input logic                                 orx_en,
-    input logic [                  WATCH_W-1:0] watch,
+    input logic [              CHANNEL_W-1:0] orx_sel,
+    input logic                               orx_en,
+    input logic [                WATCH_W-1:0] watch,
 
     // streams into the design
-    output logic                                 drive,
-    output logic                                 reset_drive,
-    output logic                                 observe,
-    output logic                                 rst_n,
+    output logic                               drive,
+    output logic                               reset_drive,
+    output logic                               observe,
+    output logic                               rst_n,
     output logic [NUM_CHANNELS*2*SAMPLE_W-1:0] tx_tdata,
-    output logic [             NUM_CHANNELS-1:0] tx_tvalid,
-    output logic [             NUM_CHANNELS-1:0] tdd_tx_on,
-    output logic [                  2*OBS_W-1:0] obs_tdata,
-    output logic [                CHANNEL_W-1:0] obs_tdest,
-    output logic                                 obs_tvalid
+    output logic [           NUM_CHANNELS-1:0] tx_tvalid,
+    output logic [           NUM_CHANNELS-1:0] tdd_tx_on,
+    output logic [                2*OBS_W-1:0] obs_tdata,
+    output logic [              CHANNEL_W-1:0] obs_tdest,
+    output logic                               obs_tvalid
 );
 
   localparam int unsigned LANES_W = NUM_CHANNELS * 2 * SAMPLE_W;
@@ -37,22 +37,22 @@ module hdp_tb_loop
   localparam int unsigned RING = BLOCK * RING_BLOCKS;
 
   // LOADED BY THE TESTBENCH
-  // Nothing here is driven by the design. The Python loop writes these variables directly.
-  logic                                 run = 1'b0;
-  logic [                         31:0] generation = '0;  // a new value starts a new run
-  logic [                         31:0] start_cycle = '0;
-  logic [                         31:0] start_quiet = '0;
-  logic [                CHANNEL_W-1:0] start_position = '0;
-  logic                                 start_enabled = 1'b0;
-  logic [                         31:0] settle = '0;
-  logic [            BLOCK*LANES_W-1:0] data_even = '0;
-  logic [            BLOCK*LANES_W-1:0] data_odd = '0;
-  logic [          BLOCK*CONTROL_W-1:0] control_even = '0;
-  logic [          BLOCK*CONTROL_W-1:0] control_odd = '0;
+  // Nothing here is driven by the design. Python writes these variables directly.
+  logic                                     run = 1'b0;
+  logic [                             31:0] generation = '0;  // a new value starts a new run
+  logic [                             31:0] start_cycle = '0;
+  logic [                             31:0] start_quiet = '0;
+  logic [                    CHANNEL_W-1:0] start_position = '0;
+  logic                                     start_enabled = 1'b0;
+  logic [                             31:0] settle = '0;
+  logic [                BLOCK*LANES_W-1:0] data_even = '0;
+  logic [                BLOCK*LANES_W-1:0] data_odd = '0;
+  logic [              BLOCK*CONTROL_W-1:0] control_even = '0;
+  logic [              BLOCK*CONTROL_W-1:0] control_odd = '0;
   logic [NUM_CHANNELS*BLOCK*OBS_WORD_W-1:0] obs_load_data = '0;
-  logic [                         31:0] obs_load_block = '0;
-  logic [                         31:0] obs_load = '0;
-  logic                                 obs_clear = 1'b0;
+  logic [                             31:0] obs_load_block = '0;
+  logic [                             31:0] obs_load = '0;
+  logic                                     obs_clear = 1'b0;
   logic [       NOISE_WORDS*OBS_WORD_W-1:0] noise = '0;
 
   initial drive = 1'b0;
@@ -60,22 +60,22 @@ module hdp_tb_loop
   initial observe = 1'b0;
 
   // RECORDS
-  logic                      running = 1'b0;
-  logic [              31:0] playing = '0;  // generation of the run being played
-  logic [              31:0] cycle = '0;
-  logic [              31:0] blocks = '0;
-  logic [              31:0] noise_read = '0;
+  logic running = 1'b0;
+  logic [31:0] playing = '0;  // generation of the run being played
+  logic [31:0] cycle = '0;
+  logic [31:0] blocks = '0;
+  logic [31:0] noise_read = '0;
   logic [BLOCK*LANES_W-1:0] tx_record = '0;
-  logic [ BLOCK*SENT_W-1:0] sent_record = '0;
-  logic [              31:0] watched = '0;
-  logic [              31:0] watching = '0;  // generation of the watched run
+  logic [BLOCK*SENT_W-1:0] sent_record = '0;
+  logic [31:0] watched = '0;
+  logic [31:0] watching = '0;  // generation of the watched run
   logic [BLOCK*WATCH_W-1:0] watch_even = '0;
   logic [BLOCK*WATCH_W-1:0] watch_odd = '0;
 
   // SWITCH STATE
-  logic [         31:0] quiet = '0;
+  logic [31:0] quiet = '0;
   logic [CHANNEL_W-1:0] position = '0;
-  logic                 enabled = 1'b0;
+  logic enabled = 1'b0;
 
   logic [OBS_WORD_W-1:0] obs_ring[NUM_CHANNELS][RING];
 
@@ -98,11 +98,11 @@ module hdp_tb_loop
 
   // ONE CYCLE OF THE LOOP
   // Unknown bits of the design outputs are taken as zero.
-  logic [CHANNEL_W-1:0] sel;
-  logic                 en;
-  logic                 settling;
-  int unsigned          entry;
-  logic [CONTROL_W-1:0] control_word;
+  logic        [CHANNEL_W-1:0] sel;
+  logic                        en;
+  logic                        settling;
+  int unsigned                 entry;
+  logic        [CONTROL_W-1:0] control_word;
 
   always @(negedge clk) begin
     if (!run) begin
@@ -139,18 +139,18 @@ module hdp_tb_loop
         quiet = settle;
       end
       position = sel;
-      enabled = en;
+      enabled  = en;
       settling = quiet != 0;
       if (settling) begin
         quiet = quiet - 1;
       end
 
       obs_tvalid = en && !control_word[2*NUM_CHANNELS];
-      obs_tdest = control_word[2*NUM_CHANNELS+1] ? control_word[2*NUM_CHANNELS+2+:CHANNEL_W] : sel;
+      obs_tdest  = control_word[2*NUM_CHANNELS+1] ? control_word[2*NUM_CHANNELS+2+:CHANNEL_W] : sel;
       if (!en) begin
         obs_tdata = '0;
       end else if (settling) begin
-        obs_tdata = noise[(noise_read%NOISE_WORDS)*OBS_WORD_W+:OBS_WORD_W];
+        obs_tdata  = noise[(noise_read%NOISE_WORDS)*OBS_WORD_W+:OBS_WORD_W];
         noise_read = noise_read + 1;
       end else if (sel < NUM_CHANNELS) begin
         obs_tdata = obs_ring[sel][cycle%RING];
@@ -175,7 +175,7 @@ module hdp_tb_loop
   always @(posedge clk) begin
     if (running && watching != playing) begin
       watching = playing;
-      watched = start_cycle;
+      watched  = start_cycle;
     end
     if (running && watched != cycle) begin
       if ((watched / BLOCK) % 2 == 0) begin

@@ -49,10 +49,10 @@ module hdp_tb_sample
     input logic [          1:0] tb_tbl_stage,
     input logic [          1:0] tb_tbl_tap,
     input logic [   NODE_W-1:0] tb_tbl_node,
-    input logic [ 2*COEF_W-1:0] tb_tbl_data,     // {q, i}
-    input logic                 tb_tbl_cross,    // tap is a cross term
+    input logic [ 2*COEF_W-1:0] tb_tbl_data,        // {q, i}
+    input logic                 tb_tbl_cross,       // tap is a cross term
     input logic                 tb_tbl_pairing_wr,
-    input logic [         31:0] tb_tbl_pairing,  // PAIRING format
+    input logic [         31:0] tb_tbl_pairing,     // PAIRING format
 
     // commit arming in place of the sequencer
     input logic [               NUM_CHANNELS-1:0] tb_arm,
@@ -91,17 +91,17 @@ module hdp_tb_sample
   // reset and the observation input are taken from the player only in the modes that play them.
   localparam int unsigned WATCH_W = NUM_CHANNELS * (2 + 2 * SAMPLE_W + 5);
 
-  logic                                 loop_drive;
-  logic                                 loop_reset_drive;
-  logic                                 loop_observe;
-  logic                                 loop_rst_n;
-  logic [                  WATCH_W-1:0] loop_watch;
+  logic                               loop_drive;
+  logic                               loop_reset_drive;
+  logic                               loop_observe;
+  logic                               loop_rst_n;
+  logic [                WATCH_W-1:0] loop_watch;
   logic [NUM_CHANNELS*2*SAMPLE_W-1:0] loop_tx_tdata;
-  logic [             NUM_CHANNELS-1:0] loop_tx_tvalid;
-  logic [             NUM_CHANNELS-1:0] loop_tdd_tx_on;
-  logic [                  2*OBS_W-1:0] loop_obs_tdata;
-  logic [                CHANNEL_W-1:0] loop_obs_tdest;
-  logic                                 loop_obs_tvalid;
+  logic [           NUM_CHANNELS-1:0] loop_tx_tvalid;
+  logic [           NUM_CHANNELS-1:0] loop_tdd_tx_on;
+  logic [                2*OBS_W-1:0] loop_obs_tdata;
+  logic [              CHANNEL_W-1:0] loop_obs_tdest;
+  logic                               loop_obs_tvalid;
 
   // {poly_swapped, lut_swapped, tag_issued, poly_active, lut_active, tx_out_data, tx_out_valid, tready}
   assign loop_watch = {
@@ -136,13 +136,13 @@ module hdp_tb_sample
       .obs_tvalid(loop_obs_tvalid)
   );
 
-  logic                                 dut_rst_n;
+  logic                               dut_rst_n;
   logic [NUM_CHANNELS*2*SAMPLE_W-1:0] dut_tx_tdata;
-  logic [             NUM_CHANNELS-1:0] dut_tx_tvalid;
-  logic [             NUM_CHANNELS-1:0] dut_tdd_tx_on;
-  logic [                  2*OBS_W-1:0] dut_obs_tdata;
-  logic [                CHANNEL_W-1:0] dut_obs_tdest;
-  logic                                 dut_obs_tvalid;
+  logic [           NUM_CHANNELS-1:0] dut_tx_tvalid;
+  logic [           NUM_CHANNELS-1:0] dut_tdd_tx_on;
+  logic [                2*OBS_W-1:0] dut_obs_tdata;
+  logic [              CHANNEL_W-1:0] dut_obs_tdest;
+  logic                               dut_obs_tvalid;
 
   assign dut_rst_n = loop_drive && loop_reset_drive ? loop_rst_n : rst_n;
   assign dut_tx_tdata = loop_drive ? loop_tx_tdata : s_axis_tx_tdata;
