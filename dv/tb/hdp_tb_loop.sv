@@ -35,136 +35,182 @@ module hdp_tb_loop
   // per cycle: {rst_n, tag, tag_on, gap, tdd, valid}
   localparam int unsigned CONTROL_W = 2 * NUM_CHANNELS + 3 + CHANNEL_W;
   localparam int unsigned RING = BLOCK * RING_BLOCKS;
+  localparam int unsigned ENTRY_W = $clog2(BLOCK);
+  localparam int unsigned SLOT_W = $clog2(RING_BLOCKS);
+  localparam int unsigned NOISE_W = $clog2(NOISE_WORDS);
 
   // LOADED BY THE TESTBENCH
-  // Nothing here is driven by the design. Python writes these variables directly.
-  logic                                     run = 1'b0;
-  logic [                             31:0] generation = '0;  // a new value starts a new run
-  logic [                             31:0] start_cycle = '0;
-  logic [                             31:0] start_quiet = '0;
-  logic [                    CHANNEL_W-1:0] start_position = '0;
-  logic                                     start_enabled = 1'b0;
-  logic [                             31:0] settle = '0;
-  logic [                BLOCK*LANES_W-1:0] data_even = '0;
-  logic [                BLOCK*LANES_W-1:0] data_odd = '0;
-  logic [              BLOCK*CONTROL_W-1:0] control_even = '0;
-  logic [              BLOCK*CONTROL_W-1:0] control_odd = '0;
+  // Python writes these variables and nothing in the module does, so the initial values only keep
+  // the player idle until the first write.
+  logic run = 1'b0;
+  logic [31:0] generation = '0;  // a new value starts a new run
+  logic play_reset = 1'b0;
+  logic play_observe = 1'b0;
+  logic [31:0] start_cycle = '0;
+  logic [31:0] start_quiet = '0;
+  logic [CHANNEL_W-1:0] start_position = '0;
+  logic start_enabled = 1'b0;
+  logic [31:0] start_noise = '0;
+  logic [31:0] settle = '0;
+  logic [BLOCK*LANES_W-1:0] data_even = '0;
+  logic [BLOCK*LANES_W-1:0] data_odd = '0;
+  logic [BLOCK*CONTROL_W-1:0] control_even = '0;
+  logic [BLOCK*CONTROL_W-1:0] control_odd = '0;
   logic [NUM_CHANNELS*BLOCK*OBS_WORD_W-1:0] obs_load_data = '0;
-  logic [                             31:0] obs_load_block = '0;
-  logic [                             31:0] obs_load = '0;
-  logic                                     obs_clear = 1'b0;
-  logic [       NOISE_WORDS*OBS_WORD_W-1:0] noise = '0;
+  logic [31:0] obs_load_block = '0;
+  logic [31:0] obs_load = '0;  // a new value stores obs_load_data
+  logic [NOISE_WORDS*OBS_WORD_W-1:0] noise = '0;
 
-  initial drive = 1'b0;
-  initial reset_drive = 1'b0;
-  initial observe = 1'b0;
+  // PLAYER STATE
+  // A run loads its position and switch state from the start values, and blocks is cleared while
+  // idle, so only the ring's own bookkeeping needs an initial value.
+  logic running;
+  logic [31:0] playing;  // generation of the run being played
+  logic [31:0] cycle;
+  logic [31:0] blocks;
+  logic [31:0] noise_read;
+  logic [31:0] quiet;
+  logic [CHANNEL_W-1:0] position;
+  logic enabled;
+  logic [BLOCK*LANES_W-1:0] tx_record;
+  logic [BLOCK*SENT_W-1:0] sent_record;
+  logic [BLOCK*WATCH_W-1:0] watch_even;
+  logic [BLOCK*WATCH_W-1:0] watch_odd;
 
-  // RECORDS
-  logic running = 1'b0;
-  logic [31:0] playing = '0;  // generation of the run being played
-  logic [31:0] cycle = '0;
-  logic [31:0] blocks = '0;
-  logic [31:0] noise_read = '0;
-  logic [BLOCK*LANES_W-1:0] tx_record = '0;
-  logic [BLOCK*SENT_W-1:0] sent_record = '0;
-  logic [31:0] watched = '0;
-  logic [31:0] watching = '0;  // generation of the watched run
-  logic [BLOCK*WATCH_W-1:0] watch_even = '0;
-  logic [BLOCK*WATCH_W-1:0] watch_odd = '0;
+  // The ring holds the observation words of RING_BLOCKS blocks. A slot whose tag is not the block
+  // being played gives zero, as the ADC does before the first transmit sample reaches it.
+  logic [31:0] obs_stored = '0;
+  logic [OBS_WORD_W-1:0] obs_ring[2**CHANNEL_W][RING];
+  logic [31:0] ring_block[RING_BLOCKS] = '{default: '1};
 
-  // SWITCH STATE
-  logic [31:0] quiet = '0;
-  logic [CHANNEL_W-1:0] position = '0;
-  logic enabled = 1'b0;
+  assign drive = run && running && playing == generation;
+  assign reset_drive = play_reset;
+  assign observe = play_observe;
 
-  logic [OBS_WORD_W-1:0] obs_ring[NUM_CHANNELS][RING];
+  // THIS CYCLE
+  // A new run takes its position and switch state from the start values. Unknown bits of the
+  // design outputs are taken as zero.
+  logic                  starting;
+  logic [          31:0] now_cycle;
+  logic [          31:0] now_quiet;
+  logic [ CHANNEL_W-1:0] now_position;
+  logic                  now_enabled;
+  logic [          31:0] now_noise;
+  logic [   ENTRY_W-1:0] entry;
+  logic [ CONTROL_W-1:0] control_word;
+  logic [ CHANNEL_W-1:0] sel;
+  logic                  en;
+  logic [          31:0] quiet_next;
+  logic                  settling;
+  logic [          31:0] noise_next;
+  logic [          31:0] block_index;
+  logic [    SLOT_W-1:0] ring_slot;
+  logic [   LANES_W-1:0] tx_word;
+  logic                  obs_valid_word;
+  logic [ CHANNEL_W-1:0] obs_dest_word;
+  logic [OBS_WORD_W-1:0] obs_data_word;
 
-  // A fresh loop clears the ring, because its first observation words come before any transmit
-  // sample has reached the PA.
-  always @(obs_load) begin
-    for (int ch = 0; ch < NUM_CHANNELS; ch++) begin
-      if (obs_clear) begin
-        for (int slot = 0; slot < RING; slot++) begin
-          obs_ring[ch][slot] = '0;
-        end
-      end else begin
-        for (int n = 0; n < BLOCK; n++) begin
-          obs_ring[ch][(obs_load_block%RING_BLOCKS)*BLOCK+n] =
-              obs_load_data[(ch*BLOCK+n)*OBS_WORD_W+:OBS_WORD_W];
-        end
-      end
+  always_comb begin
+    starting = !running || playing != generation;
+    now_cycle = starting ? start_cycle : cycle;
+    now_quiet = starting ? start_quiet : quiet;
+    now_position = starting ? start_position : position;
+    now_enabled = starting ? start_enabled : enabled;
+    now_noise = starting ? start_noise : noise_read;
+
+    entry = now_cycle[ENTRY_W-1:0];
+    if (now_cycle[ENTRY_W] == 1'b0) begin
+      tx_word = data_even[entry*LANES_W+:LANES_W];
+      control_word = control_even[entry*CONTROL_W+:CONTROL_W];
+    end else begin
+      tx_word = data_odd[entry*LANES_W+:LANES_W];
+      control_word = control_odd[entry*CONTROL_W+:CONTROL_W];
+    end
+
+    for (int b = 0; b < CHANNEL_W; b++) begin
+      sel[b] = orx_sel[b] === 1'b1;
+    end
+    en = orx_en === 1'b1;
+
+    // switch settling
+    quiet_next = now_quiet;
+    if (en && (!now_enabled || sel != now_position)) begin
+      quiet_next = settle;
+    end
+    settling = quiet_next != 0;
+    if (settling) begin
+      quiet_next = quiet_next - 1;
+    end
+
+    // observation word
+    block_index = now_cycle >> ENTRY_W;
+    ring_slot = block_index[SLOT_W-1:0];
+    noise_next = now_noise;
+    obs_valid_word = en && !control_word[2*NUM_CHANNELS];
+    obs_dest_word = sel;
+    if (control_word[2*NUM_CHANNELS+1]) begin
+      obs_dest_word = control_word[2*NUM_CHANNELS+2+:CHANNEL_W];
+    end
+    obs_data_word = '0;
+    if (en && settling) begin
+      obs_data_word = noise[now_noise[NOISE_W-1:0]*OBS_WORD_W+:OBS_WORD_W];
+      noise_next = now_noise + 1;
+    end else if (en && 32'(sel) < NUM_CHANNELS && ring_block[ring_slot] == block_index) begin
+      obs_data_word = obs_ring[sel][{ring_slot, entry}];
     end
   end
 
-  // ONE CYCLE OF THE LOOP
-  // Unknown bits of the design outputs are taken as zero.
-  logic        [CHANNEL_W-1:0] sel;
-  logic                        en;
-  logic                        settling;
-  int unsigned                 entry;
-  logic        [CONTROL_W-1:0] control_word;
-
-  always @(negedge clk) begin
+  // PLAY AT THE FALLING EDGE
+  always_ff @(negedge clk) begin
     if (!run) begin
-      running = 1'b0;
+      running <= 1'b0;
+      blocks  <= '0;
     end else begin
-      if (!running || playing != generation) begin
-        running = 1'b1;
-        playing = generation;
-        drive = 1'b1;
-        cycle = start_cycle;
-        quiet = start_quiet;
-        position = start_position;
-        enabled = start_enabled;
-        noise_read = '0;
-      end
+      running <= 1'b1;
+      playing <= generation;
 
-      entry = cycle % BLOCK;
-      if ((cycle / BLOCK) % 2 == 0) begin
-        tx_tdata = data_even[entry*LANES_W+:LANES_W];
-        control_word = control_even[entry*CONTROL_W+:CONTROL_W];
-      end else begin
-        tx_tdata = data_odd[entry*LANES_W+:LANES_W];
-        control_word = control_odd[entry*CONTROL_W+:CONTROL_W];
-      end
-      tx_tvalid = control_word[0+:NUM_CHANNELS];
-      tdd_tx_on = control_word[NUM_CHANNELS+:NUM_CHANNELS];
-      rst_n = control_word[CONTROL_W-1];
+      tx_tdata <= tx_word;
+      tx_tvalid <= control_word[0+:NUM_CHANNELS];
+      tdd_tx_on <= control_word[NUM_CHANNELS+:NUM_CHANNELS];
+      rst_n <= control_word[CONTROL_W-1];
+      obs_tvalid <= obs_valid_word;
+      obs_tdest <= obs_dest_word;
+      obs_tdata <= obs_data_word;
 
-      for (int b = 0; b < CHANNEL_W; b++) begin
-        sel[b] = orx_sel[b] === 1'b1;
-      end
-      en = orx_en === 1'b1;
-      if (en && (!enabled || sel != position)) begin
-        quiet = settle;
-      end
-      position = sel;
-      enabled  = en;
-      settling = quiet != 0;
-      if (settling) begin
-        quiet = quiet - 1;
-      end
+      quiet <= quiet_next;
+      position <= sel;
+      enabled <= en;
+      noise_read <= noise_next;
 
-      obs_tvalid = en && !control_word[2*NUM_CHANNELS];
-      obs_tdest  = control_word[2*NUM_CHANNELS+1] ? control_word[2*NUM_CHANNELS+2+:CHANNEL_W] : sel;
-      if (!en) begin
-        obs_tdata = '0;
-      end else if (settling) begin
-        obs_tdata  = noise[(noise_read%NOISE_WORDS)*OBS_WORD_W+:OBS_WORD_W];
-        noise_read = noise_read + 1;
-      end else if (sel < NUM_CHANNELS) begin
-        obs_tdata = obs_ring[sel][cycle%RING];
-      end else begin
-        obs_tdata = '0;
-        $error("hdp_tb_loop: observation switch on channel %0d of a %0d-channel build", sel,
-               NUM_CHANNELS);
+      tx_record[entry*LANES_W+:LANES_W] <= tx_out_data;
+      sent_record[entry*SENT_W+:SENT_W] <= {obs_valid_word, obs_dest_word, obs_data_word};
+      cycle <= now_cycle + 1;
+      if (entry == ENTRY_W'(BLOCK - 1)) begin
+        blocks <= blocks + 1;
       end
+      assert (!en || 32'(sel) < NUM_CHANNELS)
+      else
+        $error(
+            "hdp_tb_loop: observation switch on channel %0d of a %0d-channel build",
+            sel,
+            NUM_CHANNELS
+        );
+    end
+  end
 
-      tx_record[entry*LANES_W+:LANES_W] = tx_out_data;
-      sent_record[entry*SENT_W+:SENT_W] = {obs_tvalid, obs_tdest, obs_tdata};
-      cycle = cycle + 1;
-      if (cycle % BLOCK == 0) begin
-        blocks = blocks + 1;
+  // OBSERVATION RING
+  // A block of observation words is stored at the falling edge after Python loads it, well before
+  // it is played, because Python loads it more than one block ahead.
+  always_ff @(negedge clk) begin
+    if (obs_load != obs_stored) begin
+      obs_stored <= obs_load;
+      ring_block[obs_load_block[SLOT_W-1:0]] <= obs_load_block;
+      for (int ch = 0; ch < NUM_CHANNELS; ch++) begin
+        for (int n = 0; n < BLOCK; n++) begin
+          obs_ring[ch][{
+            obs_load_block[SLOT_W-1:0], ENTRY_W'(n)
+          }] <= obs_load_data[(ch*BLOCK+n)*OBS_WORD_W+:OBS_WORD_W];
+        end
       end
     end
   end
@@ -172,18 +218,19 @@ module hdp_tb_loop
   // WATCHED OUTPUTS
   // A cycle is recorded at the rising edge that ends it, before the design updates, so the record
   // holds what a read in the read-only phase after the falling edge would have seen.
-  always @(posedge clk) begin
-    if (running && watching != playing) begin
-      watching = playing;
-      watched  = start_cycle;
-    end
-    if (running && watched != cycle) begin
-      if ((watched / BLOCK) % 2 == 0) begin
-        watch_even[(watched%BLOCK)*WATCH_W+:WATCH_W] = watch;
+  logic [31:0] watched;
+  logic [ENTRY_W-1:0] watched_entry;
+
+  assign watched = cycle - 1;
+  assign watched_entry = watched[ENTRY_W-1:0];
+
+  always_ff @(posedge clk) begin
+    if (running) begin
+      if (watched[ENTRY_W] == 1'b0) begin
+        watch_even[watched_entry*WATCH_W+:WATCH_W] <= watch;
       end else begin
-        watch_odd[(watched%BLOCK)*WATCH_W+:WATCH_W] = watch;
+        watch_odd[watched_entry*WATCH_W+:WATCH_W] <= watch;
       end
-      watched = watched + 1;
     end
   end
 

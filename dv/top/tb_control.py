@@ -4,12 +4,12 @@ from dataclasses import dataclass
 from pathlib import Path
 
 import cocotb
-from cocotb.clock import Clock
 from cocotb.simtime import convert, get_sim_time
 from cocotb.triggers import FallingEdge, RisingEdge, Timer
 from cocotbext.apb import ApbBus, ApbMaster
 
 import coverage_model
+from tb_sample import start_clock
 
 from model import control
 from model.build import simulated_build
@@ -58,13 +58,12 @@ class Bench:
                 getattr(dut, name).value = 0
         if hasattr(dut, "loop"):
             dut.loop.run.value = 0
-            dut.loop.drive.value = 0
         self.apb = ApbMaster(ApbBus.from_entity(dut), dut.clk, timeout_max=20000)
         self.apb.log.setLevel(logging.WARNING)
 
         # Reset is driven before the first clock edge so that no checker sees a random rst_n
         await Timer(CLOCK_PERIOD_PS // 2, "ps")
-        Clock(dut.clk, CLOCK_PERIOD_PS, unit="ps", impl="gpi").start(start_high=False)
+        start_clock(dut, CLOCK_PERIOD_PS)
         self._first_edge = get_sim_time() + self._low
         coverage_model.attach(dut)
         await self.reset(reset_cycles)

@@ -1,11 +1,13 @@
+from collections import deque
+
 import cocotb
 import numpy as np
 from cocotb.simtime import convert, get_sim_time
-from cocotb.triggers import FallingEdge, ValueChange
+from cocotb.triggers import FallingEdge, ReadWrite, ValueChange
 
 from model import align, control, lms, pa, signals
 from model.build import LAT_CFR, LAT_EGRESS, LAT_INGRESS, LAT_LUT, LAT_MPOLY, LAT_PROT
-from tb_control import CLOCK_PERIOD_PS
+from tb_sample import clock_period_ps, keep_source, stream_player
 
 LAT_TAP = LAT_INGRESS + LAT_CFR  # input to the reference tap
 LAT_TAP_TO_OUT = LAT_LUT + LAT_MPOLY + LAT_PROT + LAT_EGRESS  # reference tap to tx_out
@@ -18,6 +20,7 @@ LAT_PORT = LAT_TAP + LAT_TAP_TO_OUT  # s_axis_tx to tx_out
 CHANNEL_W = 3
 OBS_WORD_W = 2 * pa.OBS_W
 NOISE_WORDS = 64
+RING_BLOCKS = 8
 
 
 def as_int(handle):
@@ -236,6 +239,15 @@ class Loop:
         self._noise = []  # switch noise words from the player's noise_read count on
         self._switch_state = (0, 0, 0)  # quiet, position, enabled
 
+        # Cycle-by-cycle state, without the player
+        self._by_cycle = False
+        self._obs_ready = [deque() for _ in range(self.channels)]
+        self._obs_base = [0] * self.channels
+        self._handovers = []  # (start or stop, simulation time, loop cycle)
+        self._obs_words = [[] for _ in range(self.channels)]
+        self._obs_blocks = {}  # observation words by block, as the player's ring holds them
+        keep_source(self)
+
     # STIMULUS
     # Whatever the player has already loaded is loaded again when the stimulus changes.
 
@@ -318,52 +330,106 @@ class Loop:
         return self._start_cycle + (get_sim_time() - self._first_edge) // self._period + 1
 
     def start(self):
-        player = getattr(self.dut, "loop", None)
-        if player is None:
-            raise RuntimeError("the testbench top has no loop player (hdp_tb_loop)")
+        self._handovers.append(("start", get_sim_time(), self.cycle))
+        if not stream_player(self.dut):
+            self._by_cycle = True
+            self.task = cocotb.start_soon(self._run_by_cycle())
+            return
+        player = self.dut.loop
         self._player = player
-        player.observe.value = 1
-        player.reset_drive.value = 0
+        player.play_observe.value = 1
+        player.play_reset.value = 0
         player.start_cycle.value = self._start_cycle
         player.start_quiet.value, player.start_position.value, player.start_enabled.value = self._switch_state
+        player.start_noise.value = 0
         player.settle.value = self.switch.settle
         self._fill_noise(0, force=True)
         self._obs_loads = int(player.obs_load.value)
-        if self._start_cycle == 0:
-            player.obs_clear.value = 1
-            self._obs_loads += 1
-            player.obs_load.value = self._obs_loads
         self._load_inputs(self._start_cycle // BLOCK)
         player.generation.value = int(player.generation.value) + 1
         player.run.value = 1
-        self._period = convert(CLOCK_PERIOD_PS, "ps", to="step")
+        self._period = convert(clock_period_ps(), "ps", to="step")
         self._first_edge = None
         self._synced_at = None
         self.task = cocotb.start_soon(self._run())
 
     def stop(self):
+        """Stops the loop and leaves the ports at the values of its last cycle.
+
+        A stop in the time step of a falling edge counts that edge as played, as the cycle property
+        does. Python writes land after the player has played the edge, so where the player has not
+        played it yet when the stop is made, its cycle is completed here from the same inputs."""
         if self.task is None:
             return
         self.task.cancel()
+        if self._by_cycle:
+            self.task = None
+            self._handovers.append(("stop", get_sim_time(), self.cycle))
+            return
         player = self._player
+        dut = self.dut
         if self._first_edge is not None:
+            target = self.cycle
             self._sync(force=True)
+            if self._recorded == target - 1:
+                ports = self._finish_cycle(target - 1)
+            elif self._recorded == target:
+                ports = (known_bits(player.tx_tdata.value), known_bits(player.tx_tvalid.value),
+                         known_bits(player.tdd_tx_on.value), known_bits(player.obs_tdata.value),
+                         known_bits(player.obs_tdest.value), known_bits(player.obs_tvalid.value))
+                self._switch_state = (int(player.quiet.value), int(player.position.value),
+                                      int(player.enabled.value))
+                self._noise = self._noise[int(player.noise_read.value):]
+            else:
+                raise RuntimeError(f"loop player at cycle {self._recorded} when stopped in cycle {target}")
             self._start_cycle = self._recorded
-            self._switch_state = (int(player.quiet.value), int(player.position.value), int(player.enabled.value))
-            self._noise = self._noise[int(player.noise_read.value):]
+            while self._recorded - self.processed >= BLOCK:
+                self._process()
 
-            # The inputs keep their last values, as they would if the loop drove the ports itself
-            dut = self.dut
-            dut.s_axis_tx_tdata.value = known_bits(player.tx_tdata.value)
-            dut.s_axis_tx_tvalid.value = known_bits(player.tx_tvalid.value)
-            dut.tdd_tx_on.value = known_bits(player.tdd_tx_on.value)
-            dut.s_axis_obs_tdata.value = known_bits(player.obs_tdata.value)
-            dut.s_axis_obs_tdest.value = known_bits(player.obs_tdest.value)
-            dut.s_axis_obs_tvalid.value = known_bits(player.obs_tvalid.value)
+            # The inputs keep the values of the last cycle, as they would if the loop drove the ports itself
+            (dut.s_axis_tx_tdata.value, dut.s_axis_tx_tvalid.value, dut.tdd_tx_on.value, dut.s_axis_obs_tdata.value,
+             dut.s_axis_obs_tdest.value, dut.s_axis_obs_tvalid.value) = ports
         player.run.value = 0
-        player.drive.value = 0
         self.task = None
         self._loaded_block = None
+        self._handovers.append(("stop", get_sim_time(), self.cycle))
+
+    def _finish_cycle(self, cycle):
+        """Records a cycle that the player plays in this time step, after this call, and returns the
+        port values it drives, computed as the player does."""
+        player = self.dut.loop
+        channels = self.channels
+        mask = (1 << channels) - 1
+        row = (cycle - self._input_offset) % self.source.length
+        tx = self._words[row]
+        valid = self._valid_words[row] & mask
+        tdd = self._tdd_override.get(cycle, self._tdd_words[row]) & mask
+
+        sel = known_bits(self.dut.orx_sel.value) & (1 << CHANNEL_W) - 1
+        enabled = known_bits(self.dut.orx_en.value) == 1
+        quiet, position, was_enabled = int(player.quiet.value), int(player.position.value), int(player.enabled.value)
+        noise_read = int(player.noise_read.value)
+        if enabled and (not was_enabled or sel != position):
+            quiet = self.switch.settle
+        settling = quiet != 0
+        if settling:
+            quiet -= 1
+        obs_valid = int(enabled and cycle not in self._gaps)
+        tag = self._wrong_tags.get(cycle)
+        tdest = sel if tag is None else tag & (1 << CHANNEL_W) - 1
+        data = 0
+        if enabled and settling:
+            data = self._noise[noise_read]
+            noise_read += 1
+        elif enabled and sel < channels:
+            data = self._obs_blocks.get(cycle // BLOCK, {}).get(sel, [0] * BLOCK)[cycle % BLOCK]
+
+        list.append(self.tx_raw, known_bits(self.dut.tx_out_data.value))
+        list.append(self.obs_sent, (obs_valid, tdest, data))
+        self._recorded = cycle + 1
+        self._switch_state = (quiet, sel, int(enabled))
+        self._noise = self._noise[noise_read:]
+        return tx, valid, tdd, data, tdest, obs_valid
 
     def set_pa(self, channel, drive=None, taps=None):
         path = self.paths[channel]
@@ -381,13 +447,61 @@ class Loop:
         await FallingEdge(self.dut.clk)
         self._first_edge = get_sim_time()
         while True:
+            # The records are read once every write of the edge has landed
             await ValueChange(player.blocks)
+            await ReadWrite()
             self._sync(force=True)
             if self._recorded % BLOCK:
                 raise RuntimeError(f"loop player ended a block at cycle {self._recorded}")
-            self._process()
+            while self._recorded - self.processed >= BLOCK:
+                self._process()
             self._load_inputs(self._recorded // BLOCK)
             self._fill_noise(int(player.noise_read.value))
+
+    async def _run_by_cycle(self):
+        """Drives and samples the ports from Python in every cycle, as the bench did before the player."""
+        dut = self.dut
+        length = self.source.length
+        while True:
+            await FallingEdge(dut.clk)
+            k = self._start_cycle
+            row = (k - self._input_offset) % length
+            dut.s_axis_tx_tdata.value = self._words[row]
+            dut.s_axis_tx_tvalid.value = self._valid_words[row]
+            dut.tdd_tx_on.value = self._tdd_override.get(k, self._tdd_words[row])
+
+            list.append(self.tx_raw, as_int(dut.tx_out_data))
+            sel = as_int(dut.orx_sel)
+            enabled = bool(as_int(dut.orx_en))
+            if list.__len__(self.tx_raw) - self.processed >= BLOCK:
+                self._process()
+
+            settling = self.switch.step(sel, enabled)
+            valid = int(enabled and k not in self._gaps)
+            tdest = self._wrong_tags.get(k, sel)
+            if not enabled:
+                data = 0
+            elif settling:
+                data = self.switch.noise()
+            else:
+                data = self._obs_word(sel, k)
+            dut.s_axis_obs_tvalid.value = valid
+            dut.s_axis_obs_tdest.value = tdest
+            dut.s_axis_obs_tdata.value = data
+            list.append(self.obs_sent, (valid, tdest, data))
+            self._start_cycle += 1
+
+    def _obs_word(self, channel, cycle):
+        """ADC word that reaches the observation input in a loop cycle, without the player."""
+        index = cycle - TB_DELAY - self._obs_base[channel]
+        queue = self._obs_ready[channel]
+        while index > 0 and len(queue) > 1:
+            queue.popleft()
+            self._obs_base[channel] += 1
+            index -= 1
+        if index < 0 or not queue:
+            return 0
+        return queue[0]
 
     def _load_inputs(self, block):
         """Transmit words, valid and TDD flags, observation gaps and wrong tags of one block."""
@@ -459,8 +573,8 @@ class Loop:
         self._recorded = played
 
     def _process(self):
-        """The PA and ADC of every channel on the last block, loaded TB_DELAY cycles after it."""
-        rows = self.tx_raw[self.processed:]
+        """The PA and ADC of every channel on the next block, loaded TB_DELAY cycles after it."""
+        rows = list.__getitem__(self.tx_raw, slice(self.processed, self.processed + BLOCK))
         lanes = np.zeros((len(rows), self.channels), dtype=complex)
         for n, word in enumerate(rows):
             for c in range(self.channels):
@@ -473,18 +587,35 @@ class Loop:
         data = 0
         for c in range(self.channels):
             words, y = self.paths[c].stream(lanes[:, c])
+            self.pa_out[c].extend(y)
+            if self._by_cycle:
+                self._obs_ready[c].extend(int(w) for w in words)
+                continue
+            self._obs_words[c] = words
             for n, word in enumerate(words):
                 data |= int(word) << ((c * BLOCK + n) * OBS_WORD_W)
-            self.pa_out[c].extend(y)
+        if self._by_cycle:
+            self.processed += len(rows)
+            return
         player = self._player
-        player.obs_clear.value = 0
-        player.obs_load_block.value = (self.processed + TB_DELAY) // BLOCK
+        block = (self.processed + TB_DELAY) // BLOCK
+        self._obs_blocks[block] = {c: [int(w) for w in self._obs_words[c]] for c in range(self.channels)}
+        self._obs_blocks.pop(block - RING_BLOCKS, None)
+        player.obs_load_block.value = block
         player.obs_load_data.value = data
         self._obs_loads += 1
         player.obs_load.value = self._obs_loads
         self.processed += len(rows)
 
     # RECORDS
+
+    def record(self):
+        """Everything the loop has recorded, for the comparison of the player with the cycle-by-cycle run.
+
+        A loop still running when the simulation ends lacks the cycles of its last block that were not
+        read yet."""
+        return {"kind": "loop", "handovers": list(self._handovers), "tx_out": list.copy(self.tx_raw),
+                "obs_sent": list.copy(self.obs_sent), "running": self.task is not None}
 
     def pa_output(self, channel, first=0, last=None):
         return np.asarray(self.pa_out[channel][first:last])

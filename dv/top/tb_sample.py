@@ -1,5 +1,6 @@
 import heapq
 import os
+import pickle
 from dataclasses import dataclass, field
 
 import numpy as np
@@ -31,6 +32,66 @@ CH_PULSE_DATA = 0x24
 
 TAIL = LAT_TOTAL + 8
 STANDIN_KEY = 0x53544E44
+
+
+# The clock that a bench started, so that a bench that did not start it can time its wakes
+_clock_period_ps = None
+
+
+def start_clock(dut, period_ps, high_ps=None):
+    """Starts the clock in the simulator and keeps its period for clock_period_ps()."""
+    global _clock_period_ps
+    Clock(dut.clk, period_ps, unit="ps", period_high=high_ps, impl="gpi").start(start_high=False)
+    _clock_period_ps = period_ps
+
+
+def clock_period_ps():
+    if _clock_period_ps is None:
+        raise RuntimeError("no bench has started the clock")
+    return _clock_period_ps
+
+
+def stream_player(dut):
+    """True when the testbench top has the stream player and HDP_TB_PLAYER=0 does not turn it off."""
+    return hasattr(dut, "loop") and os.environ.get("HDP_TB_PLAYER", "1") != "0"
+
+
+# RUN RECORDS
+# With HDP_TB_RECORD set, the sample runs and the loops of a simulation are written to that file when
+# cocotb shuts down, so that a run with the player can be compared with a cycle-by-cycle run.
+RECORD_PATH = os.environ.get("HDP_TB_RECORD")
+_kept = []
+_sources = []
+
+
+def keep(kind, **fields):
+    """Adds one entry to the run record, stamped with the simulation time."""
+    if RECORD_PATH is None:
+        return
+    if not _kept and not _sources:
+        _register_writer()
+    _kept.append(dict(kind=kind, time=get_sim_time(), **fields))
+
+
+def keep_source(source):
+    """Adds an object whose record() is written at shutdown, such as a loop still running."""
+    if RECORD_PATH is None:
+        return
+    if not _kept and not _sources:
+        _register_writer()
+    _sources.append(source)
+
+
+def _register_writer():
+    import cocotb._shutdown
+
+    cocotb._shutdown.register(_write_records)
+
+
+def _write_records():
+    entries = list(_kept) + [source.record() for source in _sources]
+    with open(RECORD_PATH, "wb") as file:
+        pickle.dump({"player": os.environ.get("HDP_TB_PLAYER", "1") != "0", "entries": entries}, file)
 
 
 def build_of(dut):
@@ -222,7 +283,6 @@ class SampleBench:
         self.idle_arms()
         if hasattr(dut, "loop"):
             dut.loop.run.value = 0
-            dut.loop.drive.value = 0
         dut.tb_cfr_threshold.value = int("8000" * 2 * self.channels, 16)
         dut.tb_cfr_window.value = int("44" * self.channels, 16)
         dut.tb_pulse_valid.value = 0
@@ -230,7 +290,7 @@ class SampleBench:
         dut.tb_pulse_stage.value = 0
         dut.tb_pulse_tap.value = 0
         dut.tb_pulse_data.value = 0
-        Clock(dut.clk, CLOCK_PERIOD_PS, unit="ps", period_high=CLOCK_HIGH_PS, impl="gpi").start(start_high=False)
+        start_clock(dut, CLOCK_PERIOD_PS, CLOCK_HIGH_PS)
         coverage_model.attach(dut)
         for _ in range(seed_cycles):
             await RisingEdge(dut.clk)
@@ -363,14 +423,23 @@ class SampleBench:
         return ops
 
     async def run(self, stim: Stimulus) -> Record:
-        """Drive the stimulus cycle by cycle and record the outputs of the same cycles.
+        """Drive the stimulus cycle by cycle and record the outputs of the same cycles."""
+        dut = self.dut
+        index = _bits(dut.tb_sample_index)[0] if hasattr(dut, "tb_sample_index") else None
+        if stream_player(dut):
+            rec = await self.play(stim)
+        else:
+            rec = await self.run_by_cycle(stim)
+        keep("sample", cycles=stim.cycles, sample_index=index, record=dict(vars(rec)))
+        return rec
+
+    async def play(self, stim: Stimulus) -> Record:
+        """Drive the stimulus through the stream player.
 
         The testbench top plays the streams and the reset from blocks loaded ahead and records the
         outputs. Python wakes at the falling edges that carry a side action or its release, and once
         per block to load the next block and read the records of the last one."""
         dut = self.dut
-        if not hasattr(dut, "loop"):
-            return await self.run_by_cycle(stim)
         n = stim.cycles
         ch = self.channels
         ops = self._ops(stim)
@@ -446,17 +515,18 @@ class SampleBench:
                     low += ch
 
         load(0)
-        player.observe.value = 0
-        player.reset_drive.value = 1
+        player.play_observe.value = 0
+        player.play_reset.value = 1
         player.start_cycle.value = 0
         player.start_quiet.value = 0
         player.start_enabled.value = 0
+        player.start_noise.value = 0
         player.generation.value = int(player.generation.value) + 1
         player.run.value = 1
 
         # Inputs change at the falling edge, half a period from the rising edges on either side, so
         # no write races the flops that sample it.
-        period = convert(CLOCK_PERIOD_PS, "ps", to="step")
+        period = convert(clock_period_ps(), "ps", to="step")
         await FallingEdge(dut.clk)
         first = get_sim_time()
         wakes = sorted(set(ops) | set(range(0, n, BLOCK)) | {n})
@@ -496,13 +566,12 @@ class SampleBench:
         dut.s_axis_tx_tdata.value = words[n - 1]
         dut.tdd_tx_on.value = int(tdd_bits[n - 1])
         dut.s_axis_tx_tvalid.value = 0
-        player.drive.value = 0
         read((n - 1) // BLOCK)
         return rec
 
     async def run_by_cycle(self, stim: Stimulus) -> Record:
         """Drive the stimulus cycle by cycle from Python, on a top without the stream player (the
-        gate-level top)."""
+        gate-level top) or with HDP_TB_PLAYER=0."""
         dut = self.dut
         n = stim.cycles
         ch = self.channels
