@@ -26,14 +26,14 @@ BLOCK = 32  # cycles of a player block, the most a running loop's records may tr
 CLOCK_PERIOD_NS = 2.714
 
 
-def run(module, test, player, seed, out, build):
+def run(module, test, player, seed, out, build, bench="dv/top", extra=()):
     """One simulation; returns its record file, results file, exit status and CPU and wall seconds."""
     run_out = out / ("player" if player else "by_cycle") / (module + (f".{test}" if test else ""))
     run_out.mkdir(parents=True, exist_ok=True)
     record = run_out / "record.pkl"
     record.unlink(missing_ok=True)
-    command = ["make", "-s", "--no-print-directory", "-C", str(ROOT), "bench-run", "BENCH=dv/top", f"SEED={seed}",
-               f"MODULE={module}", f"RUN_OUT={run_out}", f"BUILD={build}"]
+    command = ["make", "-s", "--no-print-directory", "-C", str(ROOT), "bench-run", f"BENCH={bench}", f"SEED={seed}",
+               f"MODULE={module}", f"RUN_OUT={run_out}", f"BUILD={build}", *extra]
     if test:
         command.append(f"TEST_FILTER={test}")
     env = dict(os.environ, HDP_TB_PLAYER="1" if player else "0", HDP_TB_RECORD=str(record))
@@ -53,7 +53,9 @@ def outcomes(path):
     for case in root.iter("testcase"):
         found[case.get("name")] = "fail" if case.find("failure") is not None or case.find("error") is not None \
             else "skip" if case.find("skipped") is not None else "pass"
-        sim_ns += float(case.get("sim_time_ns", 0.0))
+        for prop in case.iter("property"):
+            if prop.get("name") == "sim_time_duration":
+                sim_ns += float(prop.get("value"))
     return found, sim_ns
 
 
@@ -142,6 +144,8 @@ def main():
     parser.add_argument("--build", default="build", help="build folder of the simulator runs")
     parser.add_argument("--out", type=Path, help="folder of the runs (BUILD/player_compare)")
     parser.add_argument("--jobs", type=int, default=2, help="simulations at a time")
+    parser.add_argument("--bench", default="dv/top", help="bench folder of the tests")
+    parser.add_argument("--make", nargs="*", default=[], help="further make variables, as NAME=VALUE")
     parser.add_argument("--json", type=Path, help="write the results here as well")
     args = parser.parse_args()
     args.out = (args.out or ROOT / args.build / "player_compare").resolve()
@@ -152,7 +156,8 @@ def main():
         for item in args.tests:
             module, _, test = item.partition(".")
             for player in (True, False):
-                runs[item, player] = pool.submit(run, module, test, player, args.seed, args.out, args.build)
+                runs[item, player] = pool.submit(run, module, test, player, args.seed, args.out, args.build,
+                                                 args.bench, args.make)
         for item in args.tests:
             result = judge(item, runs[item, True].result(), runs[item, False].result())
             results.append(result)
