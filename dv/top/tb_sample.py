@@ -1,9 +1,12 @@
+import heapq
 import os
+import pickle
 from dataclasses import dataclass, field
 
 import numpy as np
 from cocotb.clock import Clock
-from cocotb.triggers import FallingEdge, ReadOnly, RisingEdge
+from cocotb.simtime import convert, get_sim_time
+from cocotb.triggers import FallingEdge, ReadOnly, RisingEdge, Timer
 
 from model.build import LAT_CFR, LAT_INGRESS, LAT_MAG, LAT_TOTAL, STAGE_LUT, STAGE_POLY, Build, simulated_build
 from model.channel import poly_read_offset
@@ -15,6 +18,11 @@ import coverage_model
 CLOCK_PERIOD_PS = 2713
 CLOCK_HIGH_PS = 1357
 
+# Sizes of the stream player in the testbench top
+BLOCK = 32
+CHANNEL_W = 3
+SAMPLE_W = 16
+
 REG_CHAN_BASE = 0x100
 REG_CHAN_STRIDE = 0x40
 CH_CFR_THRESHOLD = 0x18
@@ -24,6 +32,66 @@ CH_PULSE_DATA = 0x24
 
 TAIL = LAT_TOTAL + 8
 STANDIN_KEY = 0x53544E44
+
+
+# The clock that a bench started, so that a bench that did not start it can time its wakes
+_clock_period_ps = None
+
+
+def start_clock(dut, period_ps, high_ps=None):
+    """Starts the clock in the simulator and keeps its period for clock_period_ps()."""
+    global _clock_period_ps
+    Clock(dut.clk, period_ps, unit="ps", period_high=high_ps, impl="gpi").start(start_high=False)
+    _clock_period_ps = period_ps
+
+
+def clock_period_ps():
+    if _clock_period_ps is None:
+        raise RuntimeError("no bench has started the clock")
+    return _clock_period_ps
+
+
+def stream_player(dut):
+    """True when the testbench top has the stream player and HDP_TB_PLAYER=0 does not turn it off."""
+    return hasattr(dut, "loop") and os.environ.get("HDP_TB_PLAYER", "1") != "0"
+
+
+# RUN RECORDS
+# With HDP_TB_RECORD set, the sample runs and the loops of a simulation are written to that file when
+# cocotb shuts down, so that a run with the player can be compared with a cycle-by-cycle run.
+RECORD_PATH = os.environ.get("HDP_TB_RECORD")
+_kept = []
+_sources = []
+
+
+def keep(kind, **fields):
+    """Adds one entry to the run record, stamped with the simulation time."""
+    if RECORD_PATH is None:
+        return
+    if not _kept and not _sources:
+        _register_writer()
+    _kept.append(dict(kind=kind, time=get_sim_time(), **fields))
+
+
+def keep_source(source):
+    """Adds an object whose record() is written at shutdown, such as a loop still running."""
+    if RECORD_PATH is None:
+        return
+    if not _kept and not _sources:
+        _register_writer()
+    _sources.append(source)
+
+
+def _register_writer():
+    import cocotb._shutdown
+
+    cocotb._shutdown.register(_write_records)
+
+
+def _write_records():
+    entries = list(_kept) + [source.record() for source in _sources]
+    with open(RECORD_PATH, "wb") as file:
+        pickle.dump({"player": os.environ.get("HDP_TB_PLAYER", "1") != "0", "entries": entries}, file)
 
 
 def build_of(dut):
@@ -213,6 +281,8 @@ class SampleBench:
         dut.s_axis_obs_tvalid.value = 0
         self.idle_tables()
         self.idle_arms()
+        if hasattr(dut, "loop"):
+            dut.loop.run.value = 0
         dut.tb_cfr_threshold.value = int("8000" * 2 * self.channels, 16)
         dut.tb_cfr_window.value = int("44" * self.channels, 16)
         dut.tb_pulse_valid.value = 0
@@ -220,7 +290,7 @@ class SampleBench:
         dut.tb_pulse_stage.value = 0
         dut.tb_pulse_tap.value = 0
         dut.tb_pulse_data.value = 0
-        Clock(dut.clk, CLOCK_PERIOD_PS, unit="ps", period_high=CLOCK_HIGH_PS).start(start_high=False)
+        start_clock(dut, CLOCK_PERIOD_PS, CLOCK_HIGH_PS)
         coverage_model.attach(dut)
         for _ in range(seed_cycles):
             await RisingEdge(dut.clk)
@@ -354,6 +424,154 @@ class SampleBench:
 
     async def run(self, stim: Stimulus) -> Record:
         """Drive the stimulus cycle by cycle and record the outputs of the same cycles."""
+        dut = self.dut
+        index = _bits(dut.tb_sample_index)[0] if hasattr(dut, "tb_sample_index") else None
+        if stream_player(dut):
+            rec = await self.play(stim)
+        else:
+            rec = await self.run_by_cycle(stim)
+        keep("sample", cycles=stim.cycles, sample_index=index, record=dict(vars(rec)))
+        return rec
+
+    async def play(self, stim: Stimulus) -> Record:
+        """Drive the stimulus through the stream player.
+
+        The testbench top plays the streams and the reset from blocks loaded ahead and records the
+        outputs. Python wakes at the falling edges that carry a side action or its release, and once
+        per block to load the next block and read the records of the last one."""
+        dut = self.dut
+        n = stim.cycles
+        ch = self.channels
+        ops = self._ops(stim)
+        words = [
+            pack_iq(stim.i[k], stim.q[k]) if stim.valid[k].any() else 0 for k in range(n)
+        ]
+        valid_bits = (stim.valid << np.arange(ch)).sum(axis=1)
+        tdd_bits = (stim.tdd << np.arange(ch)).sum(axis=1)
+        rec = Record(
+            tready=np.zeros((n, ch), dtype=np.int64),
+            valid=np.zeros((n, ch), dtype=np.int64),
+            i=np.zeros((n, ch), dtype=np.int64),
+            q=np.zeros((n, ch), dtype=np.int64),
+            known=np.zeros(n, dtype=bool),
+            lut_active=np.zeros((n, ch), dtype=np.int64),
+            poly_active=np.zeros((n, ch), dtype=np.int64),
+            tag_issued=np.zeros((n, ch), dtype=np.int64),
+            lut_swapped=np.zeros((n, ch), dtype=np.int64),
+            poly_swapped=np.zeros((n, ch), dtype=np.int64),
+        )
+        player = dut.loop
+        lanes_width = 2 * SAMPLE_W * ch
+        control_width = 2 * ch + 3 + CHANNEL_W
+        watch_width = ch * (2 + 2 * SAMPLE_W + 5)
+        lanes = np.arange(ch)
+        unknown_logged = set()
+
+        # Cycle n holds the inputs of the last cycle with tvalid low, as the port would be left
+        def load(block):
+            data = control = 0
+            for entry in range(BLOCK):
+                k = block * BLOCK + entry
+                last = min(k, n - 1)
+                valid = int(valid_bits[k]) if k < n else 0
+                word = valid | int(tdd_bits[last]) << ch | int(stim.rst_n[last]) << (control_width - 1)
+                data |= words[last] << (entry * lanes_width)
+                control |= word << (entry * control_width)
+            if block % 2:
+                player.data_odd.value = data
+                player.control_odd.value = control
+            else:
+                player.data_even.value = data
+                player.control_even.value = control
+
+        def part(entry, low, width):
+            bits = entry[len(entry) - low - width:len(entry) - low]
+            if bits.strip("01"):
+                return 0, False, bits
+            return int(bits, 2), True, bits
+
+        def read(block):
+            text = str((player.watch_odd if block % 2 else player.watch_even).value)
+            size = len(text)
+            for entry in range(BLOCK):
+                k = block * BLOCK + entry
+                if k >= n:
+                    break
+                bits = text[size - (entry + 1) * watch_width:size - entry * watch_width]
+                ready, ok_ready, ready_text = part(bits, 0, ch)
+                out_valid, ok_valid, valid_text = part(bits, ch, ch)
+                data, ok_data, data_text = part(bits, 2 * ch, lanes_width)
+                rec.known[k] = ok_ready and ok_valid and ok_data
+                if not rec.known[k] and len(unknown_logged) < 4:
+                    unknown_logged.add(k)
+                    dut._log.warning("cycle %d: tready %s valid %s data %s", k, ready_text, valid_text, data_text)
+                rec.tready[k] = (ready >> lanes) & 1
+                rec.valid[k] = (out_valid >> lanes) & 1
+                rec.i[k], rec.q[k] = unpack_iq(data, ch)
+                low = 2 * ch + lanes_width
+                for name in ("lut_active", "poly_active", "tag_issued", "lut_swapped", "poly_swapped"):
+                    value, _, _ = part(bits, low, ch)
+                    getattr(rec, name)[k] = (value >> lanes) & 1
+                    low += ch
+
+        load(0)
+        player.play_observe.value = 0
+        player.play_reset.value = 1
+        player.start_cycle.value = 0
+        player.start_quiet.value = 0
+        player.start_enabled.value = 0
+        player.start_noise.value = 0
+        player.generation.value = int(player.generation.value) + 1
+        player.run.value = 1
+
+        # Inputs change at the falling edge, half a period from the rising edges on either side, so
+        # no write races the flops that sample it.
+        period = convert(clock_period_ps(), "ps", to="step")
+        await FallingEdge(dut.clk)
+        first = get_sim_time()
+        wakes = sorted(set(ops) | set(range(0, n, BLOCK)) | {n})
+        heapq.heapify(wakes)
+        pending = []
+        previous = None
+        while wakes:
+            k = heapq.heappop(wakes)
+            if k == previous:
+                continue
+            previous = k
+            # Sleep to just before the edge, so that the edge itself wakes us, as it did the old
+            # cycle loop, and code after the run sees the edge as past.
+            delay = first + k * period - get_sim_time() - 1
+            if delay > 0:
+                await Timer(delay, "step")
+            if get_sim_time() < first + k * period:
+                await FallingEdge(dut.clk)
+            for release in pending:
+                release()
+            pending = []
+            if k == n:
+                break
+            for action in ops.get(k, ()):
+                release = action()
+                if release is not None:
+                    pending.append(release)
+            if pending:
+                heapq.heappush(wakes, k + 1)
+            if k % BLOCK == 0:
+                load(k // BLOCK + 1)
+                if k:
+                    read(k // BLOCK - 1)
+
+        player.run.value = 0
+        dut.rst_n.value = int(stim.rst_n[n - 1])
+        dut.s_axis_tx_tdata.value = words[n - 1]
+        dut.tdd_tx_on.value = int(tdd_bits[n - 1])
+        dut.s_axis_tx_tvalid.value = 0
+        read((n - 1) // BLOCK)
+        return rec
+
+    async def run_by_cycle(self, stim: Stimulus) -> Record:
+        """Drive the stimulus cycle by cycle from Python, on a top without the stream player (the
+        gate-level top) or with HDP_TB_PLAYER=0."""
         dut = self.dut
         n = stim.cycles
         ch = self.channels
