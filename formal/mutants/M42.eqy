@@ -36,6 +36,7 @@ gold-nomatch *write_q
 gold-nomatch *write_tap_q
 gold-nomatch *write_in_range
 gold-nomatch *data_q*
+gold-nomatch *data_line*
 gold-nomatch *side_q*
 gate-nomatch *.write
 gate-nomatch *tap_in_range
@@ -46,6 +47,7 @@ gate-nomatch *write_q
 gate-nomatch *write_tap_q
 gate-nomatch *write_in_range
 gate-nomatch *data_q*
+gate-nomatch *data_line*
 gate-nomatch *side_q*
 
 # Every partition goes to ABC (pdr). The sat strategy is not used, because its induction from an
