@@ -6,6 +6,7 @@ from model.control import At, ControlModel, State, Status
 from model.gmp import Structure, Term
 from tb_control import Bench
 from tb_loop import LAT_PORT, LAT_TAP, AdaptingChannel, Loop, Source, configure_channels, read_capture, wait_loop
+from tb_rounds import RepeatedRounds
 
 PAIRING_BASE = 0x080
 COEF_CROSS_ACTIVE = 0x600
@@ -377,19 +378,38 @@ class Comparison:
         for chan, _, terms in self.lanes.values():
             await write_pairing(self.bench, self.model, chan.ch, terms)
 
-    async def poly_round(self):
+    async def poly_round(self, rounds):
+        """One attempt on every lane whose count wants more, each counted by its own RepeatedRounds."""
         verdicts = {}
         for name, (chan, reference, _) in self.lanes.items():
+            if not rounds[name].more():
+                continue
+            label = f"round {rounds[name].number} attempt {rounds[name].attempt}"
             await chan.step(control.capture(chan.ch, CAPTURE_LEN, trig_tdd=True))
             await chan.step(control.align(chan.ch, WIN))
             rows = self.rows(chan)
             await chan.step(control.solve(chan.ch, LAMBDA_EXP))
             await chan.commit()
             record = await chan.verify()
-            verdicts[name] = Status(record.status).name
+            verdicts[name] = f"{label} {Status(record.status).name}"
             if record.status == Status.OK:
                 reference.round(rows, start=MODEL_MARGIN)
+
+            # A rolled-back round is repeated from the bank that is active again
+            rounds[name].record(record.status)
         return verdicts
+
+    async def poly_rounds(self, count, label):
+        """Polynomial rounds until every lane has kept count of them, or one gave up."""
+        rounds = {name: RepeatedRounds(count) for name in self.lanes}
+        while any(r.more() for r in rounds.values()):
+            verdicts = await self.poly_round(rounds)
+            self.bench.log.info(f"{label}: VERIFY {verdicts}")
+        for name, (chan, _, _) in self.lanes.items():
+            self.bench.log.info(f"{label}, {name} (ch{chan.ch}): {rounds[name].text()}")
+            if rounds[name].given_up:
+                chan.fail(f"{label}, {name} (ch{chan.ch}): {rounds[name].failure()}")
+        return rounds
 
     async def table_round(self, mu_exp, sweeps):
         verdicts = {}
@@ -473,9 +493,7 @@ async def linearization(dut, pre_taps=(1.0,), tables=False, poly_rounds=3, table
     await wait_loop(bench, loop, 9000)
     await comparison.measure("none")
 
-    for number in range(poly_rounds):
-        verdicts = await comparison.poly_round()
-        bench.log.info(f"polynomial round {number + 1}: VERIFY {verdicts}")
+    await comparison.poly_rounds(poly_rounds, "polynomial rounds")
     await comparison.measure("polynomial")
     await comparison.check_banks("polynomial rounds")
     final = "polynomial"

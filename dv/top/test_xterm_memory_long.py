@@ -92,7 +92,7 @@ class StagedComparison(Comparison):
 
 @cocotb.test(timeout_time=3000, timeout_unit="ms")
 async def test_xterm_memory_aclr(dut):
-    """Three ILA rounds with no cross term, then three with the linearization pairing, on a PA whose supply
+    """Three kept ILA rounds with no cross term, then three with the linearization pairing, on a PA whose supply
     line gives it envelope memory around each sample."""
     bench = Bench(dut)
     await bench.start()
@@ -110,17 +110,13 @@ async def test_xterm_memory_aclr(dut):
     await comparison.measure("none")
 
     # MEMORY POLYNOMIAL ONLY
-    for number in range(ROUNDS):
-        verdicts = await comparison.poly_round()
-        bench.log.info(f"round {number + 1}, no cross term: VERIFY {verdicts}")
+    await comparison.poly_rounds(ROUNDS, "no cross term")
     await comparison.measure("plain")
     await comparison.check_pairing("plain")
 
     # TWO CROSS TERMS
     await comparison.enter("cross")
-    for number in range(ROUNDS):
-        verdicts = await comparison.poly_round()
-        bench.log.info(f"round {number + 1}, pairing {gmp.pairing_word(comparison.terms):#010x}: VERIFY {verdicts}")
+    await comparison.poly_rounds(ROUNDS, f"pairing {gmp.pairing_word(comparison.terms):#010x}")
     await comparison.measure("cross")
     await comparison.check_pairing("cross")
     await comparison.check_banks("cross rounds")
