@@ -612,8 +612,9 @@ test_adapt: four_channels_interleaved                 sixteen commands of four c
                                                       channel order and each channel's ACLR improves on its own PA
 test_adapt: lease_timeout                             the waiting channel gets the buffer after LEASE_TIMEOUT, the old
                                                       owner then sees NO_CAPTURE
-test_adapt: longest_capture                           3960 with the delay at +64 and -64 aligns and solves, 3961 gives
-                                                      BAD_COMMAND
+test_adapt: longest_capture                           the longest capture of the build (3956 with cross terms, 3960
+                                                      without) aligns and solves with the delay at +64 and -64, one
+                                                      sample more gives BAD_COMMAND
 test_adapt: rollback_rules                            VERIFY rolls back on a worse PA, SOLVE then gives STALE_CAPTURE,
                                                       two later VERIFYs leave the active bank alone, no convergence from a
                                                       rolled-back round, SOLVE after COMMIT rolls back a commit on a worse

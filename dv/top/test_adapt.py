@@ -246,7 +246,8 @@ async def test_lease_timeout(dut):
 
 @cocotb.test(timeout_time=300, timeout_unit="ms")
 async def test_longest_capture(dut):
-    """Length 3960 with the delay on either edge aligns and solves; 3961 is refused."""
+    """The longest capture of the build (3956 with cross terms, 3960 without) aligns and solves with the
+    delay on either edge, and one sample more is refused."""
     bench = Bench(dut)
     await bench.start()
     loop = qam_loop(bench)
@@ -259,7 +260,7 @@ async def test_longest_capture(dut):
         await bench.expect(control.align(0, 64), Status.OK, 100000)
         await bench.expect(control.solve(0), Status.OK, 400000)
         ep = await bench.ep(0)
-        assert ep < 0.02, f"lag {lag}: EP {ep:.3e} of a 3960-sample capture"
+        assert ep < 0.02, f"lag {lag}: EP {ep:.3e} of a {control.CAP_LEN_MAX}-sample capture"
     loop.stop()
 
 
