@@ -2165,7 +2165,7 @@ it (``test_solve.replica_loads_cross_bank_after_gap``) and M63 by the ILA round 
 build, where the node block that the mutant moves lands on the coefficient row. M66 and M67 were drawn
 by hand for the linearization (``dv/mutants.rst``). M67 is killed by ``test_cross_terms.lead_term_gaps``
 and M66 by ``test_xterm_memory_long.test_xterm_memory_aclr``, whose verdict ``make mutants-long``
-records in ``dv/mutants_long.tsv``, because that test takes about half an hour.
+records in ``dv/mutants_long.tsv``, because that test takes about twelve minutes in the fast build.
 
 .. list-table::
    :header-rows: 1
