@@ -774,6 +774,12 @@ rule, round 3 was
 rolled back and not repeated, and two kept rounds then gave 57.6 dB and 60.3 dB after the table
 rounds (model 57.8 and 60.1 dB).
 
+``test_table_adapt_long.tracking_rounds`` (DR-6) passed on the design as it lands, in the fast build.
+All ten tracking rounds (256 samples, mu 2^-9, one sweep) were kept in TRACKING with EPs of 5.36e-6
+to 9.18e-6, every LMS completed 5,820 cycles after its push, and no FAULT or IRQ_FAULT was seen. The
+last table (mu 2^-4, four sweeps, 20,418 cycles) had a baseline of 6.969e-6 and a rise limit of
+1.317e-5, the float model put its EP on the changed PA at 4.817e-3, and VERIFY rolled it back.
+
 Cross terms in adaptation
 ~~~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -869,20 +875,22 @@ test_xterm_adapt: solve_matches_lstsq               one capture of channel 0, th
                                                     zero, and the shadow pairing equal to the one written
 test_xterm_adapt: round_cycles                      CAPTURE to commit-ready on the loop: PAIRING 0 under 60,000 cycles,
                                                     the linearization pairing (n = 23) under 120,000
-test_xterm_adapt: xterm_three_rounds                three polynomial rounds on both channels: ACLR with cross terms at
-                                                    least 20 dB better than without predistortion and within 1.5 dB of
-                                                    its model, its gain over channel 3 within 1.5 dB of the models', and
-                                                    the active bank of each channel holding its own pairing with cross
-                                                    coefficients on exactly its enabled terms
+test_xterm_adapt: xterm_three_rounds                three kept polynomial rounds on each channel, a rolled-back round
+                                                    repeated at most twice on its own channel as firmware does: ACLR with
+                                                    cross terms at least 20 dB better than without predistortion and
+                                                    within 1.5 dB of its model, its gain over channel 3 within 1.5 dB of
+                                                    the models', and the active bank of each channel holding its own
+                                                    pairing with cross coefficients on exactly its enabled terms
 test_xterm_adapt_long: xterm_table_aclr             as xterm_three_rounds, then table rounds (mu 2^-9, 4 sweeps, COMMIT
                                                     now) until both channels reach TRACKING, with the targets taken
                                                     after table adaptation
 test_xterm_adapt_long: xterm_table_aclr_prefilter   the same on the PA with a filter on each side of the TWT
-test_xterm_memory_long: xterm_memory_aclr           the supply-line PA on one channel: ACLR with the two terms within
-                                                    1.5 dB of its model, and the gain over the same channel's figure
-                                                    with no term within 1.5 dB of the model's gain, which must be at
-                                                    least 5 dB. The active bank holds the pairing written, with cross
-                                                    coefficients on exactly its enabled terms
+test_xterm_memory_long: xterm_memory_aclr           the supply-line PA on one channel, three kept rounds in each stage
+                                                    under the same repeat rule: ACLR with the two terms within 1.5 dB of
+                                                    its model, and the gain over the same channel's figure with no term
+                                                    within 1.5 dB of the model's gain, which must be at least 5 dB. The
+                                                    active bank holds the pairing written, with cross coefficients on
+                                                    exactly its enabled terms
 ==================================================  ======================================================================
 
 Linearization results
@@ -893,7 +901,9 @@ four run in ``make test-long``: ``xterm_memory_aclr`` in ``test_xterm_memory_lon
 in ``test_xterm_adapt`` and the two table runs in ``test_xterm_adapt_long``. Every figure is an ACLR in
 dB, the block's with its aligned float model's in parentheses. The supply-line run gives both stages of
 channel 2, the others channel 3 without terms and channel 2 with them, after three rounds or after the
-table rounds. Every VERIFY of these runs kept its round, and all four pass.
+table rounds. Each channel counts its own polynomial rounds and repeats a rolled-back one at most twice,
+as firmware does (``interface.rst``). In these runs every VERIFY kept its round at the first attempt,
+and all four pass.
 
 ==========================  ===================  ============  ============  ============  ===========
 Test                        PA                   No DPD        No term       Two terms     Gain
@@ -908,7 +918,12 @@ With the terms the block lies within 0.2 dB of its model in every run, and its g
 model's, against 1.5 dB for both. After the polynomial rounds the active banks held the pairing written,
 with cross coefficients on exactly the enabled terms. Both channels reached TRACKING after two table
 rounds in both table runs. The three comparisons on the requirements' and prefilter PAs took 50, 68 and
-68 minutes on a loaded machine.
+68 minutes on a loaded machine in the checked build of the bench. We reran all four in the fast build
+after the tests took up the repeat rule, each as a ``make test-long`` or ``make test`` of its own, four
+at a time at a load of about 16. Every figure of the table above came out the same, and every round
+was kept at its first attempt on both channels. The make calls took 11 min 51 s for
+``xterm_memory_aclr``, 11 min 53 s for ``xterm_three_rounds``, and 12 min 59 s and 12 min 46 s for the
+two table runs.
 
 The first runs fitted the float models at zero delay, which gave the figures below. The block's figures
 were the same as in the table above, because the model only judges the block. ALIGN found fractions of
@@ -1149,7 +1164,11 @@ its baseline capture measured 2.12e-6 and its VERIFY 2.58 times that. The floati
 the same procedure rolls back 1 to 10 of 20 such refits (median 5.5).
 
 ``verify_decision_accuracy_20`` runs the same refits from the same seed, and on the design as it lands
-it made the same twenty decisions, so refit 9 is its one disagreement (19 of 20 agree).
+it made the same twenty decisions, so refit 9 is its one disagreement (19 of 20 agree). A rerun of
+``verify_keeps_good_bank_20`` in the fast build, after the delay lines were given a single writer, made
+the same twenty decisions at the same ratios and logged every refit against the long-run EP, again with
+refit 9 as the one disagreement and refits 10, 11, 12 and 18 in the band where either decision agrees.
+``verify_decision_accuracy_20`` itself was not rerun.
 
 At lambda 2^-16 after bring-up at 2^-20, on the design as it lands, 2 of 20 refits were rolled back
 and 19 of 20 decisions agree with the long-run EP. Refit 9 is the one disagreement (VERIFY 2.29 times
@@ -1305,6 +1324,18 @@ Test                                                            Wall            
 
 The simulator ran 6,350 to 7,170 ns of simulated time a second in the fast build. In the checked
 build ``verify_keeps_good_bank`` ran at 1,409 ns a second and took 11 min 14 s.
+
+A later set, also in the fast build and four at a time, but at a load of about 16 with longer runs
+beside it, took:
+
+==============================================================  ===================  ===================
+Test                                                            Wall                 CPU
+==============================================================  ===================  ===================
+``test_verify_stats_long.verify_keeps_good_bank_20``            20 min 12 s          9 min 15 s
+``test_table_adapt_long.test_tracking_rounds``                  6 min 4 s            2 min 8 s
+==============================================================  ===================  ===================
+
+The simulator ran 3,378 and 2,165 ns of simulated time a second in these two runs.
 
 Rollback in the three-round test
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
