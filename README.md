@@ -155,15 +155,15 @@ the requirement.
 | Crest factor, 16 carriers of 16-QAM | as above | 8.63 dB in, 7.73 dB out, 2.09% EVM | `make test` (test_sample_cfr.cfr_papr_qam_carriers) |
 | Adaptation time, one ILA round, N = 1,024, K·M = 15 | under 60,000 cycles | 56,692 cycles from CAPTURE to commit-ready on the default build with no cross term enabled (polled every 32 cycles) | `make test` (test_adapt.test_three_rounds) |
 | Adaptation time with two cross terms enabled (n = 23) | under 120,000 cycles | 109,634 cycles from CAPTURE to commit-ready with two terms enabled, and 56,678 with none on the same build (polled every 32 cycles) | `make test` (test_xterm_adapt.test_round_cycles) |
-| ACLR after three polynomial rounds plus table adaptation, TWT plus three-tap memory PA, 16-QAM, 2 dB backoff | 20 dB better than no predistortion, within 1.5 dB of the NumPy model | 35.3 dB without, 57.6 dB after the polynomial rounds (round 3 rolled back), 60.3 dB after two table rounds and TRACKING (+25.0 dB), model 60.1 dB (0.2 dB) | `make test-long` (test_table_adapt_long.test_table_aclr) |
+| ACLR after three polynomial rounds plus table adaptation, TWT plus three-tap memory PA, 16-QAM, 2 dB backoff | 20 dB better than no predistortion, within 1.5 dB of the NumPy model | 35.3 dB without, 59.7 dB after three kept polynomial rounds (round 3 rolled back once and repeated, as the specification has firmware do), 59.4 dB after two table rounds and TRACKING (+24.1 dB), model 58.0 dB (1.4 dB) | `make test-long` (test_table_adapt_long.test_table_aclr) |
 | ACLR after three polynomial rounds | as above, polynomial part | 35.7 dB without, 59.3 dB after the third kept round (+23.6 dB), model 58.4 dB; round 2 rolled back once and was repeated, as the specification has firmware do | `make test` (test_adapt.test_three_rounds) |
-| ACLR with two cross terms, the requirements' PA and one with a three-tap filter on each side of the TWT | within 1.5 dB of the model, gain over the design's own figure without cross terms within 1.5 dB of the model's | requirements' PA after two table rounds and TRACKING: 60.5 dB with the terms (model 60.6), 59.7 dB without (model 59.6), gain +0.7 dB (model +0.9); filter on each side: 60.4 dB (model 60.4), 59.2 dB without (model 59.1), +1.2 dB (model +1.4); after three polynomial rounds on the requirements' PA: 60.6 dB (model 60.6), +0.9 dB (model +1.1) | `make test-long` (test_xterm_adapt_long, test_xterm_adapt.test_xterm_three_rounds) |
-| ACLR gain from two cross terms on a PA with envelope memory (a TWT whose supply line follows the envelope one sample ahead and two behind) | ACLR and gain from the terms each within 1.5 dB of the model, model gain at least 5 dB | 30.7 dB without predistortion, 44.6 dB after three rounds with no term (model 44.7), 53.6 dB after three more with PAIRING 0x00007111 (model 53.4), gain +9.0 dB (model +8.7) | `make test-long` (test_xterm_memory_long.test_xterm_memory_aclr) |
+| ACLR with two cross terms, the requirements' PA and one with a three-tap filter on each side of the TWT | within 1.5 dB of the model, gain over the design's own figure without cross terms within 1.5 dB of the model's | requirements' PA after two table rounds and TRACKING: 60.5 dB with the terms (model 60.6), 59.7 dB without (model 59.6), gain +0.7 dB (model +0.9); filter on each side: 60.4 dB (model 60.4), 59.2 dB without (model 59.1), +1.2 dB (model +1.4); after three polynomial rounds on the requirements' PA: 60.6 dB (model 60.6), +0.9 dB (model +1.1); each channel repeats a rolled-back round at most twice, and every round was kept at its first attempt | `make test-long` (test_xterm_adapt_long, test_xterm_adapt.test_xterm_three_rounds) |
+| ACLR gain from two cross terms on a PA with envelope memory (a TWT whose supply line follows the envelope one sample ahead and two behind) | ACLR and gain from the terms each within 1.5 dB of the model, model gain at least 5 dB | 30.7 dB without predistortion, 44.6 dB after three rounds with no term (model 44.7), 53.6 dB after three more with PAIRING 0x00007111 (model 53.4), gain +9.0 dB (model +8.7), every round kept at its first attempt | `make test-long` (test_xterm_memory_long.test_xterm_memory_aclr) |
 | LMS, len 1,024, 4 sweeps, 32 nodes | no target | 79,494 cycles from job to done (unit bench) | `make test` (dv/unit/solve) |
 | VERIFY of an unchanged bank (an LMS of step 2^-31 stages the active table again), twenty trials | at most one rollback | 0 of 20 rolled back, VERIFY EP 0.82 to 1.37 times its baseline | `make test-long` (test_verify_unchanged_long) |
 | VERIFY of refits at lambda 2^-20 from one 1,024-sample capture, twenty trials | at most one rollback, taken from the unchanged-bank target | 5 of 20 rolled back: three of them 2.58 to 2.96 times worse by the model's long-run EP, one at 1.62, one good refit (1.24) from a low baseline; see known issues | `make test-long` (test_verify_stats_long) |
 | VERIFY decisions against the model's long-run EP, twenty refits | at least 19 agree | 19 of 20 agree, 5 rolled back | `make test-long` (test_verify_accuracy_long.verify_decision_accuracy_20) |
-| VERIFY of a bank three or more times worse, twenty trials | at least 19 rollbacks | 20 of 20 rolled back, on the design before the register-file storage | `make test-long` (test_verify_stats_long) |
+| VERIFY of a bank three or more times worse, twenty trials | at least 19 rollbacks | 20 of 20 rolled back, VERIFY 15.5 to 29.0 times its baseline, the model's long-run EP 16.9 to 28.0 times the converged bank | `make test-long` (test_verify_stats_long) |
 | EP of a steady bank, twenty VERIFYs | within 25% of the least EP of each capture | 2.22e-6 to 4.92e-6, equal to the model, 0.99 to 1.30 times the least EP: missed on two captures (1.30 and 1.25), see known issues; a four times worse PA 4.40 times the steady EP | `make test-long` (test_ep_accuracy) |
 | Ten tracking rounds on a steady PA | no FAULT | no FAULT, 2 of 10 rounds rolled back | `make test-long` (test_recovery.test_ten_rounds_no_fault) |
 | Alignment of captures whose coarse fraction misses the best delay by more than 32/256, at the traced VERIFY windows | EP within 25% of the least EP of the capture | rows 6468, 4804 and 3268 align at mu 46, 45 and 46 (best 46) with EP at most 1.00 times the least, equal to the model | `make test` (test_verify_trace) |
@@ -180,22 +180,22 @@ the requirement.
 | Line and branch coverage by unit, unit and top-level benches | 90% of lines and of branches per unit, every exclusion with a reason | not measured on this design; release 1.0 gave every unit at or above 90% after 15 waivers, see known issues | `make coverage` |
 | Functional coverage | every cover point of the test plan | not measured by one run on this design; every command cell that the specification allows now has a directed test, 66 of them seen in the new tests' own runs and 99 in the state tests' last run, and every excluded cell carries its rule; 95 of 223 bins in the new tests' runs, see known issues | `make coverage` |
 | Tests | every unit and top-level test passes, failures only as listed | `.ci/run` on 8 cores: 286 passed and 11 failed, nine of them listed; the two others (test_lms.test_table_readback, test_full_scale_last_node) failed on a faster stimulus player that was then taken out of the bench, after which they, test_adapt.test_three_rounds and test_c8_k3_m1_n32.all_channels_adapt pass on the tree as it lands; see known issues | `make test` |
-| Mutants, one-line test bugs | each killed, or proved equivalent, at most two waived | 64 rows, 14 of them drawn from the cross-term lines (two by hand for the linearization): 52 killed (M66 by the long linearization test, recorded by `make mutants-long`), 10 proved equivalent by eqy or the equivalence checker with a control mutant refused (M06, M17, M27, M42 and M51 again on this design), 2 waived | `make mutants`, `make mutants-long`, `make mutant-proofs` |
-| Formal | bank-swap atomicity, exclusive observation grant | bank_swap proved by k-induction (depth 8) on the register-file tables for the polynomial stage at depth 1 and 3, with two cross terms at depth 2 (output sample, tables and pairing together), and for the gain table; obs_grant proved (PDR) and BMC to depth 40; sequencer proved without a depth bound (k-induction) at 1, 2, 4 and 8 channels: queue order, one record per command in push order, queue and FIFO bounds, lease exclusivity and ending, commit and rollback bank state, with covers, and the PAIRING lock and the SOLVE's copy of it at one, two and four channels; progress by BMC to 80 cycles at one channel (no slot holds a command for 64 cycles with engines that answer within bounds) | `make formal` |
+| Mutants, one-line test bugs | each killed, or proved equivalent, at most two waived | 64 rows, 14 of them drawn from the cross-term lines (two by hand for the linearization): 52 killed (M66 by the long linearization test, recorded by `make mutants-long`, failing first on the repeat rule), 10 proved equivalent by eqy or the equivalence checker with a control mutant refused (M01, M03, M06, M17, M42 and M51 again after the delay-line rewrite, M27 on this design), 2 waived | `make mutants`, `make mutants-long`, `make mutant-proofs` |
+| Formal | bank-swap atomicity, exclusive observation grant | bank_swap proved by k-induction (depth 8) on the register-file tables for the polynomial stage at depth 1 and 3, with two cross terms at depth 2 (output sample, tables and pairing together), and for the gain table; obs_grant proved (PDR) and BMC to depth 40; sequencer proved without a depth bound (k-induction) at 1, 2, 4 and 8 channels: queue order, one record per command in push order, queue and FIFO bounds, lease exclusivity and ending, commit and rollback bank state, with covers, and the PAIRING lock and the SOLVE's copy of it at one, two and four channels; progress proved without a depth bound at one channel (k-induction): no slot holds a command for 54 cycles or more, and every record reaches the head of the completion FIFO within a bound of its push, with engines, sample path and reader that answer within bounds | `make formal` |
 
 ### Firmware guidance on VERIFY
 
-Measured with `make test-long` (test_verify_accuracy_long), the refits from bring-up on the design as it lands and
-the other two rows on the design before the register-file storage. Switching to a tracking lambda
-of 2^-16, or to the longest capture, after a bring-up at 2^-20 costs a run of rollbacks, because the
-first refits are 2.1 to 4.2 times worse than the bring-up bank by the model's long-run EP. Once one is
-kept, later refits are kept at 0.8 to 1.3 times the bank they replace.
+Measured with `make test-long` (test_verify_accuracy_long) on the design as it lands. Switching to a
+tracking lambda of 2^-16, or to the longest capture, after a bring-up at 2^-20 no longer costs a run of
+rollbacks: the kept refits lie at 0.40 to 1.54 times the bank they replace by the model's long-run EP.
+On the design before the register-file storage the first refits after such a switch were 2.1 to 4.2
+times worse than the bring-up bank and were rolled back until one was kept.
 
 | Refits | Rolled back | Agree with the long-run EP |
 |---|---|---|
-| lambda 2^-16 after a bring-up at 2^-20, 1,024 samples, twenty | 7, all before the first kept refit | 19 of 20 |
-| lambda 2^-16 from bring-up, 1,024 samples, twenty (on the design as it lands) | 2 | 19 of 20 |
-| lambda 2^-20, 3,960 samples (the longest capture), ten | 5, all before the first kept refit | 10 of 10 |
+| lambda 2^-16 after a bring-up at 2^-20, 1,024 samples, twenty | 2 | 19 of 20 |
+| lambda 2^-16 from bring-up, 1,024 samples, twenty | 2 | 19 of 20 |
+| lambda 2^-20, 3,956 samples (the longest capture), ten | 0 | 10 of 10 |
 
 ### Area by unit
 
@@ -275,7 +275,8 @@ with its reason. Test cases that fail for a listed reason are also in `dv/known_
   pairing and cross coefficients. The supply-line comparison is the one whose pass depends on the
   terms. Its float model and those of the other cross-term comparisons delay the reference by the
   fraction of each capture, as ALIGN does; the float models of `test_adapt`, `test_table_adapt_long`
-  and `dv/params` still fit at zero delay, which puts the block up to 0.9 dB above them there.
+  and `dv/params` still fit at zero delay, which puts the block up to 1.4 dB above them there
+(`test_table_aclr`).
 - DR-11 stays open on the check as written. `test_pairing.pairing_held_for_solve` (listed as failing)
   shows the PAIRING lock and a SOLVE that stages the pushed pairing, with coefficients 2.3e-3 from lstsq
   of that pairing against 4.7e-2 between the fits of the two pairings. Its reference forms the cross
@@ -323,8 +324,8 @@ with its reason. Test cases that fail for a listed reason are also in `dv/known_
   the EP of a bank one round old spreads up to 6.4 times between 1,024-sample captures. The interface
   specification has firmware repeat such a round, at most twice. `test_adapt.test_three_rounds` does
   so and passes: its first attempt at round 2 rolls back and the repeat is kept (test plan, rollback in
-  the three-round test). `test_table_adapt_long.test_table_aclr` does not follow that rule yet and
-  rolled back its third polynomial round in its last run.
+  the three-round test). `test_table_adapt_long.test_table_aclr` follows it too (its first attempt at
+  round 3 rolls back and the repeat is kept), and so do the cross-term comparisons, for each channel.
 - VERIFY of refits at lambda 2^-20 from one 1,024-sample capture rolls back 5 of 20
   (`test_verify_stats_long` and the CI-sized `test_verify_stats.verify_keeps_good_bank`, listed as
   failing). Three of them are 2.58 to 2.96 times worse by the model's long-run EP, one lies in the band
@@ -335,11 +336,15 @@ with its reason. Test cases that fail for a listed reason are also in `dv/known_
   against at most 1.25. Nearly all of the excess is the gain: the alignment's gain pass sums every
   sample, while EP leaves out the samples around peaks, so the gain no longer minimizes the error over
   the samples that EP sums. Leaving the same samples out of the gain pass is not built.
-- Runs of `make test-long` not repeated on this design: `verify_rolls_back_worse_bank_20` (20 of 20
-  on the design before the register-file storage), `verify_refits_tracking_lambda_20` (stopped at 11 of
-  20 refits, one rolled back) and `verify_refits_longest_capture_10`. `verify_decision_accuracy_20`
-  repeats the simulation of `verify_keeps_good_bank_20` with the same seed and makes the same twenty
-  decisions, so `make test-long` spends about 70 minutes on a duplicate.
+- `verify_decision_accuracy_20` repeats the simulation of `verify_keeps_good_bank_20` with the same
+  seed and makes the same twenty decisions, so `make test-long` spends a second run on a duplicate. It
+  was not run on its own on the design as it lands; `verify_keeps_good_bank_20` was, with the same
+  twenty decisions as before (19 of 20 agree with the long-run EP).
+- ACLR over the 8,192 samples of the 16-QAM record varies by 3 to 4 dB with the start of the window,
+  for the block and the float model alike, because one peak (|x| 0.406) lies above the envelope of
+  every capture, so the polynomial extrapolates there. `test_table_aclr` ends 1.4 dB above its model,
+  inside the 1.5 dB tolerance, and its margin depends on where its window falls; at 64 window starts
+  the block lies 0.2 to 1.0 dB above the zero-delay model. The exact 1.4 dB was not explained.
 - `make coverage` was not run on this design. A run on the design before the cross terms was stopped
   after 132 minutes on the loaded machine with 100 test runs done, which gave 96.6% of lines and 97.1%
   of branches after waivers but left cap below 90% and 45 of 223 functional bins, so no figure of it is
@@ -361,23 +366,18 @@ with its reason. Test cases that fail for a listed reason are also in `dv/known_
   corners whose observation the testbench inverts, and need 12,288 sample updates (about 234,000
   cycles) in one LMS in POLY, which leaves the last node at 4.06, only 1.6% past the range limit, or two
   kept rounds of 4,096 in TABLE and TRACKING.
-- Mutants: M06 is open and listed in `dv/mutants_open.txt`. It is equivalent by reading, and with the
-  LMS-end control of line 208 the mutant passed eqy (2,656 s), but the control stopped eqy's partition
-  step on the LMS envelope CORDIC; the rerun with that CORDIC left out of the matching did not end. A
-  recorded proof or long-run kill is checked only against its own line (and a long-run kill against the
-  digest of its test module), so a change elsewhere in a file that its job reads is not caught.
-- Sequencer progress is proved only to 80 cycles at one channel, with the engines, the sample path and
-  the completion reads assumed to answer within bounds; the unbounded proof was undecided after 39
-  minutes. `test_progress.test_every_record_within_bound` asserts in simulation that every record
-  arrives within (a + 1)(480 + 16) + 128 cycles of its push, a being the commands of its slot ahead of
-  it (worst seen 1,011 cycles).
-- Several delay lines give element 0 of an unpacked array by a continuous assignment while a loop in an
-  `always_ff` block writes the other elements (for example `data_q`, `index_q` and `frac_q` in
-  `hdp_mpoly_core`, and lines in `hdp_cfr`, `hdp_corr_basis` and `hdp_align_stream`). Lint, the
-  elaboration check and synthesis accept them and the tests pass under both simulators, but the
-  simulator warns of a second writer, and the language's rule on the longest static prefix reads the
-  loop's write as one to the whole array. They were not rewritten, because each would
-  move the lines that proved mutant rows were proved on.
+- A recorded mutant proof or long-run kill is checked only against its own line, and a long-run kill
+  against the digest of its test module alone. A change elsewhere in a file that the job reads, or in
+  a module that the test imports (M66's test uses `Comparison.poly_round` of `test_xterm_adapt.py`),
+  is not caught.
+- Sequencer progress is proved for all time at one channel only, with the engines, the sample path
+  and the completion reads assumed to answer within 2, 6, 4, 4 and 2 cycles: no slot holds a command
+  for 54 cycles or more, and every record reaches the head of the completion FIFO within (a + 1)(S + 2)
+  + 15(POP_MAX + 1) + 2 cycles of its push (982 with 16 commands ahead), a being the commands of its
+  slot ahead of it (`make formal`, seq_progress_prove). Several channels are not proved.
+  `test_progress.test_every_record_within_bound` asserts in simulation, with the bench's slower
+  engines, that every record arrives within (a + 1)(480 + 16) + 128 cycles of its push (worst seen
+  1,011 cycles).
 - EP_PEAK must be set to the 0.1% CCDF amplitude of the channel's signal. Its reset value suits the
   signal of the tests (rms 0.2 of full scale). EP leaves out the samples around the largest peaks, so a
   bank that only worsens the largest peaks is judged on the rest of the signal.
