@@ -97,12 +97,22 @@ space := $(empty) $(empty)
 # the fast one. TEST_FLAVOUR=checked or fast puts every test of those benches in one build.
 CHECKED_TESTS := dv/checked_tests.txt
 TEST_FLAVOUR ?= split
+# The CFR settings of the sample-path tests go over APB. A full run also takes the tests below over
+# the registers' stand-in (+hdp_cfg_force), which the test plan requires to pass as well. ONLY with
+# CFG_ROUTE=force runs a selection on the stand-in alone.
+CFG_ROUTE ?= apb
+ifeq ($(filter apb force,$(CFG_ROUTE)),)
+$(error CFG_ROUTE is apb or force, not $(CFG_ROUTE))
+endif
+FORCED_TESTS ?= test_sample_cfr.cfr_clustered_peaks test_sample_path.reset_mid_traffic
+SIM_PLUSARGS := $(if $(filter force,$(CFG_ROUTE)),+hdp_cfg_force)
 run_tests = $(PYTHON) scripts/run_tests.py --sim $(SIM) --jobs $(JOBS) --out $(BUILD)/test/$(SIM) \
   --known $(KNOWN_FAILURES) --checked $(CHECKED_TESTS) --flavour $(TEST_FLAVOUR) \
   $(if $(BENCHES),$(addprefix --bench ,$(BENCHES)))
 
 test: venv-check
-	@$(run_tests) $(if $(ONLY),--only '$(ONLY)',--skip '$(subst $(space),$(comma),$(strip $(LONG_TESTS)))')
+	@$(run_tests) $(if $(ONLY),--only '$(ONLY)' --route $(CFG_ROUTE),--skip '$(subst $(space),$(comma),$(strip $(LONG_TESTS)))' \
+	  --forced '$(subst $(space),$(comma),$(strip $(FORCED_TESTS)))')
 
 # The twenty-trial runs take up to an hour each on a loaded machine.
 LONG_TIMEOUT ?= 10800
@@ -151,7 +161,7 @@ BENCH_DEPS := $(SOURCES) $(BENCH_RTL) $(CHECKER_FILES) $(BENCH_SOURCES) $(MACRO_
   $(if $(LINE_COVERAGE),$(COVERAGE_CONFIG))
 
 COCOTB_ENV = COCOTB_TEST_MODULES=$(MODULE) COCOTB_TOPLEVEL=$(TOPLEVEL) \
-  COCOTB_RESULTS_FILE=$(abspath $(RUN_OUT))/results.xml COCOTB_RANDOM_SEED=$(SEED) \
+  COCOTB_RESULTS_FILE=$(abspath $(RUN_OUT))/results.xml COCOTB_RANDOM_SEED=$(SEED) HDP_CFG_ROUTE=$(CFG_ROUTE) \
   $(if $(TEST_FILTER),COCOTB_TEST_FILTER='$(TEST_FILTER)') \
   PYTHONPATH=$(abspath $(BENCH)):$(abspath dv):$(abspath dv/model) PYGPI_PYTHON_BIN=$(VENV_PYTHON) \
   GPI_USERS="$$($(VENV_PYTHON) -m cocotb_tools.config --libpython);$$($(VENV_PYTHON) -m cocotb_tools.config --pygpi-entry-point)"
@@ -185,7 +195,7 @@ $(BENCH_OUT)/obj/Vtop: $(BENCH_DEPS)
 bench-run-verilator:
 	@rm -rf $(RUN_OUT) && mkdir -p $(RUN_OUT)
 	status=0
-	$(COCOTB_ENV) timeout $(TIMEOUT) $(BENCH_OUT)/obj/Vtop +verilator+rand+reset+2 +verilator+seed+$(SEED) \
+	$(COCOTB_ENV) timeout $(TIMEOUT) $(BENCH_OUT)/obj/Vtop +verilator+rand+reset+2 +verilator+seed+$(SEED) $(SIM_PLUSARGS) \
 	  $(if $(LINE_COVERAGE),+verilator+coverage+file+$(abspath $(RUN_OUT))/coverage.dat +hdp_functional_coverage) \
 	  > $(RUN_OUT)/sim.log 2>&1 || status=$$?
 	echo $$status > $(RUN_OUT)/exit_code

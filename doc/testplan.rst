@@ -29,7 +29,12 @@ The solver and sequencer stand-ins are active only while the input ``tb_standin`
 register stand-in is chosen for a whole run by the plusarg ``+hdp_cfg_force`` (environment variable
 ``HDP_CFG_ROUTE=force`` for the test). Without it, CFR thresholds, windows and pulse taps go through
 ``CFR_THRESHOLD``, ``CFR_WINDOW``, ``PULSE_ADDR`` and ``PULSE_DATA`` with cocotbext-apb, which is the
-default once the registers are in place. Both routes must pass.
+default once the registers are in place. Both routes must pass. ``make test`` runs every test over APB,
+and also runs ``test_sample_cfr.cfr_clustered_peaks`` and ``test_sample_path.reset_mid_traffic`` on the
+stand-in in the checked build, as ``<test>@force``. Between them they set thresholds, windows and the
+pulse taps of both stages, and reset the design with CFR active, where the two routes differ: the
+registers clear the settings at reset and the stand-in keeps them. ``make test ONLY=<tests>
+CFG_ROUTE=force`` runs any other selection on the stand-in.
 
 The bench drives inputs at the falling edge of ``clk`` and reads the outputs after they have settled,
 so every record is indexed by the cycle in which a sample is presented. A stimulus is a set of

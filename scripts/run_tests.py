@@ -136,9 +136,13 @@ def previous_times(path):
     return {entry["module"]: entry.get("seconds", 0.0) for entry in entries}
 
 
-def run(bench, module, sim, coverage, out, test_filter, part="", flavour="checked"):
+def run(bench, module, sim, coverage, out, test_filter, part="", flavour="checked", route="apb"):
+    # A run on the register stand-in has ids and a folder of its own beside the run over APB.
+    suffix = "" if route == "apb" else f"@{route}"
+    if suffix:
+        part = f"{part}{suffix}" if part else route
     run_out = out / bench.name / module / part if part else out / bench.name / module
-    extra = [f"MODULE={module}", f"RUN_OUT={run_out}"]
+    extra = [f"MODULE={module}", f"RUN_OUT={run_out}", f"CFG_ROUTE={route}"]
     if test_filter:
         extra.append(f"TEST_FILTER={test_filter}")
     result = make("bench-run", bench, sim, coverage, extra, flavour)
@@ -154,7 +158,7 @@ def run(bench, module, sim, coverage, out, test_filter, part="", flavour="checke
             skipped = case.find("skipped") is not None
             outcome = "skipped" if skipped else ("failed" if failed else "passed")
             # The module that ran names the case, because a bench may reuse another bench's tests.
-            cases.append((f"{module}.{case.get('name')}", outcome))
+            cases.append((f"{module}.{case.get('name')}{suffix}", outcome))
     # A simulator that ends with an error (a failed concurrent assertion, a time-out, a crash) fails
     # the module even where every cocotb test passed.
     exit_file = run_out / "exit_code"
@@ -173,6 +177,7 @@ def run(bench, module, sim, coverage, out, test_filter, part="", flavour="checke
         "log": str(run_out / "sim.log"),
         "message": result.output.strip()[-2000:],
         "flavour": flavour,
+        "route": route,
         "seconds": round(result.wall, 1),
         "cpu_seconds": round(result.cpu, 1),
     }
@@ -185,10 +190,10 @@ def pipelined(used, tests, history, args):
     leave most cores idle. The build with the most test time (or the most tests) comes first, and
     while others are still to build, one worker builds and the rest run the longest tests ready."""
     def test_time(unit):
-        return sum(history.get(f"{module}.{name}", 0.0) for b, module, name, f in tests if (b, f) == unit)
+        return sum(history.get(summary_id(*test), 0.0) for test in tests if (test[0], test[3]) == unit)
 
     def test_count(unit):
-        return sum(1 for b, _, _, f in tests if (b, f) == unit)
+        return sum(1 for test in tests if (test[0], test[3]) == unit)
 
     order = sorted(used, key=lambda unit: (-test_time(unit), -test_count(unit), str(unit)))
     builds = list(order)
@@ -230,7 +235,7 @@ def pipelined(used, tests, history, args):
                         turn = 0
                         for test in tests:
                             if (test[0], test[3]) == unit:
-                                seconds = history.get(f"{test[1]}.{test[2]}", 0.0)
+                                seconds = history.get(summary_id(*test), 0.0)
                                 rank = (-seconds, turn, order.index(unit))
                                 heapq.heappush(queue, (rank, len(runs) + len(queue), ("run", test)))
                                 turn += 1
@@ -238,9 +243,9 @@ def pipelined(used, tests, history, args):
                     building -= 1
                     ready.notify_all()
             else:
-                bench, module, name, flavour = item
+                bench, module, name, flavour, route = item
                 entry = run(bench, module, args.sim, args.coverage, args.out, test_regex(name) if name else "", name,
-                            flavour)
+                            flavour, route)
                 with ready:
                     runs.append(entry)
 
@@ -250,6 +255,14 @@ def pipelined(used, tests, history, args):
     for thread in threads:
         thread.join()
     return runs, broken, builds_done
+
+
+def summary_id(bench, module, name, flavour, route):
+    """Id of a test as the summary records it."""
+    part = name or ""
+    if route != "apb":
+        part = f"{part}@{route}" if part else route
+    return f"{module}.{part}" if part else module
 
 
 def unit_name(unit):
@@ -278,6 +291,9 @@ def main():
     parser.add_argument("--checked", help="tests that run in the checked build of a bench with a fast flavour")
     parser.add_argument("--flavour", choices=("split", "checked", "fast"), default="split",
                         help="split by --checked, or every test of such a bench in one build")
+    parser.add_argument("--route", choices=("apb", "force"), default="apb",
+                        help="register route of the tests of the benches with stand-ins")
+    parser.add_argument("--forced", help="module.test patterns that also run on the register stand-in")
     args = parser.parse_args()
 
     benches, problems = find_benches(args.bench)
@@ -325,12 +341,32 @@ def main():
             return "fast"
         return "checked" if matches(bench, module, name, checked) else "fast"
 
-    tests = [(bench, module, name, flavour_of(bench, module, name)) for bench, module, name in tests]
+    tests = [(bench, module, name, flavour_of(bench, module, name), "apb") for bench, module, name in tests]
+    listed = list(tests)
 
     if args.only:
         tests = [test for test in tests if matches(*test[:3], args.only.split(","))]
     if args.skip:
         tests = [test for test in tests if not (test[2] and matches(*test[:3], args.skip.split(",")))]
+
+    # REGISTER ROUTE
+    # The register stand-in forces, so its runs take the checked build. --route force moves the
+    # selected tests of the benches with stand-ins onto it, and --forced runs the tests it names on
+    # both routes. A pattern whose module is in the run but names none of its tests is an error.
+    forced = [pattern.strip() for pattern in (args.forced or "").split(",") if pattern.strip()]
+    for pattern in forced:
+        module_pattern = pattern.partition(".")[0]
+        in_run = any(fnmatch.fnmatch(test[1], module_pattern) for test in listed)
+        if in_run and not any(test[0] in fast_benches and matches(*test[:3], [pattern]) for test in listed):
+            problems.append(f"--forced: {pattern} names no test of a bench with stand-ins")
+            print(f"ERROR {problems[-1]}")
+    if args.route == "force":
+        if not any(test[0] in fast_benches for test in tests):
+            problems.append("--route force: no selected test of a bench with stand-ins")
+            print(f"ERROR {problems[-1]}")
+        tests = [(*test[:3], "checked", "force") if test[0] in fast_benches else test for test in tests]
+    tests += [(*test[:3], "checked", "force") for test in tests
+              if test[4] == "apb" and test[0] in fast_benches and matches(*test[:3], forced)]
     modules = [(bench, module) for bench, module in modules if any(t[:2] == (bench, module) for t in tests)]
     if not modules:
         print("ERROR no test modules found")
@@ -338,7 +374,7 @@ def main():
         return 1
 
     args.out.mkdir(parents=True, exist_ok=True)
-    used = sorted({(bench, flavour) for bench, _, _, flavour in tests}, key=str)
+    used = sorted({(test[0], test[3]) for test in tests}, key=str)
     history = previous_times(args.out / "summary.json")
     started = time.monotonic()
     if args.coverage:
@@ -355,19 +391,18 @@ def main():
                 print(f"BUILD FAILED {unit_name(unit)}\n{broken[unit]}")
 
         # The longest tests of the last run start first. Without one, the benches of the whole block do.
-        runnable = [(bench, module, test_regex(name) if name else "", name, flavour)
-                    for bench, module, name, flavour in tests if (bench, flavour) not in broken]
-        runnable.sort(key=lambda item: (-history.get(f"{item[1]}.{item[3]}", 0.0),
-                                        str(item[0]).startswith("dv/unit")))
+        runnable = [test for test in tests if (test[0], test[3]) not in broken]
+        runnable.sort(key=lambda test: (-history.get(summary_id(*test), 0.0), str(test[0]).startswith("dv/unit")))
         with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
             runs = list(
                 pool.map(
-                    lambda item: run(item[0], item[1], args.sim, args.coverage, args.out, item[2], item[3], item[4]),
+                    lambda test: run(test[0], test[1], args.sim, args.coverage, args.out,
+                                     test_regex(test[2]) if test[2] else "", test[2], test[3], test[4]),
                     runnable,
                 )
             )
     elapsed = time.monotonic() - started
-    for bench, module, flavour in sorted({(b, m, f) for b, m, _, f in tests if (b, f) in broken}, key=str):
+    for bench, module, flavour in sorted({(t[0], t[1], t[3]) for t in tests if (t[0], t[3]) in broken}, key=str):
         runs.append(
             {"bench": str(bench), "module": module, "status": "build", "exit": 1, "cases": [],
              "log": "", "message": broken[(bench, flavour)], "flavour": flavour}
@@ -415,7 +450,9 @@ def main():
     # The run itself depends on the load of the machine, so the estimate schedules the measured
     # times of the builds and tests, longest first, on an otherwise idle machine.
     placed = {flavour: sum(1 for test in tests if test[3] == flavour) for flavour in ("checked", "fast")}
-    print(f"selection: {placed['checked']} tests in checked builds, {placed['fast']} in fast builds")
+    on_force = sum(1 for test in tests if test[4] == "force")
+    print(f"selection: {placed['checked']} tests in checked builds, {placed['fast']} in fast builds, "
+          f"{on_force} of them on the register stand-in")
     estimate = {}
     for kind, index in (("wall", 0), ("CPU", 1)):
         build_time = makespan([done[index] for done in builds_done], ESTIMATE_CORES) if builds_done else 0.0
