@@ -47,7 +47,7 @@ bench-run-poppy:
 	test -z "$$stale" || { echo "the fast build of $(BENCH) is older than $$stale: run make bench-build FLAVOUR=fast"; exit 1; }
 	rm -rf $(RUN_OUT) && mkdir -p $(RUN_OUT)
 	status=0
-	$(COCOTB_ENV) timeout $(TIMEOUT) $(POPPY_FAST_BIN) +verilator+rand+reset+2 +verilator+seed+$(SEED) \
+	$(COCOTB_ENV) timeout $(TIMEOUT) $(POPPY_FAST_BIN) +verilator+rand+reset+2 +verilator+seed+$(SEED) $(SIM_PLUSARGS) \
 	  > $(RUN_OUT)/sim.log 2>&1 || status=$$?
 	echo $$status > $(RUN_OUT)/exit_code
 	exit $$status
@@ -62,7 +62,7 @@ bench-run-poppy:
 	@rm -rf $(RUN_OUT) && mkdir -p $(RUN_OUT)
 	status=0
 	$(COCOTB_ENV) timeout $(TIMEOUT) $(POPPY) sim --top $(TOPLEVEL) $(foreach p,$(PARAMETERS),-G $(p)) \
-	  --timescale 1ns/1ps --seed $(SEED) --two-state=random:$(SEED) --two-state-module $(DUT) \
+	  --timescale 1ns/1ps --seed $(SEED) --two-state=random:$(SEED) --two-state-module $(DUT) $(SIM_PLUSARGS) \
 	  --cache $(abspath $(BENCH_OUT))/cache \
 	  -vpi $$($(VENV_PYTHON) -m cocotb_tools.config --lib-name-path vpi icarus) \
 	  $(addprefix +define+,$(BENCH_DEFINES)) $(addprefix -f ,$(SOURCES)) $(CHECKER_FILES) $(BENCH_SOURCES) \
