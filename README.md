@@ -123,7 +123,9 @@ keep the checkers of cap, align, corr, solve, seq and regs running at the top le
 `test_capture.test_alignment_zero_capture`, `test_commands.test_dispatch_errors` and
 `test_regs.test_read_write_behaviour`. The checkers of the sample-path units run with the stand-in
 tests. `dv/checked_tests.txt` lists the checked tests, and `dv/README.rst` gives the two builds. The
-unit benches keep their checkers.
+unit benches keep their checkers. Two CFR tests, `test_sample_cfr.cfr_clustered_peaks` and
+`test_sample_path.reset_mid_traffic`, also run with the CFR settings forced through the register
+stand-in instead of APB, in the checked build, and report as `<test>@force`.
 
 `make test` also runs the bring-up of transmitter 2 from its command script,
 `dv/tests/cases/bringup_ch2.txt`, written exactly as the requirements give it.
