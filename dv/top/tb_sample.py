@@ -433,6 +433,21 @@ class SampleBench:
         keep("sample", cycles=stim.cycles, sample_index=index, record=dict(vars(rec)))
         return rec
 
+    def _prepare(self, stim: Stimulus):
+        """Side actions, packed port words and an empty record of a stimulus."""
+        n = stim.cycles
+        ch = self.channels
+        words = [
+            pack_iq(stim.i[k], stim.q[k]) if stim.valid[k].any() else 0 for k in range(n)
+        ]
+        valid_bits = (stim.valid << np.arange(ch)).sum(axis=1)
+        tdd_bits = (stim.tdd << np.arange(ch)).sum(axis=1)
+        columns = ("tready", "valid", "i", "q", "lut_active", "poly_active", "tag_issued", "lut_swapped",
+                   "poly_swapped")
+        rec = Record(known=np.zeros(n, dtype=bool),
+                     **{name: np.zeros((n, ch), dtype=np.int64) for name in columns})
+        return self._ops(stim), words, valid_bits, tdd_bits, rec
+
     async def play(self, stim: Stimulus) -> Record:
         """Drive the stimulus through the stream player.
 
@@ -442,24 +457,7 @@ class SampleBench:
         dut = self.dut
         n = stim.cycles
         ch = self.channels
-        ops = self._ops(stim)
-        words = [
-            pack_iq(stim.i[k], stim.q[k]) if stim.valid[k].any() else 0 for k in range(n)
-        ]
-        valid_bits = (stim.valid << np.arange(ch)).sum(axis=1)
-        tdd_bits = (stim.tdd << np.arange(ch)).sum(axis=1)
-        rec = Record(
-            tready=np.zeros((n, ch), dtype=np.int64),
-            valid=np.zeros((n, ch), dtype=np.int64),
-            i=np.zeros((n, ch), dtype=np.int64),
-            q=np.zeros((n, ch), dtype=np.int64),
-            known=np.zeros(n, dtype=bool),
-            lut_active=np.zeros((n, ch), dtype=np.int64),
-            poly_active=np.zeros((n, ch), dtype=np.int64),
-            tag_issued=np.zeros((n, ch), dtype=np.int64),
-            lut_swapped=np.zeros((n, ch), dtype=np.int64),
-            poly_swapped=np.zeros((n, ch), dtype=np.int64),
-        )
+        ops, words, valid_bits, tdd_bits, rec = self._prepare(stim)
         player = dut.loop
         lanes_width = 2 * SAMPLE_W * ch
         control_width = 2 * ch + 3 + CHANNEL_W
@@ -575,24 +573,7 @@ class SampleBench:
         dut = self.dut
         n = stim.cycles
         ch = self.channels
-        ops = self._ops(stim)
-        words = [
-            pack_iq(stim.i[k], stim.q[k]) if stim.valid[k].any() else 0 for k in range(n)
-        ]
-        valid_bits = (stim.valid << np.arange(ch)).sum(axis=1)
-        tdd_bits = (stim.tdd << np.arange(ch)).sum(axis=1)
-        rec = Record(
-            tready=np.zeros((n, ch), dtype=np.int64),
-            valid=np.zeros((n, ch), dtype=np.int64),
-            i=np.zeros((n, ch), dtype=np.int64),
-            q=np.zeros((n, ch), dtype=np.int64),
-            known=np.zeros(n, dtype=bool),
-            lut_active=np.zeros((n, ch), dtype=np.int64),
-            poly_active=np.zeros((n, ch), dtype=np.int64),
-            tag_issued=np.zeros((n, ch), dtype=np.int64),
-            lut_swapped=np.zeros((n, ch), dtype=np.int64),
-            poly_swapped=np.zeros((n, ch), dtype=np.int64),
-        )
+        ops, words, valid_bits, tdd_bits, rec = self._prepare(stim)
         monitors = [(name, getattr(dut, "tb_" + name)) for name in
                     ("lut_active", "poly_active", "tag_issued", "lut_swapped", "poly_swapped")]
         lanes = np.arange(ch)
