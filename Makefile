@@ -25,6 +25,8 @@ COVERAGE_MIN ?= 90
 # The instrumented build counts lines and branches of rtl/ only
 COVERAGE_CONFIG := lint/coverage.vlt
 COVERAGE_WAIVERS := dv/coverage/waivers.txt
+# Signals that the Python side of the benches reads under Verilator
+PUBLIC_CONFIG := lint/public.vlt
 MUTANT_TIMEOUT ?= 1800
 MUTANT_PROOF_TIMEOUT ?= 3600
 
@@ -127,7 +129,7 @@ RUN_OUT ?= $(BENCH_OUT)/$(MODULE)
 BENCH_RTL := $(call list_files,$(SOURCES))
 CHECKER_FILES := $(wildcard $(patsubst rtl/%.sv,rtl/checkers/%_chk.sv,$(filter rtl/%.sv,$(BENCH_RTL))))
 BENCH_DEPS := $(SOURCES) $(BENCH_RTL) $(CHECKER_FILES) $(BENCH_SOURCES) $(MACRO_FILES) $(BENCH)/bench.mk \
-  $(if $(LINE_COVERAGE),$(COVERAGE_CONFIG))
+  $(PUBLIC_CONFIG) $(if $(LINE_COVERAGE),$(COVERAGE_CONFIG))
 
 COCOTB_ENV = COCOTB_TEST_MODULES=$(MODULE) COCOTB_TOPLEVEL=$(TOPLEVEL) \
   COCOTB_RESULTS_FILE=$(abspath $(RUN_OUT))/results.xml COCOTB_RANDOM_SEED=$(SEED) \
@@ -140,10 +142,15 @@ endif
 bench-build: bench-build-$(SIM)
 bench-run: bench-run-$(SIM)
 
-# Verilator builds every bench too, for line and branch coverage and as a second simulator.
-VERILATOR_BENCH_FLAGS = --vpi --public-flat-rw --prefix Vtop -o Vtop --timescale 1ns/1ps --assert \
-  --x-assign unique --x-initial unique -Wno-fatal -Wno-lint -Wno-style -O2 \
+# Verilator builds every bench too, for line and branch coverage and as a second simulator. Only the
+# signals of $(PUBLIC_CONFIG) are public, since making every signal public doubles the simulation
+# time.
+VERILATOR_BENCH_FLAGS = --vpi $(PUBLIC_CONFIG) --prefix Vtop -o Vtop --timescale 1ns/1ps --assert \
+  --x-assign unique --x-initial unique -Wno-fatal -Wno-lint -Wno-style -O3 \
   $(if $(LINE_COVERAGE),--coverage-line --coverage-user $(COVERAGE_CONFIG))
+# The model's hot code is compiled at -O2 rather than Verilator's -Os, for about a quarter less
+# simulation time at half again the compile time.
+VERILATOR_OPT_FAST ?= -O2
 
 .PHONY: bench-build-verilator bench-run-verilator
 bench-build-verilator: $(BENCH_OUT)/obj/Vtop
@@ -156,7 +163,8 @@ $(BENCH_OUT)/obj/Vtop: $(BENCH_DEPS)
 	  $(addprefix -G,$(PARAMETERS)) -LDFLAGS "-Wl,-rpath,$$libdir -L$$libdir -lcocotbvpi_verilator" \
 	  $(addprefix -f ,$(SOURCES)) $(CHECKER_FILES) $(BENCH_SOURCES) $(addprefix -v ,$(MACRO_FILES)) \
 	  $$share/lib/verilator/verilator.cpp > $(BENCH_OUT)/build.log 2>&1
-	$(MAKE) -s -j $(JOBS) -C $(BENCH_OUT)/obj -f Vtop.mk >> $(BENCH_OUT)/build.log 2>&1
+	$(MAKE) -s $(if $(SHARED_JOBS),,-j $(JOBS)) -C $(BENCH_OUT)/obj -f Vtop.mk OPT_FAST=$(VERILATOR_OPT_FAST) \
+	  >> $(BENCH_OUT)/build.log 2>&1
 
 bench-run-verilator:
 	@rm -rf $(RUN_OUT) && mkdir -p $(RUN_OUT)
@@ -173,6 +181,18 @@ bench-run-verilator:
 # The summary of the last run is kept so that the longest tests start first.
 COVERAGE_OUT = $(BUILD)/test/verilator-coverage
 
+# Every bench is built before the first test, all builds sharing the JOBS slots of one job server,
+# because an instrumented top-level build takes tens of CPU minutes and built alone on one core it
+# would hold back every test of its bench.
+COVERAGE_BENCHES = dv/top $(sort $(patsubst %/,%,$(dir $(wildcard dv/unit/*/test_*.py dv/params/*/test_*.py))))
+
+.PHONY: coverage-builds
+coverage-builds: $(addprefix coverage-build/,$(COVERAGE_BENCHES))
+
+coverage-build/%:
+	+@$(MAKE) -s --no-print-directory bench-build BENCH=$* SIM=verilator LINE_COVERAGE=1 SHARED_JOBS=1 \
+	  > $(BUILD)/coverage/build-$(subst /,-,$*).log 2>&1 || echo "coverage: build of $* failed"
+
 coverage: venv-check
 	@start=$$SECONDS
 	history=$$(mktemp)
@@ -180,6 +200,8 @@ coverage: venv-check
 	rm -rf $(COVERAGE_OUT) $(BUILD)/coverage && mkdir -p $(COVERAGE_OUT) $(BUILD)/coverage
 	if [ -s $$history ]; then cp $$history $(COVERAGE_OUT)/summary.json; fi
 	rm -f $$history
+	$(MAKE) -s --no-print-directory -j $(JOBS) coverage-builds
+	echo "coverage: builds took $$(( (SECONDS - start) / 60 )) min $$(( (SECONDS - start) % 60 )) s with $(JOBS) jobs"
 	$(PYTHON) scripts/run_tests.py --sim verilator --coverage --jobs $(JOBS) --out $(COVERAGE_OUT) \
 	  --known $(KNOWN_FAILURES) --skip '$(subst $(space),$(comma),$(strip $(LONG_TESTS)))' \
 	  > $(BUILD)/coverage/tests.log 2>&1 || true
