@@ -1672,8 +1672,15 @@ constant tables (``hdp_cfr_rsqrt_rom`` and ``hdp_solve_rom``). Their entries are
 instrumenting the CFR seed ROM stops Verilator from building it as a table, which made the compile of
 the top-level bench take more than half an hour.
 
-Builds and tests share one pool of ``JOBS`` single-core workers. The benches build first, largest
-first, and each test starts as soon as its bench is built.
+Every bench is built before the first test starts, all builds sharing the ``JOBS`` slots of one make
+job server, because an instrumented top-level build takes tens of CPU minutes and, compiled on one
+core, held back every test of its bench. The tests then run on ``JOBS`` single-core workers, longest
+first by the last run's times.
+
+Python reads only a few signals inside the design (the coverage monitor, the traced VERIFY runs and
+some unit benches). ``lint/public.vlt`` makes exactly those public, together with every signal of the
+bench tops, so that Verilator can inline and fold the rest. Every Verilator build of a bench uses
+it, with ``-O3`` and the model compiled at ``-O2``.
 
 Line and branch coverage
 ~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1814,24 +1821,87 @@ of this section were written. The bins marked new were holes until then.
 Saturation and clamps
 ~~~~~~~~~~~~~~~~~~~~~
 
-Each saturating function ends its clamps in a ``return``, so every one of them is waived as ``return``
-and taken by a test whose expected values come from a model:
+Each saturating function ends its clamps in a ``return``, whose branch Verilator never counts, so
+every clamp is waived, as ``return`` with the test that takes it or as ``unreachable`` with the
+arithmetic that rules it out. The counts below were traced on a copy of the design in which each
+clamp assigns its result instead of returning it, so that Verilator counts the branch, under the
+coverage build of the top-level bench. Each test ran once from the random initial state that every
+bench uses and once from an all-zero state (``+verilator+rand+reset+0``).
 
-* the CFR stage output, both rails, by ``test_cover_saturation.cfr_output_saturates``: a stage-1 pulse
-  with a tap of -1.0 after the centre adds the cancellation of each peak to the next sample, and the
-  output is bit-exact with the channel model, with samples on both rails on every channel,
-* the Farrow filter, the aligned stream and the correlator basis (``saturate`` and ``narrow``), by
-  ``test_cover_saturation.full_scale_observation``: a transmit signal at 0.7 of full scale RMS runs
-  through CAPTURE, ALIGN and SOLVE on every channel, and each EP matches the floating-point model,
-* the register field clamps (CFR_WINDOW, ALIGN_CORR_LEN, PULSE_ADDR), by
-  ``test_field_limits.test_clamped_fields`` in the control bench, at and beyond both ends of each range.
+.. list-table::
+   :header-rows: 1
+   :widths: 30 26 12 12 20
 
-By the arithmetic of ``units/observation.rst`` the 18-bit clamp of x_al cannot be reached from 16-bit
-capture words, since the Farrow weights sum to at most 1.25 in magnitude, and the 18-bit clamp of y~
-needs a weak observation with outliers (the spike segment of ``test_cover_outcomes``, modelled on an
-identity channel, reaches about 96,000 of 131,071). The Farrow and stream waivers therefore rest on the counts of the run they name, which must
-come from a clamp that the note does not give, such as the 16-bit saturation ahead of ``hdp_mag``.
-Those counts were not rechecked on this design.
+   * - Clamp
+     - Test
+     - Random start (high, low)
+     - Zero start (high, low)
+     - Waiver
+   * - CFR stage output, 16 bits
+     - ``test_cover_saturation.cfr_output_saturates``
+     - 28, 24
+     - 28, 24
+     - ``return``
+   * - x_al and r_al in the Farrow filters, 18 bits
+     - ``test_cover_saturation.full_scale_observation``
+     - 454, 28,449
+     - 0, 0
+     - ``unreachable``
+   * - y~ in the aligned stream, 18 bits
+     - ``test_cover_saturation.full_scale_observation``
+     - 2,244, 1,997
+     - 0, 0
+     -
+   * - y~ in the aligned stream, 18 bits
+     - ``test_cover_clamps.aligned_observation_clamps``
+     -
+     - 68, 68
+     - ``return``
+   * - basis psi and cross columns, 18 bits
+     - both tests above
+     - 58, 60
+     - 0, 0
+     - ``unreachable``
+   * - basis signal ahead of ``hdp_mag``, 16 bits
+     - ``test_cover_clamps.aligned_observation_clamps``
+     -
+     - 68, 68
+     - ``return``
+   * - x_al ahead of the LMS ``hdp_mag``, 16 bits
+     - ``test_cover_saturation.full_scale_observation``
+     - 940, 15,220
+     - 105, 156
+     - ``return``
+
+The filters and the stream run in every cycle on datapath registers that are not reset (the Farrow
+weights, the gain, the pipeline stages), so from the random start they clamp values that no job
+reads. Every hit of the Farrow, stream and basis clamps in ``full_scale_observation`` came from those
+values. The earlier waivers, which quoted them as hits of that test, were wrong on this point.
+
+* The Farrow clamps cannot be reached by any alignment. The weights of every fraction from -128 to
+  128 sum to at most 20,482 / 2^14 (1.2501) in magnitude, so from 16-bit reference and replica words
+  ``|x_al|`` and ``|r_al|`` stay below 40,965, far inside the 18-bit range.
+* The y~ clamp is reachable, because the gain reaches 2^17 - 1 (about 128) and the ADC word 8,191.
+  ``test_cover_clamps.aligned_observation_clamps`` takes it: channel 0 carries 16-QAM at 0.5 of full
+  scale RMS with the ADC at 0.1 of its usual scale, so the gain comes to about 40, and four outliers
+  of 4,500 ADC counts on the axes sit 1,000 to 1,450 rows into a 2,048-sample capture, behind the
+  samples that the delay search reads. In the model each outlier puts one component of y~ on a rail,
+  both rails of both components are taken, and the block's SOLVE EP, with EP_PEAK above full scale,
+  matches the model's. Without the clamp the model's EP would be 0.337 instead of 0.230, so the check
+  depends on it. The same outliers take the 16-bit saturation of the basis signal ahead of
+  ``hdp_mag``.
+* The basis clamp of psi and of the cross columns cannot be reached, because every psi_k is bounded
+  by ``|s|`` and the order shift t_k keeps every cross column within ``|s|`` (observation note, Envelope
+  and polynomials, Cross columns), and s is itself an 18-bit value.
+* The register field clamps are taken by ``test_field_limits.test_clamped_fields`` in the control
+  bench, at and beyond both ends of each range, with the read-back value from the control model. In
+  the traced copy from the zero start, CFR_WINDOW was clamped on 40 writes of 0 and 80 above its
+  maximum, and ALIGN_CORR_LEN on 3 writes below 64 and 4 above the longest capture. The PULSE_ADDR
+  clamp is a ``?:``, which Verilator counts directly.
+
+Points of logic that runs free on registers without reset can be counted from their start-up values
+alone, and the line and branch figures cannot tell such hits from those of a test. Only the clamps
+above were traced.
 
 Tests written for coverage are named ``test_cover_*``.
 
@@ -1880,6 +1950,10 @@ Tests written for coverage are named ``test_cover_*``.
    * - ``test_cover_outcomes.table_outcomes``, ``tracking_outcomes``
      - In the state, a table commit rolled back by the next LMS and another by VERIFY, LMS rounds on
        the spike segment until one leaves the table range (SINGULAR) with a COMMIT after it, and CLEAR.
+   * - ``test_cover_clamps.aligned_observation_clamps``
+     - Four outliers in a weak observation take y~ to both rails of both components in a SOLVE
+       (Saturation and clamps). The SOLVE EP equals the model's, and the model's EP without the clamp
+       differs from it.
 
 ``test_cover_outcomes`` runs channel 0 on a source of its own. Rows 0 to 11263 are the QAM of the other
 tests. Rows 11264 to 13311 hold a white signal of amplitude 0.5 to 0.8 with a full-scale corner every
@@ -1912,104 +1986,18 @@ is as follows.
 Results
 ~~~~~~~
 
-For this release ``make coverage JOBS=3`` was started on the design before the cross terms. On the
-8-core machine, shared at a load of 30 to 41, it had finished 100 test runs after 132 minutes, and
-it was stopped unfinished, so it wrote no report of its own and its time on 8 cores is not known. The
-new tests of this section were run the same way (``scripts/run_tests.py --coverage``) beside it. The data
-of all those runs, merged by hand and judged with the waivers, gives lines 96.6 % and branches
-97.1 % of the design after waivers. These figures stand for the runs that finished, and the units
-cap and common stay below 90 % because most of their tests had not run. The functional report of the same runs
-hit 45 of 223 bins.
-
-Under Verilator the bound checker assertion ``a_commit_result`` of ``hdp_seq_chk`` fails at the first
-commit in ``test_adapt.test_rollback_rules``, ``test_adapt.test_four_channels_interleaved``,
-``test_control.test_errors_and_queue``, ``test_control.test_same_cycle_records`` and every test of
-``test_cover_states``, while the same tests pass under the simulator of ``make test``. The simulation
-stops at the assertion, so the coverage of these tests ends at that commit, and the coverage model does
-not see the cells of ``control.command`` that ``test_cover_states`` reaches. Each of those tests logs the
-state of every command at dispatch (from the model) with its status (from the record). Under the
-simulator of ``make test`` on the design before the cross terms, they reach 99 of the 152 cells, and every
-status agrees with the model. The cells of POLY, TABLE and TRACKING that they leave to other tests are
-ROLLED_BACK and SINGULAR of SOLVE, LMS and VERIFY, the LMS refusals in POLY and CLEAR in each of the
-three states. On the design with the cross terms ``poly_outcomes`` also reaches the five BAD_COMMAND cells of
-FAULT and CLEAR in FAULT.
-
-The tests added for the command cells were run on the design with the cross terms under Verilator
-with line coverage and the functional monitor (``make bench-run BENCH=dv/top SIM=verilator
-LINE_COVERAGE=1``), one or two at a time on the shared machine at a load of 17 to 33. Most were not
-run to their end under the simulator of ``make test``, which managed 37 cycles a second at that load
-against 130 to 650 for Verilator. The bound checker assertion ``a_commit_result`` did not fire in any
-of these runs, so the commits of ``test_cover_outcomes`` complete under Verilator. ``test_cover_states``
-was not rerun.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 40 12 16 32
-
-   * - Test
-     - Result
-     - Simulated cycles
-     - Notes
-   * - ``test_cover_commands.bad_channel_every_command``
-     - pass
-     - 680
-     -
-   * - ``test_cover_cfr.stage_two_generators``
-     - pass
-     - 2,470
-     - 24 skipped peaks, as the model gives
-   * - ``test_cover_gaps.swap_under_sparse_gaps``
-     - pass
-     - 3,880
-     -
-   * - ``test_cover_outcomes.idle_outcomes``
-     - pass
-     - 155,800
-     - 29 cells, least pivot of the tone 1.24e-6 against 1.53e-5
-   * - ``test_cover_outcomes.poly_outcomes``
-     - pass
-     - 309,700
-     - an earlier run held the LMS of the spike segment at eight sweeps, where the model's table at the
-       last node ended at 3.96 and LMS ended OK. That LMS now has its own test with twelve sweeps
-   * - ``test_cover_outcomes.table_outcomes``
-     - pass
-     - 311,300
-     - the first spike round left the last node at 3.50, the second ended SINGULAR at 6.00. An earlier
-       run with one LMS of eight sweeps ended OK
-   * - ``test_cover_outcomes.poly_lms_singular``
-     - pass
-     - 319,400
-     - twelve sweeps leave the last node at 4.06 in the model, only 1.6 % past the range, so a change
-       of the loop can take it back below 4
-   * - ``test_cover_outcomes.tracking_outcomes``
-     - pass
-     - 327,700
-     - the first spike round left the last node at 3.44, the second ended SINGULAR
-   * - ``test_cover_saturation.cfr_output_saturates``, ``full_scale_observation``
-     - pass
-     - 3,100 and 224,900
-     - with the monitor that counts a generator only once it was seen free
-
-Under the simulator of ``make test``, ``test_cover_commands``, ``test_cover_cfr``, ``test_cover_gaps``
-and ``test_cover_outcomes.idle_outcomes`` pass. The other tests of ``test_cover_outcomes`` were not run
-there to their end.
-
-The functional report of these runs (``coverage_model.py --report`` over their folder) hits 96 of the
-223 bins, one of them (stage 1 all busy) a false hit of the monitor described below, so 95 stand.
-``control.command`` has 66 of its 152 cells, every cell of the table of holes that is marked
-new among them, and no excluded cell was sampled. The other 86 are the cells of POLY, TABLE, TRACKING
-and FAULT that ``test_cover_states`` drives, and the other sample-path and corner bins belong to the
-tests of the table of holes, none of which was rerun. The first runs also showed a false hit: the
-monitor counted all four generators busy on stages that were disabled, from the busy flags of the
-random start state. It now counts a generator only once it has been seen free out of reset.
-
-The run before it, the source of the figures in the table below, ran all 203 tests of the selection with
-3 jobs on an 8-core machine that other jobs kept at a load of 25 to 29. Builds and tests took 71 minutes. Eight of the 16 benches had
-been built by an earlier, interrupted run, among them the top-level bench, whose instrumented build
-took 13.5 minutes on one core under that load. Every unit reaches 90 % of its lines and branches after
-waivers, and the design as a whole 98.3 % of its lines and 97.5 % of its branches (97.3 % and 96.4 %
-before waivers). The waiver file holds 15 entries for 23 lines and 17 branches: 10 state machine
-defaults, 3 constant functions, 1 counter limit and 1 job kind that no slot issues.
+``make coverage JOBS=4`` was run on the design as it lands (every delay line with a single writer),
+on the 8-core machine at a load of 10 to 17 from other jobs. Building the 19 instrumented benches took
+45 min 25 s, most of it the five top-level builds of ``dv/params`` and ``dv/top``, whose largest
+files compile on one core each. The tests then ran for 39 minutes and were stopped unfinished,
+because of the time available, so the run wrote no report of its own. From 16 minutes into the tests
+two more workers ran top-level tests from the end of the list with the same ``make bench-run`` calls.
+Together they finished every unit and parameter test (175) and 40 of the 123 top-level tests, 215
+of the 298 tests of the selection. All passed but ``test_solve_km28.two_pass_matches_numpy``, which
+is listed as failing. The top-level tests from ``test_cross_terms`` to ``test_verify_accuracy`` in
+name order did not run, nor did the four trip tests of ``test_cover_states`` finish. The data of
+these runs, merged and judged with ``scripts/coverage_report.py`` and the waivers, gives the figures
+below, which stand for those runs only.
 
 .. list-table::
    :header-rows: 1
@@ -2020,38 +2008,38 @@ defaults, 3 constant functions, 1 counter limit and 1 job kind that no slot issu
      - Lines, raw
      - Branches, raw
    * - align
-     - 340 of 358 (95.0 %)
-     - 286 of 296 (96.6 %)
-     - 94.4 %
-     - 96.0 %
+     - 349 of 369 (94.6 %)
+     - 293 of 299 (98.0 %)
+     - 94.1 %
+     - 96.1 %
    * - cap
      - 48 of 52 (92.3 %)
-     - 52 of 56 (92.9 %)
+     - 53 of 56 (94.6 %)
      - 88.9 %
-     - 89.7 %
+     - 91.4 %
    * - cfr
-     - 147 of 147 (100.0 %)
-     - 36 of 40 (90.0 %)
-     - 99.3 %
-     - 90.0 %
+     - 166 of 166 (100.0 %)
+     - 76 of 78 (97.4 %)
+     - 99.4 %
+     - 95.0 %
    * - common
      - 5 of 5 (100.0 %)
      - 20 of 20 (100.0 %)
-     - 100.0 %
-     - 100.0 %
+     - 15.2 %
+     - 55.6 %
    * - corr
-     - 144 of 144 (100.0 %)
-     - 82 of 91 (90.1 %)
-     - 100.0 %
-     - 90.1 %
+     - 195 of 199 (98.0 %)
+     - 94 of 96 (97.9 %)
+     - 98.0 %
+     - 91.3 %
    * - ingress
      - 24 of 24 (100.0 %)
      - 16 of 16 (100.0 %)
      - 100.0 %
      - 100.0 %
    * - lut
-     - 58 of 58 (100.0 %)
-     - 10 of 10 (100.0 %)
+     - 73 of 73 (100.0 %)
+     - 8 of 8 (100.0 %)
      - 100.0 %
      - 100.0 %
    * - mag
@@ -2060,40 +2048,49 @@ defaults, 3 constant functions, 1 counter limit and 1 job kind that no slot issu
      - 80.4 %
      - 66.7 %
    * - mpoly
-     - 29 of 29 (100.0 %)
-     - 12 of 12 (100.0 %)
-     - 100.0 %
-     - 100.0 %
-   * - prot
-     - 60 of 60 (100.0 %)
+     - 96 of 96 (100.0 %)
      - 38 of 38 (100.0 %)
      - 100.0 %
      - 100.0 %
+   * - prot
+     - 57 of 61 (93.4 %)
+     - 41 of 42 (97.6 %)
+     - 93.4 %
+     - 97.6 %
    * - regs
-     - 123 of 123 (100.0 %)
-     - 116 of 121 (95.9 %)
+     - 132 of 133 (99.2 %)
+     - 123 of 124 (99.2 %)
+     - 99.2 %
+     - 96.1 %
+   * - replica
+     - 0 of 0
+     - 2 of 2 (100.0 %)
      - 100.0 %
-     - 95.9 %
+     - 100.0 %
    * - seq
-     - 191 of 198 (96.5 %)
-     - 212 of 213 (99.5 %)
-     - 95.5 %
-     - 98.6 %
+     - 204 of 211 (96.7 %)
+     - 222 of 223 (99.6 %)
+     - 95.8 %
+     - 98.7 %
    * - solve
-     - 863 of 868 (99.4 %)
-     - 533 of 536 (99.4 %)
-     - 98.6 %
-     - 98.5 %
+     - 1,024 of 1,094 (93.6 %)
+     - 677 of 747 (90.6 %)
+     - 93.0 %
+     - 90.0 %
 
-The points left uncovered are mostly saturation branches of the datapath (CFR stage, correlator basis,
-alignment stream and Farrow filter, register field clamps) and a few refusals of the alignment and
-capture engines in orders that no test produces.
+The design as a whole reaches 95.6 % of its lines and 95.1 % of its branches after waivers (93.7 %
+and 92.4 % raw). The waiver file holds 25 entries for 51 lines and 50 branches: 10 state machine
+defaults, 4 constant functions (the storage choice of ``hdp_ram_1r1w`` among them, which made
+``common`` read 15.2 % raw), 1 counter limit, 3 unreachable points and 7 clamps that end in a
+``return``. No waiver met a covered point. Most of the solver's uncovered points are entries of the
+microcode table (``hdp_solve_ucode``) that no test of the run executed.
 
-The functional report hit 133 of 225 bins. The holes are SOLVE and LMS ending SINGULAR at the top
-level, with the COMMIT that must then find nothing staged, the sparse gap pattern of
-``sample.gap_pattern``, which the four channels of the default build never get (a swap under it is
-reached on the eight-channel build), and 88 bins of ``control.command``. Most of those are trips,
-refusals and aborts of channels in POLY, TABLE and TRACKING, and nearly every command in TRACKING.
+The functional report of the same runs hits 194 of the 223 bins, and 144 of the 152 command cells.
+The eight cells left (ALIGN, LMS, COMMIT and VERIFY ending FAULT in TABLE and in TRACKING) are those
+of the trip tests of ``test_cover_states`` that did not finish, and the other 21 holes are
+sample-path points of ``test_sample_path``, ``test_sample_swap`` and ``test_sample_cfr``, which did
+not run. No excluded cell was sampled. ``make coverage`` on the whole selection was not completed on
+this design, so whether it passes is not known.
 
 Mutants
 -------
