@@ -324,12 +324,16 @@ def main():
     # FLAVOURS
     # A bench with a fast flavour runs the tests of --checked in its checked build and the rest in the
     # fast one. A pattern that names no test is an error, so that a renamed test cannot slip out of
-    # the checked build unnoticed.
+    # the checked build unnoticed. With benches named on the command line, only the patterns whose
+    # module is in the run are checked.
     checked = read_checked(args.checked)
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
         flavours = dict(zip(benches, pool.map(lambda bench: bench_flavours(bench, args.sim), benches)))
     fast_benches = {bench for bench in benches if "fast" in flavours[bench]}
     for pattern in checked:
+        module_pattern = pattern.partition(".")[0]
+        if args.bench and not any(fnmatch.fnmatch(module, module_pattern) for _, module, _ in tests):
+            continue
         if not any(bench in fast_benches and matches(bench, module, name, [pattern]) for bench, module, name in tests):
             problems.append(f"{args.checked}: {pattern} names no test of a bench with a fast flavour")
             print(f"ERROR {problems[-1]}")
