@@ -24,8 +24,8 @@ cross terms of the generalized memory polynomial in the polynomial stage, its re
 the solver (`CROSS_TERMS`, default 2). The cross terms are built and tested at the top level on the
 sample path, in control and in adaptation: on a PA whose envelope memory needs them, two cross terms
 gain 9.0 dB of ACLR, as the float model of the same structure predicts. They are not yet a release,
-because the layout of the shipped design still misses its sign-off and the coverage of the final RTL
-was not measured (see known issues), so the VERSION register (0x008) still reads 0x00010000, as
+because the coverage of the final RTL was not measured by a complete run and the layout of the
+shipped design still misses its sign-off (see known issues), so the VERSION register (0x008) still reads 0x00010000, as
 `HDP_VERSION_VALUE` in `sw/hdp_regs.h` does. Every other feature below is built and tested at the top
 level. What the block misses is listed under known issues, each with its best figure.
 
@@ -123,9 +123,12 @@ keep the checkers of cap, align, corr, solve, seq and regs running at the top le
 `test_capture.test_alignment_zero_capture`, `test_commands.test_dispatch_errors` and
 `test_regs.test_read_write_behaviour`. The checkers of the sample-path units run with the stand-in
 tests. `dv/checked_tests.txt` lists the checked tests, and `dv/README.rst` gives the two builds. The
-unit benches keep their checkers. Two CFR tests, `test_sample_cfr.cfr_clustered_peaks` and
+unit benches keep their checkers. Two sample-path tests, `test_sample_cfr.cfr_clustered_peaks` and
 `test_sample_path.reset_mid_traffic`, also run with the CFR settings forced through the register
-stand-in instead of APB, in the checked build, and report as `<test>@force`.
+stand-in instead of APB, in the checked build, and report as `<test>@force`. In both builds a stream
+player in the testbench top plays the closed loop and the sample stimulus in blocks of 32 cycles, so
+Python wakes once per block; `HDP_TB_PLAYER=0` drives the ports cycle by cycle instead, and
+`dv/top/player_compare.py` checks that both give the same records.
 
 `make test` also runs the bring-up of transmitter 2 from its command script,
 `dv/tests/cases/bringup_ch2.txt`, written exactly as the requirements give it.
@@ -179,9 +182,10 @@ the requirement.
 | Layout, one channel, WC and BC | routed, no DRC violation, no negative slack | die 399.0 x 399.0 um, 41.9% utilization, 323,119 cells, 53 macros, GDS written; WC setup +419.6 ps, hold +27.9 ps; BC setup +805.7 ps, hold +10.6 ps; 54 router DRC violations at the macro pins: missed, see known issues | `make pnr` |
 | Equivalence, routed one-channel netlist against the RTL | proved | now two steps, the RTL against the synthesized netlist and the synthesized against the routed netlist by sequential equivalence; the first gave no answer within its one-hour budget (exit 2) and the second was stopped after 16 minutes without one, so not proved: missed, see known issues | `make equivalence` (within `make pnr`) |
 | Routed netlist from X | control outputs known after reset, one top-level test passes | on the routed netlist of the shipped design (one channel), test_gate_reset (every control output known after reset) and test_sample_path.random_traffic_identity pass | `make gate-sim` |
-| Line and branch coverage by unit, unit and top-level benches | 90% of lines and of branches per unit, every exclusion with a reason | not measured on this design; release 1.0 gave every unit at or above 90% after 15 waivers, see known issues | `make coverage` |
-| Functional coverage | every cover point of the test plan | not measured by one run on this design; every command cell that the specification allows now has a directed test, 66 of them seen in the new tests' own runs and 99 in the state tests' last run, and every excluded cell carries its rule; 95 of 223 bins in the new tests' runs, see known issues | `make coverage` |
-| Tests | every unit and top-level test passes, failures only as listed | `.ci/run` on 8 cores: 286 passed and 11 failed, nine of them listed; the two others (test_lms.test_table_readback, test_full_scale_last_node) failed on a faster stimulus player that was then taken out of the bench, after which they, test_adapt.test_three_rounds and test_c8_k3_m1_n32.all_channels_adapt pass on the tree as it lands; see known issues | `make test` |
+| Line and branch coverage by unit, unit and top-level benches | 90% of lines and of branches per unit, every exclusion with a reason | not complete on this design: in a run stopped after 215 of 298 tests every unit is at or above 90% after 25 waivers (design 95.6% of lines, 95.1% of branches); see known issues | `make coverage` |
+| Functional coverage | every cover point of the test plan | not complete on this design: 194 of 223 bins and 144 of the 152 command cells that the specification allows in the 215 tests of the stopped run, the rest belonging to tests that did not run; every excluded cell carries its rule, see known issues | `make coverage` |
+| Tests | every unit and top-level test passes, failures only as listed | `.ci/run` on 8 cores in a fresh clone with an empty HOME: 294 passed and 7 failed, every one of them listed | `make test` |
+| CI time | lint, test, elaboration, formal and the CI units' mutants within half an hour on 8 cores | 27 min 0 s: lint 54 s, `make test` 15 min 59 s (the runner's estimate 15.2 min by the wall times, 15.1 by the CPU times), elaboration 2 s, formal 6 min 47 s (19 tasks, 8 at a time, all passed), mutants 2 min 27 s (52 killed, 10 proved, 2 waived), the rest installing; 156 minutes of CPU | `.ci/run` |
 | Mutants, one-line test bugs | each killed, or proved equivalent, at most two waived | 64 rows, 14 of them drawn from the cross-term lines (two by hand for the linearization): 52 killed (M66 by the long linearization test, recorded by `make mutants-long`, failing first on the repeat rule), 10 proved equivalent by eqy or the equivalence checker with a control mutant refused (M01, M03, M06, M17, M42 and M51 again after the delay-line rewrite, M27 on this design), 2 waived | `make mutants`, `make mutants-long`, `make mutant-proofs` |
 | Formal | bank-swap atomicity, exclusive observation grant | bank_swap proved by k-induction (depth 8) on the register-file tables for the polynomial stage at depth 1 and 3, with two cross terms at depth 2 (output sample, tables and pairing together), and for the gain table; obs_grant proved (PDR) and BMC to depth 40; sequencer proved without a depth bound (k-induction) at 1, 2, 4 and 8 channels: queue order, one record per command in push order, queue and FIFO bounds, lease exclusivity and ending, commit and rollback bank state, with covers, and the PAIRING lock and the SOLVE's copy of it at one, two and four channels; progress proved without a depth bound at one channel (k-induction): no slot holds a command for 54 cycles or more, and every record reaches the head of the completion FIFO within a bound of its push, with engines, sample path and reader that answer within bounds | `make formal` |
 
@@ -265,8 +269,8 @@ with its reason. Test cases that fail for a listed reason are also in `dv/known_
 `make test` reports them without failing, and mutant rows that are neither killed nor proved are in
 `dv/mutants_open.txt`.
 
-- The cross terms are not release 1.1 yet, because the layout sign-off below is not clean and `make
-  coverage` was not run on this design. Their linearization is measured: on a PA whose supply line
+- The cross terms are not release 1.1 yet, because `make coverage` has not completed on this design
+  (below), and the layout sign-off below is missed. Their linearization is measured: on a PA whose supply line
   gives it envelope memory around each sample (test plan, cross terms in adaptation) the block gains
   +9.0 dB of ACLR from two cross terms against the float model's +8.7 dB
   (`test_xterm_memory_long.test_xterm_memory_aclr`), and a copy whose cross products never reach the
@@ -347,18 +351,22 @@ with its reason. Test cases that fail for a listed reason are also in `dv/known_
   every capture, so the polynomial extrapolates there. `test_table_aclr` ends 1.4 dB above its model,
   inside the 1.5 dB tolerance, and its margin depends on where its window falls; at 64 window starts
   the block lies 0.2 to 1.0 dB above the zero-delay model. The exact 1.4 dB was not explained.
-- `make coverage` was not run on this design. A run on the design before the cross terms was stopped
-  after 132 minutes on the loaded machine with 100 test runs done, which gave 96.6% of lines and 97.1%
-  of branches after waivers but left cap below 90% and 45 of 223 functional bins, so no figure of it is
-  quoted above. The state tests (`test_cover_states`, not rerun on this design) reached 99 of the 152
-  command cells that the specification allows, and `test_cover_outcomes` reaches the rest that were
-  missing (the IDLE cells, ROLLED_BACK and SINGULAR in POLY, TABLE and TRACKING, the LMS refusals in
-  POLY and CLEAR in those states), 66 cells in its own Verilator runs. Every excluded cell carries the
-  rule of the specification that rules it out. The functional bins hit in those runs are 95 of 223; the
-  test plan names the test of every other bin, but no single run measured them together. The coverage
-  waivers quote hits for the 18-bit clamps of the aligned reference and of the normalized observation,
-  which the observation note's arithmetic says cannot be reached from 16-bit capture words; this was not
-  traced.
+- `make coverage` has not completed on this design. Its one run (JOBS=4, load 10 to 17 from other
+  jobs) took 45 minutes to build the 19 benches and was stopped after 215 of its 298 tests: every unit
+  and parameter test and about 40 of the 123 top-level tests. On those runs every unit is at or above
+  90% of lines and of branches after 25 waivers (design 95.6% of lines and 95.1% of branches, lowest
+  cap at 92.3% of lines and solve at 90.6% of branches), 194 of 223 functional bins are hit and 144 of
+  the 152 command cells that the specification allows, with no excluded cell sampled. The 8 missing
+  cells (ALIGN, LMS, COMMIT and VERIFY ending FAULT in TABLE and TRACKING) belong to trip tests of
+  `test_cover_states` that were stopped mid-run, and the other 21 bins to `test_sample_path`,
+  `test_sample_swap` and `test_sample_cfr`, which did not run. The report of that run was built by hand
+  from its merged data. `make coverage` does not fit CI's half hour on 8 cores, so CI keeps `make test`.
+- Line and branch coverage can count points reached only by the random start values of datapath
+  registers without reset. The 18-bit clamps were traced (test plan, saturation and clamps): the Farrow
+  and basis clamps cannot be reached from 16-bit words and are waived, while the clamp of the aligned
+  observation is reached and `test_cover_clamps` tests it. Other free-running points were not traced.
+  Seven clamps end in `return` inside a function, which Verilator does not count as a branch, so they
+  carry waivers quoting the counts from a traced copy.
 - `test_adapt.test_rollback_rules` now gives the same records, cycles and EPs under the simulator,
   Verilator and the Verilator coverage build at seed 1, and passes in all three. The earlier ROLLED_BACK
   under the coverage build was not reproduced on this design, and its cause is not known.
@@ -396,19 +404,14 @@ with its reason. Test cases that fail for a listed reason are also in `dv/known_
   uses a tone switched on within the capture.
 - `JOB_STATUS_EP` is routed to the solver by the sequencer but never issued, and the solver would refuse
   it. Its branch is waived in the coverage report as unreachable.
-- CI takes far more than the half hour it aims at on 8 cores. One `.ci/run` in a fresh clone with an
-  empty HOME, on a machine that was also running layout, proof and simulation jobs, took about 95
-  minutes: lint 1 min 11 s (clean), `make test` 76 min 12 s (286 passed, 11 failed, nine listed; by the
-  runner's own estimate 75.5 minutes on 8 cores by the wall times and 48.9 by the CPU times), elaboration
-  1 s (clean), formal 13 min 23 s (every task passed) and the mutants of the CI units 2 min 49 s (51
-  killed, 9 accepted from their proofs, 2 waived, and M06 and M66 open as listed at that commit). The
-  run failed on two unlisted tests, test_lms.test_table_readback and test_full_scale_last_node: that
-  clone carried a stimulus player in the testbench top, which woke Python once per 32-cycle block and
-  cut the CPU time of the closed-loop tests 1.2 to 1.7 times, but lost the sample index where those
-  tests hand the ports from the loop to the sample stimulus. The player was taken out again, and the
-  two tests pass on the tree as it lands, with test_adapt.test_three_rounds and
-  test_c8_k3_m1_n32.all_channels_adapt, which that clone still listed, and the passing cases of
-  test_pairing. `make mutants` of the CI units on the tree as it lands gives 52 killed (M66 from its
-  record), 10 proved, 2 waived and none open. `.ci/run` was not rerun as a whole after that. The top-level tests are bound by the simulation of the four-channel design (about
-  1.8 ms of CPU a cycle with live traffic); a one-channel bench for the tests that adapt one channel
-  ran twice as fast per cycle but was not built.
+- `make test` runs 98 of its top-level tests in the fast build of their bench, without the bound
+  checkers of `rtl/checkers/`, because the simulator takes the whole build down to a several times
+  slower form for one force or one concurrent assertion. The checkers of every unit still run at the top
+  level in the checked build (the stand-in tests and the short closed-loop tests of
+  `dv/checked_tests.txt`), in every unit bench and in `make coverage`, but not on the long closed-loop
+  tests of `make test` or on any `make test-long` run.
+- Stopping `make test` by hand can leave simulations running, because each runs under `timeout` in a
+  process group of its own, and such a run can still write its results into a results folder made
+  afterwards.
+- CI was measured on 8 cores only. Its CPU time (about 156 minutes in the run above) means a 2-core
+  machine would take well over the half hour.
