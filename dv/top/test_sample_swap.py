@@ -243,6 +243,40 @@ async def reset_during_swap(dut):
     assert covered("sample.reset.tag_position")
 
 
+
+@cocotb.test()
+async def reset_with_commit_armed(dut):
+    """Reset while a commit waits for its sample, then the same sample index again after reset.
+
+    The reset drops the armed commit, so the outputs stay pass-through with bank select 0 and no swap
+    pulse follows, also when the restarted sample counter passes the index that the commit waited for.
+    """
+    bench, models = await prepared(dut)
+    build = bench.build
+    rng = np.random.default_rng(SEED + 5)
+    write = bench.channels * (build.lut_nodes + poly_words(build))
+    wait = 300
+    n = 8 * (write + wait) + TAIL
+    stim = Stimulus(n, bench.channels)
+    moderate_traffic(rng, stim)
+    done, _ = write_all_tables(stim, rng, build, 2)
+    arm = done + 20
+    targets = []
+    for channel in range(bench.channels):
+        target = index_at(stim, channel, arm) + wait
+        targets.append(target)
+        stim.arm(arm, channel, AT_SAMPLE, sample=target)
+    reset = arm + wait // 3
+    stim.rst_n[reset] = 0
+    dut._log.info("reset in cycle %d with commits armed for samples %s", reset, targets)
+    rec = await run_and_check(dut, bench, models, stim, latency=False)
+    after = slice(reset + 1, n)
+    assert not rec.lut_active[after].any() and not rec.poly_active[after].any()
+    assert not rec.lut_swapped[after].any() and not rec.poly_swapped[after].any()
+    assert not rec.tag_issued[after].any()
+    for channel, target in enumerate(targets):
+        assert index_at(stim, channel, n - TAIL) > target, "the restarted counter must pass the armed index"
+
 # CLEAR
 @cocotb.test()
 async def clear_restores_identity(dut):
