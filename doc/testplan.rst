@@ -137,6 +137,11 @@ Tests
        between the stages, at the polynomial read, at the output, and after the swap. Afterwards the
        output passes through, both selects read 0 and no late swap pulse appears.
      - eight reset positions relative to the tag
+   * - ``test_sample_swap.reset_with_commit_armed``
+     - Reset while every channel waits for the sample of its commit. The commit is dropped, so the
+       output passes through with both selects 0 and no tag or swap pulse follows, also once the
+       restarted sample counter has passed the index the commit waited for.
+     - reset with a commit armed
    * - ``test_sample_swap.clear_restores_identity``
      - ``clear`` puts both stages of a channel with committed tables back to pass-through and keeps
        the bank select, and a later write and commit take effect. The outputs of samples that read
@@ -1880,7 +1885,9 @@ of this section were written. The bins marked new were holes until then.
      - New: ``test_cover_outcomes`` (SOLVE and LMS, each followed by a COMMIT). SOLVE also in
        ``test_singular_capture``
    * - ``corner.reset_during_swap`` (2)
-     - ``test_sample_swap.reset_during_swap``
+     - ``test_sample_swap.reset_during_swap`` (a tag in the pipeline). New: a commit armed by
+       ``test_sample_swap.reset_with_commit_armed``, because an arm with ``now`` is tagged in the next
+       cycle and never holds the armed flag at a reset
    * - ``cfr.generators`` (4)
      - stage 1 by ``test_sample_cfr.cfr_clustered_peaks``. New: stage 2 by
        ``test_cover_cfr.stage_two_generators``, since in the clustered test stage 2 only gets the
