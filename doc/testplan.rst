@@ -1886,8 +1886,8 @@ of this section were written. The bins marked new were holes until then.
        ``test_singular_capture``
    * - ``corner.reset_during_swap`` (2)
      - ``test_sample_swap.reset_during_swap`` (a tag in the pipeline). New: a commit armed by
-       ``test_sample_swap.reset_with_commit_armed``, because an arm with ``now`` is tagged in the next
-       cycle and never holds the armed flag at a reset
+       ``test_sample_swap.reset_with_commit_armed``, since the coverage run found no reset of
+       ``reset_during_swap`` with the armed flag set
    * - ``cfr.generators`` (4)
      - stage 1 by ``test_sample_cfr.cfr_clustered_peaks``. New: stage 2 by
        ``test_cover_cfr.stage_two_generators``, since in the clustered test stage 2 only gets the
