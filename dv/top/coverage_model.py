@@ -256,7 +256,7 @@ class Monitor:
 
     def live(self):
         """Out of reset. The design starts from a random state, which must not count as a hit."""
-        return self.value(self.dut.rst_n) == 1
+        return self.value(self.dut.dut_rst_n) == 1
 
     async def _cycles_while_set(self, handle, action):
         from cocotb.triggers import ReadOnly, RisingEdge, ValueChange
@@ -375,9 +375,9 @@ class Monitor:
         from cocotb.triggers import FallingEdge, ReadOnly, RisingEdge
         from cocotb.utils import get_sim_time
 
-        await RisingEdge(self.dut.rst_n)
+        await RisingEdge(self.dut.dut_rst_n)
         while True:
-            await FallingEdge(self.dut.rst_n)
+            await FallingEdge(self.dut.dut_rst_n)
             await ReadOnly()
             if self.value(self.top.bank.armed):
                 cover_reset_swap("commit armed")
