@@ -17,17 +17,16 @@ least-squares engine.
  APB -> hdp_regs <-> hdp_seq (queue, channel states, lease, commit, rollback)
 ```
 
-## Release 1.0 and the cross terms
+## Release 1.1
 
-Release 1.0 is the block as this repository builds it, with the first of the later features added: the
-cross terms of the generalized memory polynomial in the polynomial stage, its replica, the basis and
-the solver (`CROSS_TERMS`, default 2). The cross terms are built and tested at the top level on the
-sample path, in control and in adaptation: on a PA whose envelope memory needs them, two cross terms
-gain 9.0 dB of ACLR, as the float model of the same structure predicts. They are not yet a release,
-because `make coverage` has not passed as a whole on the final RTL and the layout of the
-shipped design still misses its sign-off (see known issues), so the VERSION register (0x008) still reads 0x00010000, as
-`HDP_VERSION_VALUE` in `sw/hdp_regs.h` does. Every other feature below is built and tested at the top
-level. What the block misses is listed under known issues, each with its best figure.
+Release 1.1 is the block as this repository builds it: release 1.0 with the first of the later
+features, the cross terms of the generalized memory polynomial in the polynomial stage, its replica,
+the basis and the solver (`CROSS_TERMS`, default 2). On a PA whose envelope memory needs them, two
+cross terms gain 9.0 dB of ACLR, as the float model of the same structure predicts (8.7 dB). The
+VERSION register (0x008) reads 0x00010001, as `HDP_VERSION_VALUE` in `sw/hdp_regs.h` does. Every
+feature below is built and tested at the top level. What the block misses is listed under known
+issues, each with its best figure; the one-channel layout still leaves 54 router DRC violations, and
+the equivalence of the routed netlist to the RTL is not proved.
 
 ### Features
 
@@ -183,7 +182,7 @@ the requirement.
 | Equivalence, routed one-channel netlist against the RTL | proved | now two steps, the RTL against the synthesized netlist and the synthesized against the routed netlist by sequential equivalence; the first gave no answer within its one-hour budget (exit 2) and the second was stopped after 16 minutes without one, so not proved: missed, see known issues | `make equivalence` (within `make pnr`) |
 | Routed netlist from X | control outputs known after reset, one top-level test passes | on the routed netlist of the shipped design (one channel), test_gate_reset (every control output known after reset) and test_sample_path.random_traffic_identity pass | `make gate-sim` |
 | Line and branch coverage by unit, unit and top-level benches | 90% of lines and of branches per unit, every exclusion with a reason | every unit at or above 90% after 25 waivers, each with its reason: design 95.8% of lines and 95.2% of branches (93.9% and 92.6% raw), lowest solve at 90.6% of branches; 27 min 38 s on 8 cores | `make coverage` |
-| Functional coverage | every cover point of the test plan | 222 of 223 bins and all 152 command cells that the specification allows, every excluded cell with its rule; the hole (a reset with a commit armed) traced to the coverage monitor and fixed, but the whole run not repeated, see known issues | `make coverage` |
+| Functional coverage | every cover point of the test plan | 223 of 223 bins and all 152 command cells that the specification allows, every excluded cell with its rule | `make coverage` |
 | Tests | every unit and top-level test passes, failures only as listed | `.ci/run` on 8 cores in a fresh clone with an empty HOME: 294 passed and 7 failed, every one of them listed | `make test` |
 | CI time | lint, test, elaboration, formal and the CI units' mutants within half an hour on 8 cores | 27 min 0 s: lint 54 s, `make test` 15 min 59 s (the runner's estimate 15.2 min by the wall times, 15.1 by the CPU times), elaboration 2 s, formal 6 min 47 s (19 tasks, 8 at a time, all passed), mutants 2 min 27 s (52 killed, 10 proved, 2 waived), the rest installing; 156 minutes of CPU | `.ci/run` |
 | Mutants, one-line test bugs | each killed, or proved equivalent, at most two waived | 64 rows, 14 of them drawn from the cross-term lines (two by hand for the linearization): 52 killed (M66 by the long linearization test, recorded by `make mutants-long`, failing first on the repeat rule), 10 proved equivalent by eqy or the equivalence checker with a control mutant refused (M01, M03, M06, M17, M42 and M51 again after the delay-line rewrite, M27 on this design), 2 waived | `make mutants`, `make mutants-long`, `make mutant-proofs` |
@@ -269,8 +268,7 @@ with its reason. Test cases that fail for a listed reason are also in `dv/known_
 `make test` reports them without failing, and mutant rows that are neither killed nor proved are in
 `dv/mutants_open.txt`.
 
-- The cross terms are not release 1.1 yet, because `make coverage` has not passed as a whole on this
-  design (below), and the layout sign-off below is missed. Their linearization is measured: on a PA whose supply line
+- The cross terms are in release 1.1 with the layout sign-off below still missed. Their linearization is measured: on a PA whose supply line
   gives it envelope memory around each sample (test plan, cross terms in adaptation) the block gains
   +9.0 dB of ACLR from two cross terms against the float model's +8.7 dB
   (`test_xterm_memory_long.test_xterm_memory_aclr`), and a copy whose cross products never reach the
@@ -351,16 +349,13 @@ with its reason. Test cases that fail for a listed reason are also in `dv/known_
   every capture, so the polynomial extrapolates there. `test_table_aclr` ends 1.4 dB above its model,
   inside the 1.5 dB tolerance, and its margin depends on where its window falls; at 64 window starts
   the block lies 0.2 to 1.0 dB above the zero-delay model. The exact 1.4 dB was not explained.
-- `make coverage` on the design as it lands took 27 min 38 s on 8 cores, 9 min 50 s of it building
-  the 19 instrumented benches, and failed on one functional hole. Every unit is at or above 90% of
-  lines and of branches after 25 waivers (design 95.8% of lines and 95.2% of branches, 93.9% and 92.6%
-  raw, lowest solve at 90.6% of branches), all 152 command cells that the specification allows are hit,
-  and 222 of 223 bins. The hole, a reset with a commit armed, stayed open in a second run with the new
-  `test_sample_swap.reset_with_commit_armed`, because the coverage monitor watched the reset input of
-  the testbench top, which the stream player bypasses when it plays a reset. The monitor now watches
-  the design's own reset, and in their own coverage run `reset_with_commit_armed` and
-  `reset_during_swap` hit both bins of that point; `make coverage` was not rerun as a whole after the
-  fix. With lint, formal and the mutants it would run past CI's half hour, so CI keeps `make test`.
+- `make coverage` takes about 28 minutes on 8 cores (27 min 38 s in its first run on the design as it
+  lands, 9 min 50 s of it building the 19 instrumented benches), so with lint, formal and the mutants
+  CI would run past its half hour. CI therefore keeps `make test`, and `make coverage` runs on its own.
+  The first run failed on one bin, a reset with a commit armed, because the coverage monitor watched the
+  reset input of the testbench top, which the stream player bypasses when it plays a reset. The monitor
+  now watches the design's own reset, `test_sample_swap.reset_with_commit_armed` resets with a commit
+  armed, and the run on the tree as it lands (the builds reused, tests 15 min 45 s) passes.
 - Line and branch coverage can count points reached only by the random start values of datapath
   registers without reset. The 18-bit clamps were traced (test plan, saturation and clamps): the Farrow
   and basis clamps cannot be reached from 16-bit words and are waived, while the clamp of the aligned
