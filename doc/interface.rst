@@ -532,7 +532,7 @@ Offset   Name                Access  Reset        Description
 0x000    ID                  RO      0x48445031   block identifier
 0x004    BUILD               RO      build        [3:0] NUM_CHANNELS, [7:4] POLY_ORDER, [11:8] MEMORY_DEPTH,
                                                   [18:12] LUT_NODES, [22:20] CROSS_TERMS
-0x008    VERSION             RO      0x00010000   release, [31:16] major and [15:0] minor (1.0)
+0x008    VERSION             RO      0x00010001   release, [31:16] major and [15:0] minor (1.1)
 0x010    CMD_WORD0           RW      0            first command word
 0x014    CMD_WORD1           WO      0            second command word, a write pushes the command
 0x018    QUEUE_STATUS        RO/W1C  0            [4:0] queued commands, [12:8] completion records,

@@ -314,7 +314,7 @@ package hdp_pkg;
   // REGISTER MAP (byte addresses)
   localparam int unsigned PADDR_W = 17;
   localparam logic [31:0] HDP_ID_VALUE = 32'h4844_5031;
-  localparam logic [31:0] HDP_VERSION_VALUE = 32'h0001_0000;  // release 1.0
+  localparam logic [31:0] HDP_VERSION_VALUE = 32'h0001_0001;  // release 1.1
 
   localparam logic [PADDR_W-1:0] REG_ID = 'h0000;
   localparam logic [PADDR_W-1:0] REG_BUILD = 'h0004;

@@ -25,7 +25,7 @@
 #define HDP_PAIRING(c)          (0x080u + 4u * (c))  /* builds with cross terms only */
 
 #define HDP_ID_VALUE            0x48445031u
-#define HDP_VERSION_VALUE       0x00010000u  /* release 1.0 */
+#define HDP_VERSION_VALUE       0x00010001u  /* release 1.1 */
 #define HDP_VERSION_MAJOR(v)    (((v) >> 16) & 0xFFFFu)
 #define HDP_VERSION_MINOR(v)    ((v) & 0xFFFFu)
 

@@ -190,7 +190,7 @@ class Record:
 # REGISTER MAP
 
 ID_VALUE = 0x48445031
-VERSION_VALUE = 0x00010000
+VERSION_VALUE = 0x00010001
 
 
 @dataclass(frozen=True)

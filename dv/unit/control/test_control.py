@@ -415,7 +415,7 @@ async def test_registers(dut):
     n = env.channels
     assert await env.read(ID) == 0x48445031
     assert await env.read(BUILD) == n | 5 << 4 | 3 << 8 | 32 << 12 | CROSS_TERMS << 20
-    assert await env.read(VERSION) == 0x00010000
+    assert await env.read(VERSION) == 0x00010001
     for addr, value in [(CONV_THRESHOLD, 0x3A800000), (SINGULAR_THRESHOLD, 0x37800000),
                         (VERIFY_MARGIN, 0x3F600000), (WAIT_TIMEOUT, 0x00100000),
                         (LEASE_TIMEOUT, 0x00010000), (ALIGN_CORR_LEN, 256),
