@@ -115,10 +115,7 @@ def actuator(x, coefs, structure):
 
 def fit_rows(source, target, rows, structure, lam):
     """Regularised equilibrated fit over the given rows of a record, as the solver forms it."""
-    columns = basis(source, structure)[rows]
-    r, p = lsq.normal_equations(columns, np.asarray(target)[rows])
-    coefs, _ = lsq.solve_equilibrated(r, p, lam)
-    return coefs
+    return lsq.fit_columns(basis(source, structure)[rows], np.asarray(target)[rows], lam)
 
 
 def split(coefs, structure):
@@ -216,72 +213,15 @@ def lstsq_fixed(s_i, s_q, t_i, t_q, rows, structure, lam):
 # CLOSED LOOP
 
 
-def delayed_record(x, fraction):
-    """A periodic record delayed by a fraction of a sample."""
-    frequency = np.fft.fftfreq(len(x))
-    return np.fft.ifft(np.fft.fft(x) * np.exp(-2j * np.pi * frequency * fraction))
-
-
-def best_fraction(x, y, window, steps=256):
-    """Delay of x, in steps of 1/steps of a sample within half a sample, that leaves the least error after
-    the gain normalization."""
-    def residual(fraction):
-        reference = delayed_record(x, fraction)[window]
-        return np.sum(np.abs(reference - y[window] * lsq.normalise(reference, y[window])) ** 2)
-
-    coarse = min(np.arange(-steps // 2, steps // 2 + 1, 16), key=lambda step: residual(step / steps))
-    fine = min(np.arange(coarse - 15, coarse + 16), key=lambda step: residual(step / steps))
-    return fine / steps
-
-
 class GmpLoop(lsq.JointLoop):
-    """Polynomial rounds by ILA on the structure with the table at unity, then LMS rounds of the table.
-
-    The basis of a round is built on the whole record and taken over the capture window, so every row
-    reads real samples on both sides, as the correlator does."""
+    """The closed loop of model.lsq on the structure: polynomial rounds by ILA with the table at unity, then
+    LMS rounds of the table, each on the reference as ALIGN delays it unless fractional is cleared."""
 
     def __init__(self, pa_block, structure, lam=2.0 ** -20, capture=1024, nodes=32, ep_peak=lsq.EP_PEAK,
                  fractional=True):
-        super().__init__(pa_block, structure.order, structure.depth, lam, capture, nodes, ep_peak)
+        super().__init__(pa_block, structure.order, structure.depth, lam, capture, nodes, ep_peak, fractional)
         self.structure = structure
         self.coefs = identity_coefs(structure)
-        self.fractional = fractional
-        self.fractions = []
 
-    def actuate(self, x):
-        return actuator(lsq.gain_table(x, self.table), self.coefs, self.structure)
-
-    def round(self, x, start=0, two_pass=False):
-        """One ILA round. With fractional set, the record is taken as periodic and the reference is delayed
-        by the fraction of a sample that best maps the PA output onto it, as ALIGN does before SOLVE."""
-        window = slice(start, start + self.capture)
-        u = self.actuate(x)
-        y = self.pa_block(u)
-        if self.fractional:
-            self.fractions.append(best_fraction(x, y, window))
-            x = delayed_record(x, self.fractions[-1])
-            u = self.actuate(x)
-        y_tilde = y * lsq.normalise(x[window], y[window])
-        self.eps.append(lsq.error_power(x[window], y_tilde[window], self.ep_peak))
-        post = fit_rows(y_tilde, u, window, self.structure, self.lam)
-        if two_pass:
-            target = actuator(x, post, self.structure)
-            post = fit_rows(x, target, window, self.structure, self.lam)
-        self.coefs = post
-        return post
-
-    def table_round(self, x, mu, sweeps, start=0):
-        """One LMS round of the table. With fractional set, the reference is delayed as in round(), because
-        the LMS pass reads the aligned stream."""
-        if not self.fractional:
-            return super().table_round(x, mu, sweeps, start)
-        window = slice(start, start + self.capture)
-        y = self.pa_block(self.actuate(x))
-        self.fractions.append(best_fraction(x, y, window))
-        xs = delayed_record(x, self.fractions[-1])[window]
-        ys = y[window]
-        y_tilde = ys * lsq.normalise(xs, ys)
-        self.table_eps.append(lsq.error_power(xs, y_tilde, self.ep_peak))
-        index, frac = lsq.table_position(xs, len(self.table))
-        self.table = lsq.adapt_float(xs, xs - y_tilde, index, frac * lsq.FRAC_ONE, self.table, mu, sweeps)
-        return self.table
+    def columns(self, s):
+        return basis(s, self.structure)

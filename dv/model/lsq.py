@@ -91,10 +91,15 @@ def lstsq_reference(columns, target, lam, edge=0):
     return z * scale
 
 
-def fit(source, target, lam=2.0 ** -20, order=5, depth=3):
-    r, p = normal_equations(basis(source, order, depth), target, depth - 1)
+def fit_columns(columns, target, lam):
+    r, p = normal_equations(columns, target)
     coefs, _ = solve_equilibrated(r, p, lam)
     return coefs
+
+
+def fit(source, target, lam=2.0 ** -20, order=5, depth=3):
+    edge = depth - 1
+    return fit_columns(basis(source, order, depth)[edge:], np.asarray(target)[edge:], lam)
 
 
 def condition(source, order=5, depth=3):
@@ -126,6 +131,24 @@ def error_power(x_al, y_tilde, peak=None):
     return float(np.sum(error ** 2) / np.sum(np.abs(x_al[keep]) ** 2))
 
 
+def delayed_record(x, fraction):
+    """A periodic record delayed by a fraction of a sample."""
+    frequency = np.fft.fftfreq(len(x))
+    return np.fft.ifft(np.fft.fft(x) * np.exp(-2j * np.pi * frequency * fraction))
+
+
+def best_fraction(x, y, window, steps=256):
+    """Delay of x, in steps of 1/steps of a sample within half a sample, that leaves the least error after
+    the gain normalization."""
+    def residual(fraction):
+        reference = delayed_record(x, fraction)[window]
+        return np.sum(np.abs(reference - y[window] * normalise(reference, y[window])) ** 2)
+
+    coarse = min(np.arange(-steps // 2, steps // 2 + 1, 16), key=lambda step: residual(step / steps))
+    fine = min(np.arange(coarse - 15, coarse + 16), key=lambda step: residual(step / steps))
+    return fine / steps
+
+
 def integer_lag(x, y, max_lag, length=256):
     """Lag of y behind x by correlation of squared envelopes, searched over +-max_lag."""
     ex = np.abs(x) ** 2
@@ -144,34 +167,61 @@ def integer_lag(x, y, max_lag, length=256):
 
 
 class IlaLoop:
-    """Floating-point indirect learning of a memory-polynomial predistorter against a PA function."""
+    """Floating-point indirect learning of a memory-polynomial predistorter against a PA function.
 
-    def __init__(self, pa_block, order=5, depth=3, lam=2.0 ** -20, capture=1024, ep_peak=EP_PEAK):
+    The basis of a round is built on the whole record and taken over the capture window, so every row
+    reads real samples on both sides, as the correlator does. With fractional set, the record is taken as
+    periodic and the reference of every round is delayed by the fraction of a sample that best maps the PA
+    output onto it, as ALIGN does before SOLVE and LMS."""
+
+    def __init__(self, pa_block, order=5, depth=3, lam=2.0 ** -20, capture=1024, ep_peak=EP_PEAK, fractional=True):
         self.pa_block = pa_block
         self.order = order
         self.depth = depth
         self.lam = lam
         self.capture = capture
         self.ep_peak = ep_peak
+        self.fractional = fractional
         self.coefs = identity_coefs(order, depth)
         self.eps = []
+        self.fractions = []
+
+    def columns(self, s):
+        return basis(s, self.order, self.depth)
+
+    def apply(self, x, coefs):
+        return self.columns(x) @ coefs
+
+    def actuate(self, x):
+        return self.apply(x, self.coefs)
+
+    def fit_rows(self, source, target, window):
+        return fit_columns(self.columns(source)[window], np.asarray(target)[window], self.lam)
+
+    def aligned(self, x, window):
+        """The reference as ALIGN hands it on and the PA output normalised onto it over the window."""
+        y = self.pa_block(self.actuate(x))
+        if self.fractional:
+            self.fractions.append(best_fraction(x, y, window))
+            x = delayed_record(x, self.fractions[-1])
+        return x, y * normalise(x[window], y[window])
 
     def round(self, x, start=0, two_pass=False):
-        u = actuator(x, self.coefs, self.order, self.depth)
-        y = self.pa_block(u)
         window = slice(start, start + self.capture)
-        xs, ys, us = x[window], y[window], u[window]
-        y_tilde = ys * normalise(xs, ys)
-        self.eps.append(error_power(xs, y_tilde, self.ep_peak))
-        post = fit(y_tilde, us, self.lam, self.order, self.depth)
+        x, y_tilde = self.aligned(x, window)
+        self.eps.append(error_power(x[window], y_tilde[window], self.ep_peak))
+        post = self.fit_rows(y_tilde, self.actuate(x), window)
         if two_pass:
-            target = actuator(xs, post, self.order, self.depth)
-            post = fit(xs, target, self.lam, self.order, self.depth)
+            post = self.fit_rows(x, self.apply(x, post), window)
         self.coefs = post
         return post
 
     def output(self, x):
-        return self.pa_block(actuator(x, self.coefs, self.order, self.depth))
+        """PA output of a record repeated without a seam, as the loop plays it. The middle of three copies
+        is taken, because the actuator and PA start from a zero history, whose transient would lower the
+        ACLR of any window holding the first samples."""
+        n = len(x)
+        return self.pa_block(self.actuate(np.tile(x, 3)))[n:2 * n]
 
 
 # GAIN TABLE AHEAD OF THE POLYNOMIAL
@@ -192,23 +242,20 @@ def gain_table(x, table):
 class JointLoop(IlaLoop):
     """Polynomial rounds by ILA with the table at unity, then LMS rounds of the table with the polynomial frozen."""
 
-    def __init__(self, pa_block, order=5, depth=3, lam=2.0 ** -20, capture=1024, nodes=32, ep_peak=EP_PEAK):
-        super().__init__(pa_block, order, depth, lam, capture, ep_peak)
+    def __init__(self, pa_block, order=5, depth=3, lam=2.0 ** -20, capture=1024, nodes=32, ep_peak=EP_PEAK,
+                 fractional=True):
+        super().__init__(pa_block, order, depth, lam, capture, ep_peak, fractional)
         self.table = np.ones(nodes, dtype=complex)
         self.table_eps = []
 
     def actuate(self, x):
-        return actuator(gain_table(x, self.table), self.coefs, self.order, self.depth)
+        return self.apply(gain_table(x, self.table), self.coefs)
 
     def table_round(self, x, mu, sweeps, start=0):
-        y = self.pa_block(self.actuate(x))
         window = slice(start, start + self.capture)
-        xs, ys = x[window], y[window]
-        y_tilde = ys * normalise(xs, ys)
+        x, y_tilde = self.aligned(x, window)
+        xs, y_tilde = x[window], y_tilde[window]
         self.table_eps.append(error_power(xs, y_tilde, self.ep_peak))
         index, frac = table_position(xs, len(self.table))
         self.table = adapt_float(xs, xs - y_tilde, index, frac * FRAC_ONE, self.table, mu, sweeps)
         return self.table
-
-    def output(self, x):
-        return self.pa_block(self.actuate(x))
