@@ -50,6 +50,7 @@ POLY_ROUNDS_MAX = 4
 LEASE_TIMEOUT = 300
 OWN_FIT_MAX = 0.01  # relative distance of a channel's fit from its own model fit
 OTHER_FIT_MARGIN = 2.0  # every other channel's model fit must be at least this much further away
+MODEL_MARGIN = 16  # source rows ahead of a capture that fill the memory taps of the float model
 
 
 # STIMULUS
@@ -398,14 +399,15 @@ def captured_rows(loop, c0, length, depth):
 
 
 def own_rows_fit(loop, channel, rows, order, depth):
-    """Postdistorter fit of the channel's floating-point PA on the captured rows, with the PA output
-    normalised by the least-squares gain of rows n = 0 .. L - 1, as the gain pass of ALIGN does."""
-    x = loop.source.x[:, channel]
+    """First round of the float model on the captured rows of the channel's PA, with the PA output
+    normalised by the least-squares gain of rows n = 0 .. L - 1, as the gain pass of ALIGN does. The loop
+    adds no fraction of a sample and the white samples fill the whole band, so the fit is taken at zero
+    delay."""
     path = loop.paths[channel].pa
-    y = pa.PowerAmplifier(path.drive, path.taps).block(x)
-    analysis = rows[depth - 1:]
-    gain = lsq.normalise(x[analysis], y[analysis])
-    return lsq.fit(y[rows] * gain, x[rows], 2.0 ** -LAMBDA_EXP, order, depth)
+    reference = lsq.IlaLoop(pa.PowerAmplifier(path.drive, path.taps).block, order, depth, 2.0 ** -LAMBDA_EXP,
+                            len(rows) - depth + 1, fractional=False)
+    source = np.roll(loop.source.x[:, channel], MODEL_MARGIN - rows[depth - 1])
+    return reference.round(source, start=MODEL_MARGIN)
 
 
 @cocotb.test(timeout_time=4000, timeout_unit="ms")

@@ -929,6 +929,19 @@ async def wait_loop(bench, loop, cycle):
         await bench.cycles(1 if cycle - loop.cycle < 64 else 64)
 
 
+async def output_window(bench, loop, channel, first, length):
+    """PA output of the tx_out cycles first .. first + length - 1, once the loop has processed all of them.
+
+    The PA output trails the loop cycle by up to TB_DELAY and a block, and a window cut short by even one
+    sample loses the last segment of the ACLR estimate."""
+    end = first + length
+    while len(loop.pa_out[channel]) < end:
+        assert loop.cycle <= end + TB_DELAY + 4 * BLOCK, (f"ch{channel}: PA output recorded up to cycle "
+                                                          f"{len(loop.pa_out[channel])}, window ends at {end}")
+        await bench.cycles(BLOCK)
+    return loop.pa_output(channel, first, end)
+
+
 def input_word(loop, channel, cycle):
     """{q, i} that an identity channel puts on tx_out for the sample presented in a loop cycle."""
     row = loop.input_index(cycle)

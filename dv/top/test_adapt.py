@@ -6,7 +6,7 @@ import numpy as np
 from model import align, control, lsq, pa, signals, verify_stats
 from model.control import At, ControlModel, Outcome, Status
 from tb_control import Bench
-from tb_loop import LAT_PORT, LAT_TAP, LOOP_DELAY, configure_channels, qam_loop, read_capture
+from tb_loop import LAT_PORT, LAT_TAP, LOOP_DELAY, configure_channels, output_window, qam_loop, read_capture
 from tb_rounds import RepeatedRounds
 from tb_verify_trace import CaptureTracer, trace_folder
 
@@ -58,8 +58,8 @@ class Channel:
         return [await self.bench.read(base + 4 * w) for w in range(2 * count)]
 
 
-def measure_aclr(loop, channel, first, length=8192):
-    return signals.aclr_db(loop.pa_output(channel, first, first + length))
+async def measure_aclr(bench, loop, channel, first, length=8192):
+    return signals.aclr_db(await output_window(bench, loop, channel, first, length))
 
 
 async def wait_cycles(bench, loop, count):
@@ -85,7 +85,8 @@ async def test_three_rounds(dut):
     traced = []
 
     # Floating-point model of the same structure on the same signal and PA. Each round fits on the
-    # source rows that the block captured, because a fit on another window lands up to 3 dB away.
+    # source rows that the block captured, because a fit on another window lands up to 3 dB away, and
+    # delays the reference by its fraction of a sample, as ALIGN does.
     x = loop.source.x[:, ch]
     reference = lsq.IlaLoop(pa.PowerAmplifier(loop.paths[ch].pa.drive).block, bench.order, bench.depth)
     model_out = reference.output(x)
@@ -97,7 +98,7 @@ async def test_three_rounds(dut):
         return signals.aclr_db(np.roll(model_out, -row)[:8192])
 
     await wait_cycles(bench, loop, 9000)
-    aclr = [measure_aclr(loop, ch, loop.cycle - 8192)]
+    aclr = [await measure_aclr(bench, loop, ch, loop.cycle - 8192)]
     model_aclr.append(model_window(loop.cycle - 8192))
     cycles = []
     kept = []
@@ -146,7 +147,7 @@ async def test_three_rounds(dut):
         kept.append(status["round"])
         await wait_cycles(bench, loop, 8192 + 200)
         first = max(target + 200, loop.cycle - 8192)
-        aclr.append(measure_aclr(loop, ch, first))
+        aclr.append(await measure_aclr(bench, loop, ch, first))
         model_aclr.append(model_window(first))
         bench.log.info(f"round {round_number}: {cycles[-1]} cycles to commit-ready, {kept[-1]} rounds kept, "
                        f"ACLR {aclr[-1]:.1f} dB (model {model_aclr[-1]:.1f} dB), EP {await bench.ep(ch):.3e}, "
@@ -156,6 +157,7 @@ async def test_three_rounds(dut):
         rounds.record(record.status)
 
     bench.log.info(f"ACLR without predistortion {aclr[0]:.1f} dB (model {model_aclr[0]:.1f} dB)")
+    bench.log.info(f"float model fractions {[f'{256 * f:.0f}/256' for f in reference.fractions]}")
     tracer.stop()
     saved = {"rounds": traced, "heads": tracer.heads, "obs_sent": list(loop.obs_sent), "tx_raw": list(loop.tx_raw),
              "tdd_override": dict(loop.tdd_override), "input_offset": loop.input_offset}
@@ -191,7 +193,7 @@ async def test_four_channels_interleaved(dut):
     n = bench.channels
 
     await wait_cycles(bench, loop, 9000)
-    before = [measure_aclr(loop, c, loop.cycle - 8192) for c in range(n)]
+    before = [await measure_aclr(bench, loop, c, loop.cycle - 8192) for c in range(n)]
     commands = []
     for op in range(4):
         for c in range(n):
@@ -211,7 +213,7 @@ async def test_four_channels_interleaved(dut):
         if order != [cmd.tag for cmd in pushed if cmd.channel == c]:
             errors.append(f"ch{c} completed out of order")
     await wait_cycles(bench, loop, 8400)
-    after = [measure_aclr(loop, c, loop.cycle - 8192) for c in range(n)]
+    after = [await measure_aclr(bench, loop, c, loop.cycle - 8192) for c in range(n)]
     for c in range(n):
         bench.log.info(f"ch{c}: ACLR {before[c]:.1f} -> {after[c]:.1f} dB")
         if after[c] - before[c] < 10.0:

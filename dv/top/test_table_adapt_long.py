@@ -1,3 +1,5 @@
+import pickle
+
 import cocotb
 import numpy as np
 
@@ -5,8 +7,9 @@ from model import align, control, lms, lsq, pa, signals
 from model.build import LAT_TOTAL
 from model.control import At, ControlModel, Outcome, State, Status
 from tb_control import Bench
-from tb_loop import LAT_TAP, AdaptingChannel, outputs_by_row, start_loop, wait_loop
+from tb_loop import LAT_TAP, AdaptingChannel, output_window, outputs_by_row, start_loop, wait_loop
 from tb_rounds import RepeatedRounds
+from tb_verify_trace import trace_folder
 
 LATENCY = LAT_TOTAL
 SOURCE_PERIOD = 16384
@@ -19,6 +22,7 @@ SWEEPS = 4
 ACLR_WINDOW = 8192
 ACLR_GAIN_MIN = 20.0
 ACLR_MODEL_TOLERANCE = 1.5
+WINDOW_STARTS = 64  # ACLR windows logged over one source period after TRACKING
 
 MODEL_MARGIN = 16  # source rows ahead of a capture that fill the memory taps of the float model
 
@@ -49,9 +53,13 @@ def predicted_ep(loop, channel, coefs, table_words, order, depth, start=4096, le
     return lsq.error_power(x[window], y[window] * lsq.normalise(x[window], y[window]), lsq.EP_PEAK)
 
 
-def captured_source(chan):
-    """The source rolled so that the rows of the channel's last aligned capture start at MODEL_MARGIN."""
-    row = chan.loop.input_index(chan.capture_start + align.A0 - LAT_TAP)
+def captured_row(chan):
+    """Source row of analysis sample 0 of the channel's last aligned capture."""
+    return chan.loop.input_index(chan.capture_start + align.A0 - LAT_TAP)
+
+
+def rolled_source(chan, row):
+    """The source rolled so that the given row lands at MODEL_MARGIN."""
     return np.roll(chan.loop.source.x[:, chan.ch], MODEL_MARGIN - row)
 
 
@@ -69,7 +77,8 @@ async def test_table_aclr(dut):
     c = model.chan[ch]
 
     # Floating-point model of the same structure on the same signal and PA. It adapts on the source
-    # rows of every kept hardware round, because a fit on another capture window lands up to 3 dB away.
+    # rows of every kept hardware round, because a fit on another capture window lands up to 3 dB away,
+    # and delays the reference of each round by its fraction of a sample, as ALIGN does.
     x = loop.source.x[:, ch]
     reference = lsq.JointLoop(pa.PowerAmplifier(loop.paths[ch].pa.drive).block, bench.order, bench.depth,
                               capture=CAPTURE_LEN, nodes=bench.nodes)
@@ -78,30 +87,32 @@ async def test_table_aclr(dut):
         row = loop.input_index(first - LATENCY)
         return signals.aclr_db(np.roll(reference.output(x), -row)[:ACLR_WINDOW])
 
-    def measured_aclr(first):
-        return signals.aclr_db(loop.pa_output(ch, first, first + ACLR_WINDOW))
+    async def measured_aclr(first):
+        return signals.aclr_db(await output_window(bench, loop, ch, first, ACLR_WINDOW))
 
     first = loop.cycle - ACLR_WINDOW
-    aclr = {"none": (measured_aclr(first), model_aclr(first))}
+    aclr = {"none": (await measured_aclr(first), model_aclr(first))}
 
     # Polynomial rounds, a rolled-back one repeated as firmware does
     verify = []
+    kept_rows = []
     rounds = RepeatedRounds(POLY_ROUNDS)
     while rounds.more():
         await chan.step(control.capture(ch, CAPTURE_LEN, trig_tdd=True))
         await chan.step(control.align(ch, WIN))
-        rows = captured_source(chan)
+        row = captured_row(chan)
         await chan.step(control.solve(ch))
         await chan.commit()
         record = await chan.verify()
         verify.append(Status(record.status).name)
         if record.status == Status.OK:
-            reference.round(rows, start=MODEL_MARGIN)
+            reference.round(rolled_source(chan, row), start=MODEL_MARGIN)
+            kept_rows.append(("poly", row))
         rounds.record(record.status)
         await chan.check_status()
     await wait_loop(bench, loop, loop.cycle + ACLR_WINDOW + 200)
     first = loop.cycle - ACLR_WINDOW
-    aclr["polynomial"] = (measured_aclr(first), model_aclr(first))
+    aclr["polynomial"] = (await measured_aclr(first), model_aclr(first))
     bench.log.info(f"polynomial rounds: VERIFY {verify}, {rounds.text()}, round {c.round}, converged {c.converged}, "
                    f"float model EPs {[f'{ep:.2e}' for ep in reference.eps]}")
 
@@ -110,24 +121,43 @@ async def test_table_aclr(dut):
     for _ in range(TABLE_ROUNDS_MAX):
         await chan.step(control.capture(ch, CAPTURE_LEN, trig_tdd=True))
         await chan.step(control.align(ch, WIN))
-        rows = captured_source(chan)
+        row = captured_row(chan)
         await chan.lms(MU_EXP, SWEEPS)
         await chan.commit(At.NEXT_TDD)
         record = await chan.verify()
         verify.append(Status(record.status).name)
         if record.status == Status.OK:
-            reference.table_round(rows, 2.0 ** -MU_EXP, SWEEPS, start=MODEL_MARGIN)
+            reference.table_round(rolled_source(chan, row), 2.0 ** -MU_EXP, SWEEPS, start=MODEL_MARGIN)
+            kept_rows.append(("table", row))
         await chan.check_status()
         if c.state == State.TRACKING:
             break
     quiet = loop.cycle if chan.last_tdd_gap is None else max(loop.cycle, chan.last_tdd_gap[1] + LATENCY + 400)
     await wait_loop(bench, loop, quiet + ACLR_WINDOW)
     first = loop.cycle - ACLR_WINDOW
-    aclr["table"] = (measured_aclr(first), model_aclr(first))
+    aclr["table"] = (await measured_aclr(first), model_aclr(first))
     bench.log.info(f"table rounds: VERIFY {verify}, {c.lut_version} kept, state {State(c.state).name}")
     bench.log.info(f"LMS cycles from push to completion: {chan.lms_cycles}")
     for name, (seen, expected) in aclr.items():
         bench.log.info(f"ACLR {name}: {seen:.1f} dB, float model {expected:.1f} dB")
+    bench.log.info(f"float model fractions {[f'{256 * f:.0f}/256' for f in reference.fractions]}")
+
+    # The margin depends on where the window falls, so the final banks are also compared over window starts
+    # spread across one source period. Only the window above is asserted.
+    step = SOURCE_PERIOD // WINDOW_STARTS
+    await wait_loop(bench, loop, first + SOURCE_PERIOD + ACLR_WINDOW)
+    starts = [first + k * step for k in range(WINDOW_STARTS)]
+    sweep = np.array([(await measured_aclr(start), model_aclr(start)) for start in starts])
+    gap = sweep[:, 0] - sweep[:, 1]
+    bench.log.info(f"ACLR at {WINDOW_STARTS} window starts: block {sweep[:, 0].min():.1f} to {sweep[:, 0].max():.1f} "
+                   f"dB, float model {sweep[:, 1].min():.1f} to {sweep[:, 1].max():.1f} dB, block minus model "
+                   f"{gap.min():+.2f} to {gap.max():+.2f} dB (mean {gap.mean():+.2f})")
+    records = {"kept_rows": kept_rows, "drive": loop.paths[ch].pa.drive, "source": x,
+               "first_rows": [loop.input_index(start - LATENCY) for start in starts], "sweep": sweep,
+               "output": await output_window(bench, loop, ch, first, SOURCE_PERIOD + ACLR_WINDOW),
+               "output_row": loop.input_index(first - LATENCY), "fractions": reference.fractions}
+    with open(trace_folder() / "table_aclr.pickle", "wb") as file:
+        pickle.dump(records, file)
 
     errors = list(chan.errors)
     if rounds.given_up:
