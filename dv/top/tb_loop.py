@@ -929,6 +929,11 @@ async def wait_loop(bench, loop, cycle):
         await bench.cycles(1 if cycle - loop.cycle < 64 else 64)
 
 
+def last_window(loop, channel, length):
+    """First cycle of the latest window of PA output that the loop has processed in full."""
+    return len(loop.pa_out[channel]) - length
+
+
 async def output_window(bench, loop, channel, first, length):
     """PA output of the tx_out cycles first .. first + length - 1, once the loop has processed all of them.
 

@@ -6,7 +6,8 @@ import numpy as np
 from model import align, control, lsq, pa, signals, verify_stats
 from model.control import At, ControlModel, Outcome, Status
 from tb_control import Bench
-from tb_loop import LAT_PORT, LAT_TAP, LOOP_DELAY, configure_channels, output_window, qam_loop, read_capture
+from tb_loop import (LAT_PORT, LAT_TAP, LOOP_DELAY, configure_channels, last_window, output_window, qam_loop,
+                     read_capture)
 from tb_rounds import RepeatedRounds
 from tb_verify_trace import CaptureTracer, trace_folder
 
@@ -98,8 +99,9 @@ async def test_three_rounds(dut):
         return signals.aclr_db(np.roll(model_out, -row)[:8192])
 
     await wait_cycles(bench, loop, 9000)
-    aclr = [await measure_aclr(bench, loop, ch, loop.cycle - 8192)]
-    model_aclr.append(model_window(loop.cycle - 8192))
+    first = last_window(loop, ch, 8192)
+    aclr = [await measure_aclr(bench, loop, ch, first)]
+    model_aclr.append(model_window(first))
     cycles = []
     kept = []
     rounds = RepeatedRounds(3)
@@ -146,7 +148,7 @@ async def test_three_rounds(dut):
                                    else control.State.IDLE), status
         kept.append(status["round"])
         await wait_cycles(bench, loop, 8192 + 200)
-        first = max(target + 200, loop.cycle - 8192)
+        first = max(target + 200, last_window(loop, ch, 8192))
         aclr.append(await measure_aclr(bench, loop, ch, first))
         model_aclr.append(model_window(first))
         bench.log.info(f"round {round_number}: {cycles[-1]} cycles to commit-ready, {kept[-1]} rounds kept, "
@@ -193,7 +195,7 @@ async def test_four_channels_interleaved(dut):
     n = bench.channels
 
     await wait_cycles(bench, loop, 9000)
-    before = [await measure_aclr(bench, loop, c, loop.cycle - 8192) for c in range(n)]
+    before = [await measure_aclr(bench, loop, c, last_window(loop, c, 8192)) for c in range(n)]
     commands = []
     for op in range(4):
         for c in range(n):
@@ -213,7 +215,7 @@ async def test_four_channels_interleaved(dut):
         if order != [cmd.tag for cmd in pushed if cmd.channel == c]:
             errors.append(f"ch{c} completed out of order")
     await wait_cycles(bench, loop, 8400)
-    after = [await measure_aclr(bench, loop, c, loop.cycle - 8192) for c in range(n)]
+    after = [await measure_aclr(bench, loop, c, last_window(loop, c, 8192)) for c in range(n)]
     for c in range(n):
         bench.log.info(f"ch{c}: ACLR {before[c]:.1f} -> {after[c]:.1f} dB")
         if after[c] - before[c] < 10.0:

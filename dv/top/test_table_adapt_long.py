@@ -7,7 +7,7 @@ from model import align, control, lms, lsq, pa, signals
 from model.build import LAT_TOTAL
 from model.control import At, ControlModel, Outcome, State, Status
 from tb_control import Bench
-from tb_loop import LAT_TAP, AdaptingChannel, output_window, outputs_by_row, start_loop, wait_loop
+from tb_loop import LAT_TAP, AdaptingChannel, last_window, output_window, outputs_by_row, start_loop, wait_loop
 from tb_rounds import RepeatedRounds
 from tb_verify_trace import trace_folder
 
@@ -90,7 +90,7 @@ async def test_table_aclr(dut):
     async def measured_aclr(first):
         return signals.aclr_db(await output_window(bench, loop, ch, first, ACLR_WINDOW))
 
-    first = loop.cycle - ACLR_WINDOW
+    first = last_window(loop, ch, ACLR_WINDOW)
     aclr = {"none": (await measured_aclr(first), model_aclr(first))}
 
     # Polynomial rounds, a rolled-back one repeated as firmware does
@@ -111,7 +111,7 @@ async def test_table_aclr(dut):
         rounds.record(record.status)
         await chan.check_status()
     await wait_loop(bench, loop, loop.cycle + ACLR_WINDOW + 200)
-    first = loop.cycle - ACLR_WINDOW
+    first = last_window(loop, ch, ACLR_WINDOW)
     aclr["polynomial"] = (await measured_aclr(first), model_aclr(first))
     bench.log.info(f"polynomial rounds: VERIFY {verify}, {rounds.text()}, round {c.round}, converged {c.converged}, "
                    f"float model EPs {[f'{ep:.2e}' for ep in reference.eps]}")
@@ -134,7 +134,7 @@ async def test_table_aclr(dut):
             break
     quiet = loop.cycle if chan.last_tdd_gap is None else max(loop.cycle, chan.last_tdd_gap[1] + LATENCY + 400)
     await wait_loop(bench, loop, quiet + ACLR_WINDOW)
-    first = loop.cycle - ACLR_WINDOW
+    first = max(quiet, last_window(loop, ch, ACLR_WINDOW))
     aclr["table"] = (await measured_aclr(first), model_aclr(first))
     bench.log.info(f"table rounds: VERIFY {verify}, {c.lut_version} kept, state {State(c.state).name}")
     bench.log.info(f"LMS cycles from push to completion: {chan.lms_cycles}")
