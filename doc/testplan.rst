@@ -463,9 +463,13 @@ Eight channels and the own-fit reference
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 In ``all_channels_adapt`` the reference of each channel is the floating-point postdistorter fit of its
-own PA on the source rows of its own capture, with lambda 2^-20. The PA output is normalised by the
-least-squares gain of the L analysis rows, because the gain pass of ALIGN normalises over the capture
-length. An earlier reference normalised by the gain of the whole 8,192-sample record. On a compressive
+own PA on the source rows of its own capture, with lambda 2^-20, the first round of the float model of
+``dv/model/lsq.py``. The PA output is normalised by the least-squares gain of the L analysis rows,
+because the gain pass of ALIGN normalises over the capture length. The fit is taken at zero delay,
+because this loop adds no fraction of a sample and its PAs have no memory. Its white samples also fill
+the whole band, where the model's ideal delay and the four-tap Farrow filter differ. With the model's
+own search of the fraction, channel 7 was fitted at −1/256, which moved its reference by 1.40e-3 from
+the block's fit, against 8.8e-5 at zero delay, and left the other channels unchanged. An earlier reference normalised by the gain of the whole 8,192-sample record. On a compressive
 PA the gain of 512 rows moves with their envelopes, and with the model alone such a window missed 0.01
 in up to 20% of the windows on channel 7, so a pass depended on where the captures landed.
 
@@ -753,36 +757,85 @@ test_table_abort: lms_trip_in_table...    on every channel an LMS committed, so 
 Adaptation results
 ~~~~~~~~~~~~~~~~~~
 
-Measured on channel 2 of the default build, on the simulator, with default registers.
-``test_adapt.three_rounds`` runs in ``make test`` and ``test_table_adapt_long.table_aclr`` in
-``make test-long``.
+The float model of both tests is the closed loop of ``dv/model/lsq.py`` (``IlaLoop`` for
+``three_rounds``, ``JointLoop`` with the gain table for ``table_aclr``) on the channel's signal and PA.
+Every round fits over the source rows of a kept block round, with the basis built on the whole record
+so that every row reads real samples before it, as the correlator does. Before every fit and every LMS
+round the model delays the reference by the fraction of a sample, in steps of 1/256, that leaves the
+least error after the gain normalization, because ALIGN delays the reference in the same way before
+SOLVE and LMS. The model's output is the PA output of the source repeated without a seam, as the loop
+plays it. The block's ACLR is taken on 8,192 output samples once the loop has processed all of them.
+
+Measured on channel 2 of the default build, on the simulator, with default registers, both in the
+fast build of the bench. ``test_adapt.three_rounds`` runs in ``make test`` and
+``test_table_adapt_long.table_aclr`` in ``make test-long``.
 
 ========================================================  ==============  ===================================
 Result                                                    Target          Measured
 ========================================================  ==============  ===================================
 CAPTURE to commit-ready (1,024 samples, 15 coefficients)  under 60,000    56,692 cycles at most
-ACLR without predistortion (three_rounds, table_aclr)                     35.7, 35.3 dB (model 35.6, 35.2 dB)
-ACLR after three polynomial rounds (three_rounds)         20 dB better    59.3 dB, 23.6 dB better (model 58.4 dB)
-ACLR after table adaptation (table_aclr)                  20 dB better    59.4 dB, 24.1 dB better
-Difference from the floating-point model after table      1.5 dB or less  1.4 dB (model 58.0 dB)
+ACLR without predistortion (three_rounds, table_aclr)                     35.6, 35.2 dB (model 35.6, 35.2 dB)
+ACLR after three polynomial rounds (three_rounds)         20 dB better    59.3 dB, 23.7 dB better (model 59.1 dB)
+ACLR after table adaptation (table_aclr)                  20 dB better    58.3 dB, 23.1 dB better
+Difference from the floating-point model after table      1.5 dB or less  0.1 dB below the model (58.4 dB)
 adaptation
+The same over 64 window starts (table_aclr)                               0.04 to 0.18 dB below the model
 LMS, 1,024 samples, 4 sweeps, 32 nodes                                    79,548 cycles from push to record
 ========================================================  ==============  ===================================
 
-Both tests ran on the design as it lands, ``three_rounds`` in the checked build of the bench and
-``table_aclr`` in the fast one. In ``three_rounds`` VERIFY rolled back the first attempt of round 2,
-and the repeated round 2 was kept (rollback in the three-round test, below).
+In ``three_rounds`` VERIFY rolled back the first attempt of round 2, and the repeated round 2 was kept
+(rollback in the three-round test, below). The model found a fraction of 42/256 in every round, and
+ALIGN 46/256 or 47/256.
 
 ``table_aclr`` follows the same firmware rule. VERIFY rolled back the first attempt at round 3, whose
 SOLVE capture measured 2.511e-6 and whose VERIFY capture 7.896e-6, above the limit of 4.81e-6. The
 repeated round 3 (baseline 2.625e-6, VERIFY 2.410e-6) was kept and the channel converged. The three
-kept rounds gave 59.7 dB (model 59.2 dB), and two table rounds, both kept, reached TRACKING. The table
-rounds took the block from 59.7 to 59.4 dB and the model from 59.2 to 58.0 dB, so the block ends 1.4
-dB above the model, inside the tolerance but close to it. The float model of this test still fits at
-zero delay, while ALIGN delays the reference by the fraction of each capture. In the run before the
-rule, round 3 was
-rolled back and not repeated, and two kept rounds then gave 57.6 dB and 60.3 dB after the table
-rounds (model 57.8 and 60.1 dB).
+kept rounds gave 59.8 dB (model 59.9 dB), and two table rounds, both kept, reached TRACKING. The model
+found 45/256 in all five rounds, and ALIGN 52/256 or 53/256.
+
+Window starts
+^^^^^^^^^^^^^
+
+ACLR over 8,192 samples of the 16-QAM record varies by about 4 dB with the start of the window, in the
+block and in the model alike, because one peak (amplitude 0.406) lies above the envelope of every
+capture and the polynomial extrapolates there. After TRACKING, ``table_aclr`` therefore also measures the final
+banks over 64 windows, one every 256 samples over one source period, and logs the range. Only the
+first of them, the window of the table above, is asserted. The test saves its records as
+``table_aclr.pickle`` in the run folder, and ``dv/top/table_aclr_replay.py`` refits the model on the
+same rows with and without the fractional delay.
+
+===============================  ==============  ================  =========================
+ACLR (dB)                        Test's window   64 window starts  Block minus model
+===============================  ==============  ================  =========================
+Block                            58.3            57.4 to 61.7
+Aligned model (the test's)       58.4            57.5 to 61.8      −0.18 to −0.04, mean −0.11
+Zero-delay model, same rows      58.0            57.2 to 60.7      +0.17 to +0.95, mean +0.55
+===============================  ==============  ================  =========================
+
+The first two rows come from ``make test-long ONLY=test_table_adapt_long.test_table_aclr``, and the
+replay gives the aligned model's figures again exactly.
+
+The block used to end 1.4 dB above its model (59.4 against 58.0 dB) in this test. The run above has
+the same captures, rolled-back attempt and EPs as that run, and the gap is explained:
+
+* The block's window was cut short. The test took the 8,192 samples that end on the present loop
+  cycle, but the PA output of the loop trails that cycle by up to TB_DELAY and a block of 32. With even
+  one sample missing, the Welch estimate loses its last 1,024-sample segment, and on these banks that
+  segment holds four times the adjacent-channel power of an average one. That window gives 58.3 dB
+  when complete and 59.4 dB one sample short, so this accounts for 1.2 dB. The same fault put the
+  earlier polynomial figure at 59.7 dB, where the complete window gives 59.9 dB.
+* The model fitted at zero delay, while ALIGN delays the reference by 52/256 or 53/256 of a sample
+  here. A zero-delay fit follows that delay with its causal memory taps only in part and lands 0.4 dB
+  below the aligned model on the test's window, which itself lies 0.2 dB above the block.
+
+The tests now take the latest window that the loop has processed in full, or wait for it
+(``last_window`` and ``output_window`` in ``dv/top/tb_loop.py``). They do not wait where the window
+would end on the present cycle, because a wait of even a block moves every later command and capture.
+
+A third fault did not touch the test's window but did touch the window starts. The model's output
+started from a zero history on row 0 of the record, which put a transient of up to 0.08 into the
+first samples. With the memory taps of the aligned model it lowered the 32 windows that hold row 0 by
+1.0 dB on average, and by up to 2.0 dB. The model now takes the middle of three copies of the record.
 
 ``test_table_adapt_long.tracking_rounds`` (DR-6) passed on the design as it lands, in the fast build.
 All ten tracking rounds (256 samples, mu 2^-9, one sweep) were kept in TRACKING with EPs of 5.36e-6
@@ -794,12 +847,12 @@ Cross terms in adaptation
 ~~~~~~~~~~~~~~~~~~~~~~~~~
 
 The float model of the structure (``dv/model/gmp.py``) builds the memory columns of ``dv/model/lsq.py``
-and, for every enabled term j, the columns ``s(n−d_j) q_k(|s(n−d_j−l_j)|)`` for k = 2 to K. A round fits
-over the rows of the block's capture with the basis taken on the whole record, so every row reads
-real samples before and after it, as the correlator does. Before every fit and every LMS round of the
-table, the model delays the reference by the fraction of a sample that best maps the PA output onto
-it, because ALIGN delays the reference in the same way before SOLVE and LMS. The zero-delay fit is
-still available (``fractional`` off) but no comparison uses it. The solver check uses the model's
+and, for every enabled term j, the columns ``s(n−d_j) q_k(|s(n−d_j−l_j)|)`` for k = 2 to K. It runs the
+closed loop of ``dv/model/lsq.py`` on these columns, so its rounds, fractional delay and output are
+those of the adaptation results above. A round fits over the rows of the block's capture with the basis
+taken on the whole record, so every row reads real samples before and after it, as the correlator
+does. The zero-delay fit is still available (``fractional`` off), and only ``all_channels_adapt`` of
+``dv/params`` uses it. The solver check uses the model's
 integer basis instead, with the envelope, Horner, order shifts of the cross columns and rounding of
 ``units/observation.rst``, so that lstsq solves the problem the solver is given.
 
@@ -918,7 +971,7 @@ and all four pass.
 ==========================  ===================  ============  ============  ============  ===========
 Test                        PA                   No DPD        No term       Two terms     Gain
 ==========================  ===================  ============  ============  ============  ===========
-xterm_memory_aclr           supply line          30.7 (30.8)   44.6 (44.7)   53.6 (53.4)   +9.0 (+8.7)
+xterm_memory_aclr           supply line          30.7 (30.8)   44.6 (44.7)   53.6 (53.8)   +9.0 (+9.2)
 xterm_three_rounds          requirements'        34.7 (34.8)   59.8 (59.5)   60.6 (60.6)   +0.9 (+1.1)
 xterm_table_aclr            requirements'        34.7 (34.8)   59.7 (59.6)   60.5 (60.6)   +0.7 (+0.9)
 xterm_table_aclr_prefilter  filter on each side  34.3 (34.4)   59.2 (59.1)   60.4 (60.4)   +1.2 (+1.4)
@@ -934,6 +987,14 @@ at a time at a load of about 16. Every figure of the table above came out the sa
 was kept at its first attempt on both channels. The make calls took 11 min 51 s for
 ``xterm_memory_aclr``, 11 min 53 s for ``xterm_three_rounds``, and 12 min 59 s and 12 min 46 s for the
 two table runs.
+
+The float model now plays its output as a periodic record (adaptation results). We reran the four
+comparisons in the fast build, in three ``make test-long`` calls, two at a time. All four pass,
+and every figure stayed the same except the model's two-term figure of ``xterm_memory_aclr``, whose
+window holds the first row of the record. It reads 53.8 dB instead of 53.4 dB, and the model's gain
++9.2 instead of +8.7 dB. The block's figures of these comparisons are still taken on the 8,192 samples
+that end on the present loop cycle, so they can miss the last Welch segment (adaptation results,
+window starts).
 
 The first runs fitted the float models at zero delay, which gave the figures below. The block's figures
 were the same as in the table above, because the model only judges the block. ALIGN found fractions of
@@ -1383,8 +1444,10 @@ The limit is 2.672e-6 · 1.875 + 1e-7 = 5.11e-6, so VERIFY followed the rule. Th
 better. On the VERIFY rows it gives 0.64 times the EP of the round 1 bank. We recovered both banks
 from tx_out by least squares (1.1e-4 rms residual), and their long-run EPs are 5.78e-6 for round 1
 and 3.67e-6 for round 2, a ratio of 0.64 against the rule's threshold of 1.89. The model's round 2,
-fitted from the model's round 1 bank on the same captured rows, gives 0.71. The model would roll it
-back as well, since its baseline on the SOLVE rows is 2.38e-6 and its EP on the VERIFY rows 6.06e-6.
+fitted from the model's round 1 bank on the same captured rows, gives 0.63. The model would roll it
+back as well, since its baseline on the SOLVE rows is 2.60e-6 and its EP on the VERIFY rows 5.37e-6.
+The banks recovered from tx_out lie 0.07 to 0.14 (relative) from the model's refits, against 0.34 to
+0.35 for a model fitted at zero delay, which gives 0.71, 2.38e-6 and 6.06e-6 here.
 
 The cause is the window spread of a bank that is one round old. VERIFY_MARGIN was set from a
 converged bank, whose 1,024-sample windows range from 2.7e-6 to 5.0e-6 (``units/observation.rst``,
@@ -1392,9 +1455,9 @@ error power accuracy). Over the 256 windows that start on every 64th row, the ro
 from 2.16e-6 to 1.38e-5, and two of its windows lie up to 6.4 times apart (2.33 at the 95th
 percentile). Only 3.1 % of its windows lie below the baseline window of round 2, and only 11.3 % of
 the refit's windows lie above its VERIFY window. Over all pairs of windows, the rise test rolls this
-refit back in 1.6 % of them, and the model's pair of banks in 3.8 %. The three captures of the round 1
-bank in this run measured 6.53e-6, 2.67e-6 and 1.24e-5. Round 3 refitted from that bank again and was
-kept, at 0.56 by the long-run EP. On 3,956-sample windows the round 1 bank ranges from 3.8e-6 to
+refit back in 1.6 % of them, and the model's pair of banks in 1.6 % as well (3.8 % at zero delay).
+The three captures of the round 1 bank in this run measured 6.53e-6, 2.67e-6 and 1.24e-5. Round 3
+refitted from that bank again and was kept, at 0.56 by the long-run EP. On 3,956-sample windows the round 1 bank ranges from 3.8e-6 to
 8.4e-6, at most 2.2 times apart, and no pair of windows rolls the refit back.
 
 The test runs on fixed seeds, and the traced run repeated the listed figures exactly. Each capture
@@ -1407,18 +1470,22 @@ test does the same. It fails when one round rolls back three times in a row, and
 three kept rounds and the ACLR of the third. In its run on the design as it lands the first attempt
 of round 2 rolled back on the windows above. The repeated round 2 refitted from the round 1 bank on
 the capture that round 3 of the traced run used, with the same EPs (baseline 1.236e-5, VERIFY EP
-3.018e-6) and 59.9 dB of ACLR, and was kept. Round 3 was kept as well, although its refit is 1.30
-times the repeated round 2 by the long-run EP (the model's 1.29), inside the band the rule keeps.
-That is why its ACLR lies 0.6 dB below that of round 2, in the block and in the model alike.
+3.018e-6) and 59.8 dB of ACLR, and was kept. Round 3 was kept as well, although its refit is 1.30
+times the repeated round 2 by the long-run EP (the model's 1.35), inside the band the rule keeps.
+That is why its ACLR lies 0.5 dB below that of round 2 in the block, and 0.6 dB in the model.
 
 =================================  =============  =============  =============  =============
 Attempt                            Round 1        Round 2, 1st   Round 2, 2nd   Round 3
 =================================  =============  =============  =============  =============
 VERIFY                             OK             ROLLED_BACK    OK             OK
 CAPTURE to commit-ready (cycles)   56,692         56,556         56,556         56,556
-ACLR after the attempt (dB)        56.5           56.2           59.9           59.3
-Model ACLR (dB)                    57.2           56.7           59.0           58.4
+ACLR after the attempt (dB)        56.6           56.2           59.8           59.3
+Model ACLR (dB)                    56.8           56.3           59.7           59.1
 =================================  =============  =============  =============  =============
+
+The model figures of this section come from the model that delays the reference as ALIGN does, and
+the ACLR figures from complete output windows (adaptation results). The run that gave them, in the
+fast build, had the captures, EPs and verdicts of the traced run.
 
 Protection and review cases
 ---------------------------
