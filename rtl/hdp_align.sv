@@ -93,8 +93,10 @@ module hdp_align
   logic reading_q;
   logic search_reads_q;
   logic gain_reads_q;
+  logic peak_reads_q;  // the final gain pass, which leaves out the samples around peaks
   logic [READ_LATENCY-1:0] flag_search_q;
   logic [READ_LATENCY-1:0] flag_gain_q;
+  logic [READ_LATENCY-1:0] flag_peaks_q;
   logic [READ_LATENCY-1:0] flag_output_q;
   logic [READ_LATENCY-1:0] flag_first_q;
   logic [READ_LATENCY-1:0] flag_last_q;
@@ -219,6 +221,7 @@ module hdp_align
     if (!rst_n) begin
       flag_search_q <= '0;
       flag_gain_q   <= '0;
+      flag_peaks_q  <= '0;
       flag_output_q <= '0;
       flag_first_q  <= '0;
       flag_last_q   <= '0;
@@ -227,6 +230,7 @@ module hdp_align
       drain_q       <= {drain_q[DRAIN-2:0], reading_q};
       flag_search_q <= {flag_search_q[0], reading_q && search_reads_q};
       flag_gain_q   <= {flag_gain_q[0], reading_q && gain_reads_q};
+      flag_peaks_q  <= {flag_peaks_q[0], reading_q && peak_reads_q};
       flag_output_q <= {flag_output_q[0], reading_q && read_index_q >= output_from_q};
       flag_first_q  <= {flag_first_q[0], reading_q && read_index_q == output_from_q};
       flag_last_q   <= {flag_last_q[0], read_last};
@@ -392,6 +396,7 @@ module hdp_align
       reading_q <= 1'b0;
       search_reads_q <= 1'b0;
       gain_reads_q <= 1'b0;
+      peak_reads_q <= 1'b0;
       sums_pending_q <= 1'b0;
       outstanding_q <= '0;
       div_busy_q <= 1'b0;
@@ -439,6 +444,7 @@ module hdp_align
             reading_q <= 1'b1;
             search_reads_q <= 1'b0;
             gain_reads_q <= 1'b0;
+            peak_reads_q <= 1'b0;
             read_index_q <= '0;
             read_total_q <= COUNT_W'(stream.count) + COUNT_W'(WARM + LAT_REPLICA);
             output_from_q <= COUNT_W'(WARM + LAT_REPLICA);
@@ -457,6 +463,7 @@ module hdp_align
             reading_q <= 1'b1;
             search_reads_q <= 1'b1;
             gain_reads_q <= 1'b0;
+            peak_reads_q <= 1'b0;
             read_index_q <= '0;
             read_total_q <= COUNT_W'(corr_len_q) + COUNT_W'(LAGS - 1);
             output_from_q <= COUNT_W'(LAGS - 1);
@@ -514,13 +521,15 @@ module hdp_align
           end
         end
 
-        // The probes run over the correlation length, the final gain pass over the whole capture.
+        // The probes run over the correlation length and sum every sample. The final gain pass
+        // runs over the whole capture and leaves out the samples that EP leaves out.
         AL_WEIGHTS: begin
           weight_step_q <= weight_step_q + 1'b1;
           if (weight_step_q == 3'd4) begin
             reading_q <= 1'b1;
             search_reads_q <= 1'b0;
             gain_reads_q <= 1'b1;
+            peak_reads_q <= probe_q == PROBE_FINAL;
             read_index_q <= '0;
             read_total_q <= (probe_q == PROBE_FINAL ? COUNT_W'(length_q) : COUNT_W'(corr_len_q)) +
                             COUNT_W'(WARM + LAT_REPLICA);
@@ -709,10 +718,12 @@ module hdp_align
       .in_output(flag_output_q[1]),
       .in_last(flag_last_q[1]),
       .in_gain(flag_gain_q[1]),
+      .in_peaks(flag_peaks_q[1]),
       .sums_clear(state_q == AL_IDLE),
       .in_ref(capmem.ref_data),
       .in_obs(capmem.obs_data),
       .weight(weight_q),
+      .ep_peak(cfg.glob.ep_peak),
       .gain_re(gain_re_q),
       .gain_im(gain_im_q),
       .out_valid(stream.valid),

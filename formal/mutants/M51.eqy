@@ -1,6 +1,6 @@
-# M51: with pair_last_q reset to one, the stream raises sums_valid in the second cycle after reset.
+# M51: with pair_last_q reset to one, the stream raises sums_valid in the fifth cycle after reset.
 # hdp_align reads the gain sums only in AL_GAIN_WAIT, which takes several states to reach from
-# AL_IDLE, so the pulse is never taken. The flag, sums_valid and state_q are left out of the matching,
+# AL_IDLE, so the pulse is never taken. The flags, sums_valid and state_q are left out of the matching,
 # so that the partitions that read them start from the reset of the state machine. The submodules of
 # hdp_align other than the stream are black boxes.
 
@@ -22,10 +22,12 @@ opt_clean -purge
 
 [match *]
 gold-nomatch *pair_last_q
+gold-nomatch *late_last_q
 gold-nomatch *u_stream.sums_valid
 gold-nomatch gain_sums_valid
 gold-nomatch state_q
 gate-nomatch *pair_last_q
+gate-nomatch *late_last_q
 gate-nomatch *u_stream.sums_valid
 gate-nomatch gain_sums_valid
 gate-nomatch state_q

@@ -19,7 +19,13 @@ module hdp_align_chk
     input logic signed [          9:0] fraction,
     input logic signed [          9:0] coarse,
     input logic signed [          9:0] centre,
-    input logic        [          2:0] probe_round
+    input logic        [          2:0] probe_round,
+    input logic                        reading,
+    input logic                        read_last,
+    input logic                        gain_reads,
+    input logic                        peak_reads,
+    input logic                        final_probe,   // the weights of mu are loaded
+    input logic                        abort
 );
 
   logic streaming_q;
@@ -64,6 +70,20 @@ module hdp_align_chk
   probe_rounds_bounded :
   assert property (@(posedge clk) disable iff (!rst_n) weights_load |-> probe_round <= 3'd4);
 
+  // GAIN PASS READS
+  // The peak window of the gain sums counts cycles, so the reads of a gain pass must not pause.
+  gain_reads_back_to_back :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      reading && gain_reads && !read_last && !abort |=> reading && gain_reads);
+
+  peaks_only_in_final_pass :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      reading && peak_reads |-> gain_reads && final_probe);
+
+  final_pass_leaves_out_peaks :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      reading && gain_reads && final_probe |-> peak_reads);
+
 endmodule
 
 bind hdp_align hdp_align_chk u_align_chk (
@@ -84,5 +104,11 @@ bind hdp_align hdp_align_chk u_align_chk (
     .fraction(fraction_q),
     .coarse(coarse_q),
     .centre(centre_q),
-    .probe_round(round_q)
+    .probe_round(round_q),
+    .reading(reading_q),
+    .read_last(read_last),
+    .gain_reads(gain_reads_q),
+    .peak_reads(peak_reads_q),
+    .final_probe(probe_q == PROBE_FINAL),
+    .abort(job.abort && job_running)
 );
