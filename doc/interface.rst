@@ -335,9 +335,11 @@ CAPTURE ch len trig
 
 ALIGN ch win
    Needs this channel's valid capture (else NO_CAPTURE). Searches lags −(win+1) to +(win+1) around the
-   loop delay. A peak exactly at ±win aligns. ALIGN_RANGE is returned when the best lag is one of the
+   loop delay. A peak exactly at ±win aligns. The complex gain is fitted over the samples of the
+   capture that EP sums (next section). ALIGN_RANGE is returned when the best lag is one of the
    two extra lags, when the normalised correlation peak is below ALIGN_MIN_PEAK, or when either signal
-   has zero energy. The command remembers win for VERIFY.
+   has zero energy. The energy of the observation counts only the samples that EP sums, so ALIGN_RANGE
+   is also returned when EP_PEAK leaves out every sample. The command remembers win for VERIFY.
 
 SOLVE ch stage=poly mode lambda
    Allowed in IDLE and POLY, else STATE. STATE also when a table candidate is staged. Then NO_CAPTURE,
@@ -407,8 +409,10 @@ Error power, verification and convergence
 ``EP = Σ|x_al − y~|² / Σ|x_al|²`` over the aligned window, in binary32, where x_al is the aligned reference
 and y~ the gain-normalised observation. Both sums leave out every sample n for which one of the samples
 n − 2 .. n + 2 of the window has ``|x_al|²`` above ``EP_PEAK²``, with x_al in the stream's Q15 units and EP_PEAK
-in the same units (2^15 is full scale). Every SOLVE, LMS and VERIFY measures the EP of the bank versions
-that were active during its capture, and the channel's live EP register shows the last one measured.
+in the same units (2^15 is full scale). ALIGN leaves the same samples of the capture out of both sums
+of its gain, so the gain minimises the error that EP measures (``units/observation.rst``, complex
+gain). Every SOLVE, LMS and VERIFY measures the EP of the bank versions that were active during its
+capture, and the channel's live EP register shows the last one measured.
 
 The peaks are left out because they make EP a poor measure of one capture. On the closed-loop PA of the
 tests, two 1,024-sample captures of one steady bank give EPs up to five times apart with every sample

@@ -136,7 +136,7 @@ the pass forms
 * ``E = sum yi^2 + yq^2``,
 * ``S(p) = sum xi^2 + xq^2`` of x_p,
 
-and the residual ``J(p) = S(p) E - |C(p)|^2``. J(p) is E times the error energy that is left after
+over every sample, whatever EP_PEAK holds, and the residual ``J(p) = S(p) E - |C(p)|^2``. J(p) is E times the error energy that is left after
 the best complex gain, so it is never negative, and near its minimum it is a parabola in p.
 
 Vertex. With J-, J0 and J+ of the three probes of a round, ``num = J- - J+`` and
@@ -196,9 +196,16 @@ with y = obs[A0 + n + d] in ADC units and x_al in stream units,
 * ``C = sum x_al(n) conj(y)`` (re = xi yi + xq yq, im = xq yi - xi yq),
 * ``E = sum yi^2 + yq^2``.
 
-The gain pass runs over the capture length and not over Nc, because the gain then minimises the error
-over exactly the samples that EP sums. The job completes with ALIGN_RANGE when E = 0. Otherwise each
-part of the gain is
+Both sums leave out exactly the samples that a LANE_EP sum over the same L samples leaves out (see EP
+peaks). Sample n is left out when any m = n - 2 .. n + 2 with 0 <= m < L has
+``xi^2 + xq^2 > EP_PEAK^2``, with x = x_al(m) as the 18-bit stream value and EP_PEAK as a 16-bit
+unsigned integer. The comparison is exact, and EP_PEAK of 0x8000 or more leaves out nothing. The gain
+pass runs over the capture length and not over Nc for the same reason, because the gain then
+minimises the error over exactly the samples that EP sums. EP_PEAK is read for every sample, so a
+write during the pass applies to the samples that follow it.
+
+The job completes with ALIGN_RANGE when E = 0, which includes a capture whose every sample is left
+out. Otherwise each part of the gain is
 ``g = sign(C) min(floor((|C| 2^11 + E) / (2 E)), 2^17 - 1)``, the rounded quotient as an 18-bit
 signed value with one = 2^10 in stream-per-ADC units. A truncated gain added about 5% to the EP of a
 converged channel. Because the ADC full scale is a quarter of the stream full scale, g = 4 x 2^10
@@ -333,7 +340,8 @@ A LANE_EP sum leaves out sample n when any summed sample m = n - 2 .. n + 2 (wit
 unsigned integer. The comparison is exact. Warm-up samples and samples beyond count - 1 are never
 peaks. When EP_PEAK is 0x8000 or more, no sample is left out, even one whose x_al lies beyond full
 scale. EP_PEAK 0 leaves out every sample within two of a summed sample that is not zero. The other lane
-operations and LMS passes ignore EP_PEAK.
+operations and LMS passes ignore EP_PEAK. The gain pass of ALIGN leaves out the same samples of the
+whole capture (see Complex gain).
 
 We flag peaks at the head of the basis pipeline and hold the last four flags, so the verdict for
 sample n is ready once the flag of n + 2 is known, six cycles after n entered. It then travels beside
@@ -397,6 +405,12 @@ capture whose fraction lands on an outer probe pays for the repeated rounds. The
 because a three-operand add into the 48-bit sums was the latest path of the four-channel build. That
 stage costs one cycle per pass.
 
+The gain pass flags the peaks of x_al as its samples leave the Farrow filter, and C and E take the
+products of sample n three cycles after S does, once the flag of n + 2 is known. The verdict needs no
+cycle per sample, but the sums of every probe and gain pass are ready three cycles later, which adds
+12 cycles to an ALIGN of one probe round. The window counts cycles, which is exact because the reads
+of a pass never pause and passes lie far apart, and the bound checker asserts both.
+
 After an abort, ALIGN is not ready again until the reads of the aborted job have left the pipeline
 (eight cycles).
 
@@ -409,19 +423,20 @@ cross terms.
 ==========================================================  ==============  ==========
 Job                                                         Measured        Budget
 ==========================================================  ==============  ==========
-ALIGN, win 64 (131 lags), Nc 256, L 1024                    6,649           7,000
-Repeated probe round, Nc 256                                965 to 979      1,100
+ALIGN, win 64 (131 lags), Nc 256, L 1024                    6,661           7,000
+Repeated probe round, Nc 256                                974 to 988      1,100
 34 passes of count 1024, back to back                       36,001          37,000
 One pass of count 1024 (mean over the 34)                   1,059           about 1,050
 ==========================================================  ==============  ==========
 
 The ALIGN figure varies by a few cycles with the data, because the search multiplier skips zero
 16-bit chunks of its operands. The probes and the gain pass over the whole capture added 1,729 cycles
-to the 4,915 of the envelope fraction alone, the stage ahead of the gain sums four more and the
-repeat decision one more. ``test_align_probe_rounds`` measures the repeated rounds, at win 8 and
+to the 4,915 of the envelope fraction alone, the stage ahead of the gain sums four more, the
+repeat decision one more and the peak window of the gain pass twelve more. ``test_align_probe_rounds`` measures the repeated rounds, at win 8 and
 L 256, against captures of one round. One polynomial round of 1,024 samples took at most 56,692
 cycles from CAPTURE to commit-ready in ``test_adapt.test_three_rounds`` (``make test``), within the
-60,000 of the adaptation-time target. That test polls the completion FIFO every 32 cycles, so it did
+60,000 of the adaptation-time target. That figure was measured before the peak window, which adds 12
+cycles to an ALIGN of one probe round and 9 to each repeated round. That test polls the completion FIFO every 32 cycles, so it did
 not resolve the four cycles of the sum stage.
 
 Precision of the cross columns
@@ -585,7 +600,12 @@ The bound checkers hold these properties in simulation:
   last one within four cycles,
 * the EP peak verdict of every sample equals the peaks of its five-sample window, recomputed from
   x_al and EP_PEAK,
-* a LANE_EP term of a left-out sample is zero in both parts.
+* a LANE_EP term of a left-out sample is zero in both parts,
+* the reads of a gain pass follow one another without a pause until its last read or an abort, only
+  the final gain pass leaves out peaks, and the samples of a gain pass start at least four cycles
+  after those of any earlier pass,
+* the peak verdict of every sample of the final gain pass equals the peaks of its five-sample window,
+  recomputed from x_al and EP_PEAK, and a left-out sample adds nothing to C and E.
 
 The grant and write properties are also proved by SymbiYosys (``formal/obs_grant.sby``) on the capture
 controller with two channels and captures shorter than eight words. The ``prove`` task (PDR) proves
