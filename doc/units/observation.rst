@@ -136,8 +136,9 @@ the pass forms
 * ``E = sum yi^2 + yq^2``,
 * ``S(p) = sum xi^2 + xq^2`` of x_p,
 
-over every sample, whatever EP_PEAK holds, and the residual ``J(p) = S(p) E - |C(p)|^2``. J(p) is E times the error energy that is left after
-the best complex gain, so it is never negative, and near its minimum it is a parabola in p.
+over every sample, whatever EP_PEAK holds, and the residual ``J(p) = S(p) E - |C(p)|^2``. J(p) is
+E times the error energy that is left after the best complex gain, so it is never negative, and near
+its minimum it is a parabola in p.
 
 Vertex. With J-, J0 and J+ of the three probes of a round, ``num = J- - J+`` and
 ``den = J- + J+ - 2 J0``. The round gives the fraction m as follows.
@@ -432,12 +433,13 @@ One pass of count 1024 (mean over the 34)                   1,059           abou
 The ALIGN figure varies by a few cycles with the data, because the search multiplier skips zero
 16-bit chunks of its operands. The probes and the gain pass over the whole capture added 1,729 cycles
 to the 4,915 of the envelope fraction alone, the stage ahead of the gain sums four more, the
-repeat decision one more and the peak window of the gain pass twelve more. ``test_align_probe_rounds`` measures the repeated rounds, at win 8 and
-L 256, against captures of one round. One polynomial round of 1,024 samples took at most 56,692
-cycles from CAPTURE to commit-ready in ``test_adapt.test_three_rounds`` (``make test``), within the
-60,000 of the adaptation-time target. That figure was measured before the peak window, which adds 12
-cycles to an ALIGN of one probe round and 9 to each repeated round. That test polls the completion FIFO every 32 cycles, so it did
-not resolve the four cycles of the sum stage.
+repeat decision one more and the peak window of the gain pass twelve more.
+``test_align_probe_rounds`` measures the repeated rounds, at win 8 and L 256, against captures of one
+round. One polynomial round of 1,024 samples took at most 56,692 cycles from CAPTURE to commit-ready
+in ``test_adapt.test_three_rounds`` (``make test``), within the 60,000 of the adaptation-time
+target. That test polls the completion FIFO every 32 cycles, so it did not resolve the four cycles of
+the sum stage. The figure was measured before the peak window, which adds 12 cycles to an ALIGN of
+one probe round and 9 to each repeated round.
 
 Precision of the cross columns
 ------------------------------
