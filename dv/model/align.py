@@ -223,20 +223,21 @@ def gain_part(c, e):
     return -magnitude if c < 0 else magnitude
 
 
-def align(image, win, corr_len=256, min_peak_bits=0x3F000000):
+def align(image, win, corr_len=256, min_peak_bits=0x3F000000, ep_peak=EP_PEAK_RESET):
     lag, a_of = search(image, corr_len, win, min_peak_bits)
     if lag is None:
         return Alignment(ALIGN_RANGE)
     nc = correlation_length(corr_len, image.length)
     coarse = fraction(a_of[lag - 1], a_of[lag], a_of[lag + 1])
     centres, mu = probe_rounds(image, nc, lag, coarse)
-    found = align_at(image, lag, mu, coarse)
+    found = align_at(image, lag, mu, coarse, ep_peak)
     found.centres = tuple(centres)
     return found
 
 
-def align_at(image, lag, mu, coarse=None):
-    """The gain pass, over the whole capture (the samples that EP sums), for a given lag and fraction."""
+def align_at(image, lag, mu, coarse=None, ep_peak=EP_PEAK_RESET):
+    """The gain pass for a given lag and fraction, over the samples of the capture that a LANE_EP sum
+    of the whole capture keeps at this EP_PEAK."""
     coarse = mu if coarse is None else coarse
     shift, weights = farrow_weights(mu)
     count = image.length
@@ -244,9 +245,10 @@ def align_at(image, lag, mu, coarse=None):
     xq = farrow(image.ref_q, 0, count, shift, weights)
     yi = image.obs_i[A0 + lag:A0 + lag + count]
     yq = image.obs_q[A0 + lag:A0 + lag + count]
-    c_re = int((xi * yi + xq * yq).sum())
-    c_im = int((xq * yi - xi * yq).sum())
-    e = int((yi * yi + yq * yq).sum())
+    keep = ~near_peak(xi * xi + xq * xq, ep_peak)
+    c_re = int((xi * yi + xq * yq)[keep].sum())
+    c_im = int((xq * yi - xi * yq)[keep].sum())
+    e = int((yi * yi + yq * yq)[keep].sum())
     if e == 0:
         return Alignment(ALIGN_RANGE, lag, coarse, mu, shift, weights)
     return Alignment(ALIGN_OK, lag, coarse, mu, shift, weights, (gain_part(c_re, e), gain_part(c_im, e)))

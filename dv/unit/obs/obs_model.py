@@ -290,10 +290,14 @@ def next_centre(centre, mu, rounds):
 # GAIN
 
 
-def gain_sums(ref, obs, count, lag, base_shift, weights):
+def gain_sums(ref, obs, count, lag, base_shift, weights, ep_peak=FULL_SCALE):
+    """C and E over the samples n = 0 .. count-1 that a LANE_EP sum of the same window keeps."""
+    xs = [farrow(lambda k: ref[A0 + k], n, base_shift, weights) for n in range(count)]
+    left_out = ep_left_out(xs, ep_peak)
     c_re = c_im = e = 0
-    for n in range(count):
-        xi, xq = farrow(lambda k: ref[A0 + k], n, base_shift, weights)
+    for n, (xi, xq) in enumerate(xs):
+        if left_out[n]:
+            continue
         yi, yq = obs[A0 + n + lag]
         c_re += xi * yi + xq * yq
         c_im += xq * yi - xi * yq
@@ -306,7 +310,7 @@ def gain_part(c, e):
     return -magnitude if c < 0 else magnitude
 
 
-def align(ref, obs, length, corr_len_register, win, min_peak_bits):
+def align(ref, obs, length, corr_len_register, win, min_peak_bits, ep_peak=FULL_SCALE):
     result = search(ref, obs, length, corr_len_register, win, min_peak_bits)
     if result.status != ST_OK:
         return result
@@ -326,7 +330,7 @@ def align(ref, obs, length, corr_len_register, win, min_peak_bits):
         centre = next_centre(centre, result.mu, len(result.centres))
     result.residuals = result.rounds[0]
     result.base_shift, result.weights = farrow_weights(result.mu)
-    c_re, c_im, e = gain_sums(ref, obs, length, d, result.base_shift, result.weights)
+    c_re, c_im, e = gain_sums(ref, obs, length, d, result.base_shift, result.weights, ep_peak)
     result.gain_sums = (c_re, c_im, e)
     if e == 0:
         result.status = ST_ALIGN_RANGE
