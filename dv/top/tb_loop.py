@@ -785,7 +785,7 @@ class AdaptingChannel:
         length = c.last_capture[0] if length is None else length
         win = c.last_win if win is None else win
         image, start = await read_capture(self.bench, self.loop, self.ch, length, self.capture_pushed)
-        result = align.align(image, win, self.corr_len, self.min_peak)
+        result = align.align(image, win, self.corr_len, self.min_peak, self.ep_peak)
         self.capture_start = start
         if result.status != align.ALIGN_OK:
             self.aligned = None

@@ -124,12 +124,12 @@ class CaptureTracer:
                       >> self.ch & 1)
         first_row = loop.input_index(first_cycle - LAT_TAP)
 
-        found = align.align(image, win, self.corr_len, self.min_peak)
+        found = align.align(image, win, self.corr_len, self.min_peak, self.ep_peak)
         model = (found.lag, found.coarse, found.mu, found.gain)
         model_ep = 0.0
         if found.status == align.ALIGN_OK:
             model_ep = align.error_power(*align.stream(image, found), peak=self.ep_peak)
-        replayed = align.align_at(image, block[0], block[2], block[1])
+        replayed = align.align_at(image, block[0], block[2], block[1], self.ep_peak)
         replayed_ep = 0.0
         if replayed.status == align.ALIGN_OK:
             replayed_ep = align.error_power(*align.stream(image, replayed), peak=self.ep_peak)

@@ -55,7 +55,7 @@ class ClampChannel(AdaptingChannel):
         win = c.last_win if win is None else win
         self.image, self.capture_start = await read_capture(self.bench, self.loop, self.ch, length,
                                                             self.capture_pushed)
-        self.alignment = align.align(self.image, win, self.corr_len, self.min_peak)
+        self.alignment = align.align(self.image, win, self.corr_len, self.min_peak, self.ep_peak)
         if self.alignment.status != align.ALIGN_OK:
             self.aligned = None
             return self.alignment

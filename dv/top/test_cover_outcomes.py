@@ -133,7 +133,7 @@ class CoverChannel(AdaptingChannel):
             self.image, start = await Channel.read_capture(self, self.capture_pushed), None
         else:
             self.image, start = await read_capture(self.bench, self.loop, self.ch, length, self.capture_pushed)
-        self.alignment = align.align(self.image, win, self.corr_len, self.min_peak)
+        self.alignment = align.align(self.image, win, self.corr_len, self.min_peak, self.ep_peak)
         self.capture_start = start
         if self.alignment.status != align.ALIGN_OK:
             self.aligned = None

@@ -147,7 +147,7 @@ class Channel:
 def analyse(truth, c0, ref_words, obs_words, block_ep):
     """Independent EP of one capture and its shares."""
     ref, obs = obs_model.capture_memories(ref_words, obs_words)
-    alignment = obs_model.align(ref, obs, CAPTURE_LEN, CORR_LEN, WIN, MIN_PEAK)
+    alignment = obs_model.align(ref, obs, CAPTURE_LEN, CORR_LEN, WIN, MIN_PEAK, EP_PEAK)
     assert alignment.status == obs_model.ST_OK, f"model alignment status {alignment.status}"
     samples = obs_model.stream(ref, obs, ref, alignment, obs_model.STREAM_LEAD, CAPTURE_LEN)
     x_al = np.array([complex(*s[0]) for s in samples])

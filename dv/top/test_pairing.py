@@ -134,9 +134,9 @@ async def pairing_bad_command(dut):
 
 
 # DR-11: THE PAIRING OF A QUEUED AND OF A RUNNING SOLVE
-def cross_stream(ref, obs, length, win, corr_len, min_peak, depth):
+def cross_stream(ref, obs, length, win, corr_len, min_peak, ep_peak, depth):
     """(x_al, r_al, y~) of n = 1 - depth - lag max .. length, so that every cross column has its sample."""
-    alignment = obs_model.align(ref, obs, length, corr_len, win, min_peak)
+    alignment = obs_model.align(ref, obs, length, corr_len, win, min_peak, ep_peak)
     assert alignment.status == obs_model.ST_OK, "the capture does not align in the observation model"
     back = depth - 1 + XTERM_LAG_MAX
     first = obs_model.STREAM_LEAD - back
@@ -269,7 +269,8 @@ async def held_for_solve(dut, exact):
     ref, obs = await read_capture(bench, CAPTURE_LEN)
     corr_len = await bench.read_reg("ALIGN_CORR_LEN")
     min_peak = await bench.read_reg("ALIGN_MIN_PEAK")
-    stream, back = cross_stream(ref, obs, CAPTURE_LEN, ALIGN_WIN, corr_len, min_peak, depth)
+    ep_peak = await bench.read_reg("EP_PEAK")
+    stream, back = cross_stream(ref, obs, CAPTURE_LEN, ALIGN_WIN, corr_len, min_peak, ep_peak, depth)
     expected, used, condition = full_fit(stream, back, order, depth, pushed, cross_terms, exact=exact)
     other_fit, _, _ = full_fit(stream, back, order, depth, later, cross_terms, exact=exact)
     memory = await read_coefficients(bench, channel, control.COEF_POLY_SHADOW, order * depth)
@@ -360,7 +361,8 @@ async def staged_against_lstsq(dut, value, top=None, condition_band=None):
         ref, obs = await read_capture(bench, CAPTURE_LEN)
         corr_len = await bench.read_reg("ALIGN_CORR_LEN")
         min_peak = await bench.read_reg("ALIGN_MIN_PEAK")
-        stream, back = cross_stream(ref, obs, CAPTURE_LEN, ALIGN_WIN, corr_len, min_peak, depth)
+        ep_peak = await bench.read_reg("EP_PEAK")
+        stream, back = cross_stream(ref, obs, CAPTURE_LEN, ALIGN_WIN, corr_len, min_peak, ep_peak, depth)
         expected, used, condition = full_fit(stream, back, order, depth, value, cross_terms)
         conditions.append(condition)
         if condition_band is None or condition_band[0] <= condition <= condition_band[1]:

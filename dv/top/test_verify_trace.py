@@ -23,7 +23,7 @@ def best_ep(image, lag, peak):
     best = None
     for trial_lag in (lag - 1, lag, lag + 1):
         for mu in range(-160, 161, FRACTION_STEP):
-            found = align.align_at(image, trial_lag, mu)
+            found = align.align_at(image, trial_lag, mu, ep_peak=peak)
             if found.status != align.ALIGN_OK:
                 continue
             ep = align.error_power(*align.stream(image, found), peak=peak)
@@ -68,7 +68,7 @@ async def verify_alignment_at_traced_windows(dut):
         start_cycle = tracer.find_start(*tracer.heads[-1])
         image, wrong = tracer.image(start_cycle, CAPTURE_LEN, LOOP_DELAY)
         seen_row = loop.input_index(start_cycle + align.A0 - LAT_TAP)
-        model = align.align(image, ALIGN_WINDOW, tracer.corr_len, tracer.min_peak)
+        model = align.align(image, ALIGN_WINDOW, tracer.corr_len, tracer.min_peak, tracer.ep_peak)
         model_ep = align.error_power(*align.stream(image, model), peak=tracer.ep_peak)
         least, least_lag, least_mu = best_ep(image, block[0], tracer.ep_peak)
         bench.log.info(f"row {row} (window at row {seen_row}): block lag {block[0]} coarse {block[1]} mu {block[2]} "

@@ -222,7 +222,7 @@ async def lstsq_cases(dut, every_only=False):
     await chan.step(control.align(ch, WIN))
     assert chan.aligned is not None, "the model finds no alignment of the disc capture"
     image, _ = await read_capture(bench, loop, ch, CAPTURE_LEN, chan.capture_pushed)
-    alignment = align.align(image, WIN, chan.corr_len, chan.min_peak)
+    alignment = align.align(image, WIN, chan.corr_len, chan.min_peak, chan.ep_peak)
 
     errors = []
     results = []

@@ -29,7 +29,7 @@ def least_ep(tracer, head, block):
     best = None
     for lag in (block[0] - 1, block[0], block[0] + 1):
         for mu in range(-160, 161):
-            found = align.align_at(image, lag, mu)
+            found = align.align_at(image, lag, mu, ep_peak=tracer.ep_peak)
             if found.status != align.ALIGN_OK:
                 continue
             ep = align.error_power(*align.stream(image, found), peak=tracer.ep_peak)

@@ -45,7 +45,7 @@ class ClosedLoop:
         ref = [(int(self.ref_q[r]) & 0xFFFF) << 16 | (int(self.ref_i[r]) & 0xFFFF) for r in rows]
         obs = [obs_memory_word(int(words[r])) for r in rows]
         image = align.CaptureImage.from_words(ref, obs, LENGTH)
-        found = align.align(image, WINDOW, self.corr_len, self.min_peak)
+        found = align.align(image, WINDOW, self.corr_len, self.min_peak, self.peak)
         return image, found
 
     def measure(self, coefs, start):

@@ -52,7 +52,7 @@ def best_fraction(tracer, head, record):
     best = None
     for lag in (record.block[0] - 1, record.block[0], record.block[0] + 1):
         for mu in range(-160, 161, FRACTION_STEP):
-            found = align.align_at(image, lag, mu)
+            found = align.align_at(image, lag, mu, ep_peak=tracer.ep_peak)
             if found.status != align.ALIGN_OK:
                 continue
             ep = align.error_power(*align.stream(image, found), peak=tracer.ep_peak)

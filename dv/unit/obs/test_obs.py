@@ -131,7 +131,7 @@ async def run_pass(bench, ref, obs, replica, alignment, count, lanes, basis_on_x
 async def align_case(bench, ref, obs, length, win, channel=1, corr_len=256, min_peak=0.5):
     request = bench.align(channel, win)
     status = await bench.wait(request)
-    expected = model.align(ref, obs, length, corr_len, win, float_bits(min_peak))
+    expected = model.align(ref, obs, length, corr_len, win, float_bits(min_peak), bench.ep_peak)
     bench.dut._log.info(f"align win {win}: status {status} in {request.done - request.accepted} cycles, "
                         f"model status {expected.status} lag {expected.lag} mu {expected.mu} "
                         f"gain {expected.gain}")
