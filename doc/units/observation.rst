@@ -602,50 +602,57 @@ with double-precision NumPy sums of the same basis. ``dv/unit/obs_k7m4`` repeats
 correlation tests and the EP window edges at order 7 and depth 4.
 
 ``dv/unit/obs_xt`` builds the harness with two cross terms and repeats the capture and alignment
-tests on the larger window. ``test_cross_columns`` runs R and EP lanes over cross and memory columns
+tests and ``test_gain_window_edges`` on the larger window. ``test_cross_columns`` runs R and EP lanes over cross and memory columns
 for three pairings (d = 0 with l = +1 and -1, d = 2 with l = +3 and d = 1 with l = +2, and one term
 behind a disabled term 0) on both basis signals, bit for bit against the model, and checks the
 squared norm of each cross column against the double-precision basis (2e-3). ``test_cross_target``
 runs P lanes of cross columns against a loaded replica, and ``test_cross_pass_cycles`` times 75
 passes of 1,024 samples, the passes of one ILA round at n = 23.
 
-=============================  ===============================================================
-Test                           Checks
-=============================  ===============================================================
-test_capture_tdd_trigger       trigger on the first tdd sample, both memories word for word,
-                               window refused during the capture
-test_capture_aborts            observation gap, foreign tag and power-limit trip abort,
-                               ALIGN after an aborted capture gives NO_CAPTURE
-test_align_integer_edges       delays 0 and +-win align, delay win + 1 gives ALIGN_RANGE
-test_align_far_outside         delay 40 with win 4 gives ALIGN_RANGE, also with a high peak limit
-test_align_fraction_and_gain   fractional delays within 1/128 sample, complex gain and phase against
-                               the true values
-test_align_fraction_probes     fractions near half a sample, and probes without curvature
-test_align_probe_rounds        wideband captures with coarse misses beyond 32/256, every probe
-                               fraction of every round against the model, mu within 4/256 of the
-                               true delay, cycles of a repeated round
-test_align_zero_capture        zero observation and zero reference give ALIGN_RANGE
-test_align_abort               abort in the search, and the next ALIGN is not disturbed
-test_reset_mid_capture         tready in and after reset, empty buffer, capture in the first
-                               cycle out of reset
-test_corr_passes               every lane operation, basis on y~ and on x_al, loaded replica
-test_pass_holds_buffer         a pass with no solver job: busy over every stream read, window
-                               refused, then capture, ALIGN and pass of another channel
-test_full_scale_pass           a pass of 3,960 samples with sums near 2^47, on a capture that
-                               follows the one ALIGN measured
-test_cycle_counts              the cycle counts of the table above
-test_lms_blocks                LMS passes of count 1, at both ends of the capture and of 512
-                               samples, every push bit for bit
-test_lms_full_scale            x_al at and beyond full scale (node N-2, fraction 4096)
-test_lms_back_to_back          two LMS passes in flight, LMS and correlation passes mixed
-test_lms_reset                 reset in the middle of an LMS pass
-test_lms_random_blocks         random blocks, then a sweep of 64 blocks of 16
-test_ep_peak_levels            EP_PEAK from 0 to 0xFFFF on one capture, 0x8000 and up equal to
-                               all samples, 0 and 1 give zero sums, other lanes unchanged
-test_ep_window_edges           peaks in the warm-up samples, at n = 0, at count - 1 and beyond
-                               it, left-out samples against the peak positions
-test_ep_back_to_back           passes of 3 to 256 samples back to back with peaks near their ends
-=============================  ===============================================================
+=================================  ===============================================================
+Test                               Checks
+=================================  ===============================================================
+test_capture_tdd_trigger           trigger on the first tdd sample, both memories word for word,
+                                   window refused during the capture
+test_capture_aborts                observation gap, foreign tag and power-limit trip abort,
+                                   ALIGN after an aborted capture gives NO_CAPTURE
+test_align_integer_edges           delays 0 and +-win align, delay win + 1 gives ALIGN_RANGE
+test_align_far_outside             delay 40 with win 4 gives ALIGN_RANGE, also with a high peak limit
+test_align_fraction_and_gain       fractional delays within 1/128 sample, complex gain and phase against
+                                   the true values
+test_align_fraction_probes         fractions near half a sample, and probes without curvature
+test_align_probe_rounds            wideband captures with coarse misses beyond 32/256, every probe
+                                   fraction of every round against the model, mu within 4/256 of the
+                                   true delay, cycles of a repeated round
+test_align_zero_capture            zero observation and zero reference give ALIGN_RANGE
+test_align_abort                   abort in the search, and the next ALIGN is not disturbed
+test_reset_mid_capture             tready in and after reset, empty buffer, capture in the first
+                                   cycle out of reset
+test_corr_passes                   every lane operation, basis on y~ and on x_al, loaded replica
+test_pass_holds_buffer             a pass with no solver job: busy over every stream read, window
+                                   refused, then capture, ALIGN and pass of another channel
+test_full_scale_pass               a pass of 3,960 samples with sums near 2^47, on a capture that
+                                   follows the one ALIGN measured
+test_cycle_counts                  the cycle counts of the table above
+test_lms_blocks                    LMS passes of count 1, at both ends of the capture and of 512
+                                   samples, every push bit for bit
+test_lms_full_scale                x_al at and beyond full scale (node N-2, fraction 4096)
+test_lms_back_to_back              two LMS passes in flight, LMS and correlation passes mixed
+test_lms_reset                     reset in the middle of an LMS pass
+test_lms_random_blocks             random blocks, then a sweep of 64 blocks of 16
+test_ep_peak_levels                EP_PEAK from 0 to 0xFFFF on one capture, 0x8000 and up equal to
+                                   all samples, 0 and 1 give zero sums, other lanes unchanged
+test_ep_window_edges               peaks in the warm-up samples, at n = 0, at count - 1 and beyond
+                                   it, left-out samples against the peak positions
+test_ep_back_to_back               passes of 3 to 256 samples back to back with peaks near their ends
+test_gain_without_peaks            a PA that clips its peaks, gain over the samples EP keeps against
+                                   the gain over every sample, y~ of the whole capture bit for bit
+test_gain_window_edges             peaks at n = -1, 12 and L, compressed samples at the edges of each
+                                   five-sample window, against windows of reach 1 and 3 and one that
+                                   counts peaks outside the capture
+test_gain_every_sample_left_out    EP_PEAK 0 and 1 give ALIGN_RANGE, a level that keeps a few
+                                   samples aligns on their gain
+=================================  ===============================================================
 
 ``dv/unit/obs_lms_16`` (16 nodes) and ``dv/unit/obs_lms_64`` (order 7, depth 4, 64 nodes) repeat the
 block, full-scale and back-to-back LMS tests.

@@ -28,6 +28,7 @@ from test_obs import (  # noqa: E402,F401
     test_align_fraction_and_gain,
     test_capture_tdd_trigger,
 )
+from test_obs_gain import test_gain_window_edges  # noqa: E402,F401
 
 COUNT = 400
 MEMORY_COLUMNS = 15  # K M of the default build
