@@ -1,7 +1,7 @@
 import cocotb
 import numpy as np
 
-from model import control, lsq, signals
+from model import align, control, lsq, signals
 from model.control import Status
 from tb_control import Bench
 from tb_loop import LAT_TAP, LOOP_DELAY, Loop, Source, configure_channels, qam_loop
@@ -297,4 +297,40 @@ async def test_alignment_zero_capture(dut):
     record = await align_case(bench, ch, 0, 64)
     assert record.status == Status.ALIGN_RANGE, f"ALIGN of a zero capture: {record}"
     await bench.expect(control.solve(ch), Status.NOT_ALIGNED)
+    loop.stop()
+
+
+@cocotb.test(timeout_time=40, timeout_unit="ms")
+async def test_alignment_every_sample_left_out(dut):
+    """EP_PEAK 0 leaves every sample of a capture out of the gain sums, so ALIGN ends with ALIGN_RANGE.
+    The same capture aligns at the reset EP_PEAK."""
+    bench = Bench(dut)
+    await bench.start()
+    ch = 3 % bench.channels
+    loop = linear_loop(bench)
+    loop.start()
+    await configure_channels(bench)
+    length = 256
+    win = 8
+    corr_len = control.GLOBAL["ALIGN_CORR_LEN"].reset
+    min_peak = control.GLOBAL["ALIGN_MIN_PEAK"].reset
+    reset_peak = control.GLOBAL["EP_PEAK"].reset
+
+    await bench.write_reg("EP_PEAK", 0)
+    record = await align_case(bench, ch, 0, win, length)
+    width = length + control.CAP_MARGIN
+    ref = await read_window(bench, control.WIN_REF, width)
+    obs = await read_window(bench, control.WIN_OBS, width)
+    image = align.CaptureImage.from_words(ref, obs, length)
+    none = align.align(image, win, corr_len, min_peak, 0)
+    found = align.align(image, win, corr_len, min_peak, reset_peak)
+    bench.log.info(f"EP_PEAK 0: ALIGN {Status(record.status).name}, model {Status(none.status).name}; "
+                   f"reset EP_PEAK: model lag {found.lag} mu {found.mu} gain {found.gain}")
+    assert none.status == Status.ALIGN_RANGE and found.status == Status.OK
+    assert record.status == none.status, f"ALIGN with EP_PEAK 0: {record}"
+    await bench.expect(control.solve(ch), Status.NOT_ALIGNED)
+
+    await bench.write_reg("EP_PEAK", reset_peak)
+    record = await bench.run(control.align(ch, win), 60000)
+    assert record.status == found.status, f"ALIGN at the reset EP_PEAK: {record}"
     loop.stop()
