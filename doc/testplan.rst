@@ -612,6 +612,9 @@ test_capture: alignment_lags                          lags 0, +-64 and inside al
                                                       also with win 8 and 1
 test_capture: alignment_fraction_gain_phase           fractions 0.1 to 0.5 with complex loop gains
 test_capture: alignment_zero_capture                  a zero capture gives ALIGN_RANGE and SOLVE then NOT_ALIGNED
+test_capture: alignment_every_sample_left_out         EP_PEAK 0 leaves every sample out of the gain sums, so ALIGN
+                                                      gives ALIGN_RANGE as the model does, SOLVE then NOT_ALIGNED, and
+                                                      the same capture aligns at the reset EP_PEAK
 test_adapt: three_rounds                              three kept bring-up rounds with default registers and the model's
                                                       status after every command, a rolled-back round repeated at most
                                                       twice, CAPTURE to commit-ready under 60,000 cycles, ACLR after the
