@@ -438,8 +438,9 @@ repeat decision one more and the peak window of the gain pass twelve more.
 round. One polynomial round of 1,024 samples took at most 56,692 cycles from CAPTURE to commit-ready
 in ``test_adapt.test_three_rounds`` (``make test``), within the 60,000 of the adaptation-time
 target. That test polls the completion FIFO every 32 cycles, so it did not resolve the four cycles of
-the sum stage. The figure was measured before the peak window, which adds 12 cycles to an ALIGN of
-one probe round and 9 to each repeated round.
+the sum stage. Nor did it resolve the peak window of the gain pass, which adds 12 cycles to an ALIGN
+of one probe round and 9 to each repeated round, and the design with it took at most 56,692 cycles
+again.
 
 Precision of the cross columns
 ------------------------------
