@@ -136,8 +136,9 @@ the pass forms
 * ``E = sum yi^2 + yq^2``,
 * ``S(p) = sum xi^2 + xq^2`` of x_p,
 
-and the residual ``J(p) = S(p) E - |C(p)|^2``. J(p) is E times the error energy that is left after
-the best complex gain, so it is never negative, and near its minimum it is a parabola in p.
+over every sample, whatever EP_PEAK holds, and the residual ``J(p) = S(p) E - |C(p)|^2``. J(p) is
+E times the error energy that is left after the best complex gain, so it is never negative, and near
+its minimum it is a parabola in p.
 
 Vertex. With J-, J0 and J+ of the three probes of a round, ``num = J- - J+`` and
 ``den = J- + J+ - 2 J0``. The round gives the fraction m as follows.
@@ -196,9 +197,16 @@ with y = obs[A0 + n + d] in ADC units and x_al in stream units,
 * ``C = sum x_al(n) conj(y)`` (re = xi yi + xq yq, im = xq yi - xi yq),
 * ``E = sum yi^2 + yq^2``.
 
-The gain pass runs over the capture length and not over Nc, because the gain then minimises the error
-over exactly the samples that EP sums. The job completes with ALIGN_RANGE when E = 0. Otherwise each
-part of the gain is
+Both sums leave out exactly the samples that a LANE_EP sum over the same L samples leaves out (see EP
+peaks). Sample n is left out when any m = n - 2 .. n + 2 with 0 <= m < L has
+``xi^2 + xq^2 > EP_PEAK^2``, with x = x_al(m) as the 18-bit stream value and EP_PEAK as a 16-bit
+unsigned integer. The comparison is exact, and EP_PEAK of 0x8000 or more leaves out nothing. The gain
+pass runs over the capture length and not over Nc for the same reason, because the gain then
+minimises the error over exactly the samples that EP sums. EP_PEAK is read for every sample, so a
+write during the pass applies to the samples that follow it.
+
+The job completes with ALIGN_RANGE when E = 0, which includes a capture whose every sample is left
+out. Otherwise each part of the gain is
 ``g = sign(C) min(floor((|C| 2^11 + E) / (2 E)), 2^17 - 1)``, the rounded quotient as an 18-bit
 signed value with one = 2^10 in stream-per-ADC units. A truncated gain added about 5% to the EP of a
 converged channel. Because the ADC full scale is a quarter of the stream full scale, g = 4 x 2^10
@@ -333,7 +341,8 @@ A LANE_EP sum leaves out sample n when any summed sample m = n - 2 .. n + 2 (wit
 unsigned integer. The comparison is exact. Warm-up samples and samples beyond count - 1 are never
 peaks. When EP_PEAK is 0x8000 or more, no sample is left out, even one whose x_al lies beyond full
 scale. EP_PEAK 0 leaves out every sample within two of a summed sample that is not zero. The other lane
-operations and LMS passes ignore EP_PEAK.
+operations and LMS passes ignore EP_PEAK. The gain pass of ALIGN leaves out the same samples of the
+whole capture (see Complex gain).
 
 We flag peaks at the head of the basis pipeline and hold the last four flags, so the verdict for
 sample n is ready once the flag of n + 2 is known, six cycles after n entered. It then travels beside
@@ -397,6 +406,12 @@ capture whose fraction lands on an outer probe pays for the repeated rounds. The
 because a three-operand add into the 48-bit sums was the latest path of the four-channel build. That
 stage costs one cycle per pass.
 
+The gain pass flags the peaks of x_al as its samples leave the Farrow filter, and C and E take the
+products of sample n three cycles after S does, once the flag of n + 2 is known. The verdict needs no
+cycle per sample, but the sums of every probe and gain pass are ready three cycles later, which adds
+12 cycles to an ALIGN of one probe round. The window counts cycles, which is exact because the reads
+of a pass never pause and passes lie far apart, and the bound checker asserts both.
+
 After an abort, ALIGN is not ready again until the reads of the aborted job have left the pipeline
 (eight cycles).
 
@@ -409,20 +424,23 @@ cross terms.
 ==========================================================  ==============  ==========
 Job                                                         Measured        Budget
 ==========================================================  ==============  ==========
-ALIGN, win 64 (131 lags), Nc 256, L 1024                    6,649           7,000
-Repeated probe round, Nc 256                                965 to 979      1,100
+ALIGN, win 64 (131 lags), Nc 256, L 1024                    6,661           7,000
+Repeated probe round, Nc 256                                974 to 988      1,100
 34 passes of count 1024, back to back                       36,001          37,000
 One pass of count 1024 (mean over the 34)                   1,059           about 1,050
 ==========================================================  ==============  ==========
 
 The ALIGN figure varies by a few cycles with the data, because the search multiplier skips zero
 16-bit chunks of its operands. The probes and the gain pass over the whole capture added 1,729 cycles
-to the 4,915 of the envelope fraction alone, the stage ahead of the gain sums four more and the
-repeat decision one more. ``test_align_probe_rounds`` measures the repeated rounds, at win 8 and
-L 256, against captures of one round. One polynomial round of 1,024 samples took at most 56,692
-cycles from CAPTURE to commit-ready in ``test_adapt.test_three_rounds`` (``make test``), within the
-60,000 of the adaptation-time target. That test polls the completion FIFO every 32 cycles, so it did
-not resolve the four cycles of the sum stage.
+to the 4,915 of the envelope fraction alone, the stage ahead of the gain sums four more, the
+repeat decision one more and the peak window of the gain pass twelve more.
+``test_align_probe_rounds`` measures the repeated rounds, at win 8 and L 256, against captures of one
+round. One polynomial round of 1,024 samples took at most 56,692 cycles from CAPTURE to commit-ready
+in ``test_adapt.test_three_rounds`` (``make test``), within the 60,000 of the adaptation-time
+target. That test polls the completion FIFO every 32 cycles, so it did not resolve the four cycles of
+the sum stage. Nor did it resolve the peak window of the gain pass, which adds 12 cycles to an ALIGN
+of one probe round and 9 to each repeated round, and the design with it took at most 56,692 cycles
+again.
 
 Precision of the cross columns
 ------------------------------
@@ -585,7 +603,12 @@ The bound checkers hold these properties in simulation:
   last one within four cycles,
 * the EP peak verdict of every sample equals the peaks of its five-sample window, recomputed from
   x_al and EP_PEAK,
-* a LANE_EP term of a left-out sample is zero in both parts.
+* a LANE_EP term of a left-out sample is zero in both parts,
+* the reads of a gain pass follow one another without a pause until its last read or an abort, only
+  the final gain pass leaves out peaks, and the samples of a gain pass start at least four cycles
+  after those of any earlier pass,
+* the peak verdict of every sample of the final gain pass equals the peaks of its five-sample window,
+  recomputed from x_al and EP_PEAK, and a left-out sample adds nothing to C and E.
 
 The grant and write properties are also proved by SymbiYosys (``formal/obs_grant.sby``) on the capture
 controller with two channels and captures shorter than eight words. The ``prove`` task (PDR) proves
@@ -602,50 +625,57 @@ with double-precision NumPy sums of the same basis. ``dv/unit/obs_k7m4`` repeats
 correlation tests and the EP window edges at order 7 and depth 4.
 
 ``dv/unit/obs_xt`` builds the harness with two cross terms and repeats the capture and alignment
-tests on the larger window. ``test_cross_columns`` runs R and EP lanes over cross and memory columns
+tests and ``test_gain_window_edges`` on the larger window. ``test_cross_columns`` runs R and EP lanes over cross and memory columns
 for three pairings (d = 0 with l = +1 and -1, d = 2 with l = +3 and d = 1 with l = +2, and one term
 behind a disabled term 0) on both basis signals, bit for bit against the model, and checks the
 squared norm of each cross column against the double-precision basis (2e-3). ``test_cross_target``
 runs P lanes of cross columns against a loaded replica, and ``test_cross_pass_cycles`` times 75
 passes of 1,024 samples, the passes of one ILA round at n = 23.
 
-=============================  ===============================================================
-Test                           Checks
-=============================  ===============================================================
-test_capture_tdd_trigger       trigger on the first tdd sample, both memories word for word,
-                               window refused during the capture
-test_capture_aborts            observation gap, foreign tag and power-limit trip abort,
-                               ALIGN after an aborted capture gives NO_CAPTURE
-test_align_integer_edges       delays 0 and +-win align, delay win + 1 gives ALIGN_RANGE
-test_align_far_outside         delay 40 with win 4 gives ALIGN_RANGE, also with a high peak limit
-test_align_fraction_and_gain   fractional delays within 1/128 sample, complex gain and phase against
-                               the true values
-test_align_fraction_probes     fractions near half a sample, and probes without curvature
-test_align_probe_rounds        wideband captures with coarse misses beyond 32/256, every probe
-                               fraction of every round against the model, mu within 4/256 of the
-                               true delay, cycles of a repeated round
-test_align_zero_capture        zero observation and zero reference give ALIGN_RANGE
-test_align_abort               abort in the search, and the next ALIGN is not disturbed
-test_reset_mid_capture         tready in and after reset, empty buffer, capture in the first
-                               cycle out of reset
-test_corr_passes               every lane operation, basis on y~ and on x_al, loaded replica
-test_pass_holds_buffer         a pass with no solver job: busy over every stream read, window
-                               refused, then capture, ALIGN and pass of another channel
-test_full_scale_pass           a pass of 3,960 samples with sums near 2^47, on a capture that
-                               follows the one ALIGN measured
-test_cycle_counts              the cycle counts of the table above
-test_lms_blocks                LMS passes of count 1, at both ends of the capture and of 512
-                               samples, every push bit for bit
-test_lms_full_scale            x_al at and beyond full scale (node N-2, fraction 4096)
-test_lms_back_to_back          two LMS passes in flight, LMS and correlation passes mixed
-test_lms_reset                 reset in the middle of an LMS pass
-test_lms_random_blocks         random blocks, then a sweep of 64 blocks of 16
-test_ep_peak_levels            EP_PEAK from 0 to 0xFFFF on one capture, 0x8000 and up equal to
-                               all samples, 0 and 1 give zero sums, other lanes unchanged
-test_ep_window_edges           peaks in the warm-up samples, at n = 0, at count - 1 and beyond
-                               it, left-out samples against the peak positions
-test_ep_back_to_back           passes of 3 to 256 samples back to back with peaks near their ends
-=============================  ===============================================================
+=================================  ===============================================================
+Test                               Checks
+=================================  ===============================================================
+test_capture_tdd_trigger           trigger on the first tdd sample, both memories word for word,
+                                   window refused during the capture
+test_capture_aborts                observation gap, foreign tag and power-limit trip abort,
+                                   ALIGN after an aborted capture gives NO_CAPTURE
+test_align_integer_edges           delays 0 and +-win align, delay win + 1 gives ALIGN_RANGE
+test_align_far_outside             delay 40 with win 4 gives ALIGN_RANGE, also with a high peak limit
+test_align_fraction_and_gain       fractional delays within 1/128 sample, complex gain and phase against
+                                   the true values
+test_align_fraction_probes         fractions near half a sample, and probes without curvature
+test_align_probe_rounds            wideband captures with coarse misses beyond 32/256, every probe
+                                   fraction of every round against the model, mu within 4/256 of the
+                                   true delay, cycles of a repeated round
+test_align_zero_capture            zero observation and zero reference give ALIGN_RANGE
+test_align_abort                   abort in the search, and the next ALIGN is not disturbed
+test_reset_mid_capture             tready in and after reset, empty buffer, capture in the first
+                                   cycle out of reset
+test_corr_passes                   every lane operation, basis on y~ and on x_al, loaded replica
+test_pass_holds_buffer             a pass with no solver job: busy over every stream read, window
+                                   refused, then capture, ALIGN and pass of another channel
+test_full_scale_pass               a pass of 3,960 samples with sums near 2^47, on a capture that
+                                   follows the one ALIGN measured
+test_cycle_counts                  the cycle counts of the table above
+test_lms_blocks                    LMS passes of count 1, at both ends of the capture and of 512
+                                   samples, every push bit for bit
+test_lms_full_scale                x_al at and beyond full scale (node N-2, fraction 4096)
+test_lms_back_to_back              two LMS passes in flight, LMS and correlation passes mixed
+test_lms_reset                     reset in the middle of an LMS pass
+test_lms_random_blocks             random blocks, then a sweep of 64 blocks of 16
+test_ep_peak_levels                EP_PEAK from 0 to 0xFFFF on one capture, 0x8000 and up equal to
+                                   all samples, 0 and 1 give zero sums, other lanes unchanged
+test_ep_window_edges               peaks in the warm-up samples, at n = 0, at count - 1 and beyond
+                                   it, left-out samples against the peak positions
+test_ep_back_to_back               passes of 3 to 256 samples back to back with peaks near their ends
+test_gain_without_peaks            a PA that clips its peaks, gain over the samples EP keeps against
+                                   the gain over every sample, y~ of the whole capture bit for bit
+test_gain_window_edges             peaks at n = -1, 12 and L, compressed samples at the edges of each
+                                   five-sample window, against windows of reach 1 and 3 and one that
+                                   counts peaks outside the capture
+test_gain_every_sample_left_out    EP_PEAK 0 and 1 give ALIGN_RANGE, a level that keeps a few
+                                   samples aligns on their gain
+=================================  ===============================================================
 
 ``dv/unit/obs_lms_16`` (16 nodes) and ``dv/unit/obs_lms_64`` (order 7, depth 4, 64 nodes) repeat the
 block, full-scale and back-to-back LMS tests.
