@@ -1032,27 +1032,29 @@ model's within 1e-4, lie within 25 % of the best EP of its capture and align at 
 PA must reach three times the steady long-run EP. The shares of delay, Farrow filter, gain, lane
 rounding and converter are logged, and the figures are in ``units/observation.rst``.
 
-On the design as it lands the test fails on its 25 % check. Measured with ``make test-long
-ONLY=test_ep_accuracy``:
+The test passes. Measured with ``make test-long ONLY=test_ep_accuracy`` in the fast build (3.5
+minutes at a load of about 22):
 
 =========================================  ================  ==========================================
 Result                                     Required          Measured
 =========================================  ================  ==========================================
 SOLVE and VERIFY EP against the model      within 1e-4       equal to four digits in all 32
-Lag                                        0                 0 in every capture, mu 50 to 52
-Steady bank, 20 VERIFYs                                      2.22e-6 to 4.92e-6 (median 2.89e-6)
-Block EP over the best EP of the capture   at most 1.25      0.99 to 1.30 (mean 1.04), 1.30 and 1.25 in
-                                                             VERIFYs 8 and 4 of the steady bank
-Worse PA over the steady long-run EP       at least 3        4.40 (7.08 without the peaks)
+Lag                                        0                 0 in every capture, mu 50 to 51
+Steady bank, 20 VERIFYs                                      2.17e-6 to 5.08e-6 (median 2.82e-6)
+Block EP over the best EP of the capture   at most 1.25      0.99 to 1.16 (mean 1.01) in the steady
+                                                             bank, 1.00 to 1.03 with the worse PA
+Worse PA over the steady long-run EP       at least 3        4.39 (7.13 without the peaks)
 =========================================  ================  ==========================================
 
-The two misses come from the gain. Its share is 1.09e-6 of the 1.02e-6 that VERIFY 8 lies above the
-best EP, and 6.95e-7 in VERIFY 4, while the shares of delay, Farrow filter, lane rounding and
-converter lie within 5e-8 each. The gain pass sums every sample of the capture, but EP leaves out the
-samples near the peaks, where the PA compresses. The gain then no longer minimises the error over the
-samples that EP sums, which is the reason ``units/observation.rst`` (complex gain) gives for the pass.
-The block equals the model here, so the change belongs in the specification of the gain pass and in
-the alignment, and until then the test is listed.
+The gain pass of ALIGN now leaves out the samples that EP leaves out (``units/observation.rst``,
+complex gain). The gain share fell to 3.6e-8 on average (1.4 % of the best EP) and 8.5e-8 at most.
+The largest ratio, 1.16 in VERIFY 17, comes from the delay, because mu is 50 there against a best
+delay of 50.79/256 (a share of 3.6e-7).
+
+Before that change the gain pass summed every sample of the capture, and two VERIFYs of the steady
+bank read 1.30 and 1.25 times the best EP of their capture. Their gain shares were 1.09e-6 and
+6.95e-7, while the shares of delay, Farrow filter, lane rounding and converter lay within 5e-8 each.
+The gain then minimised the error over samples that EP does not sum, where the PA compresses.
 
 The first run on this design failed on every EP as well, by up to 6.9 %. The test's observation model
 read the build as one without cross terms, so it summed a window three samples ahead of the block's.

@@ -168,7 +168,7 @@ the requirement.
 | VERIFY of refits at lambda 2^-20 from one 1,024-sample capture, twenty trials | at most one rollback, taken from the unchanged-bank target | 5 of 20 rolled back: three of them 2.58 to 2.96 times worse by the model's long-run EP, one at 1.62, one good refit (1.24) from a low baseline; see known issues | `make test-long` (test_verify_stats_long) |
 | VERIFY decisions against the model's long-run EP, twenty refits | at least 19 agree | 19 of 20 agree, 5 rolled back | `make test-long` (test_verify_accuracy_long.verify_decision_accuracy_20) |
 | VERIFY of a bank three or more times worse, twenty trials | at least 19 rollbacks | 20 of 20 rolled back, VERIFY 15.5 to 29.0 times its baseline, the model's long-run EP 16.9 to 28.0 times the converged bank | `make test-long` (test_verify_stats_long) |
-| EP of a steady bank, twenty VERIFYs | within 25% of the least EP of each capture | 2.22e-6 to 4.92e-6, equal to the model, 0.99 to 1.30 times the least EP: missed on two captures (1.30 and 1.25), see known issues; a four times worse PA 4.40 times the steady EP | `make test-long` (test_ep_accuracy) |
+| EP of a steady bank, twenty VERIFYs | within 25% of the least EP of each capture | 2.17e-6 to 5.08e-6, equal to the model, 0.99 to 1.16 times the least EP; a four times worse PA 4.39 times the steady EP | `make test-long` (test_ep_accuracy) |
 | Ten tracking rounds on a steady PA | no FAULT | no FAULT, 2 of 10 rounds rolled back | `make test-long` (test_recovery.test_ten_rounds_no_fault) |
 | Alignment of captures whose coarse fraction misses the best delay by more than 32/256, at the traced VERIFY windows | EP within 25% of the least EP of the capture | rows 6468, 4804 and 3268 align at mu 46, 45 and 46 (best 46) with EP at most 1.00 times the least, equal to the model | `make test` (test_verify_trace) |
 | Singular capture | flag it and do not commit | a zero capture and a constant-envelope tone end ALIGN with ALIGN_RANGE; a tone switched on within the capture ends SOLVE with SINGULAR; COMMIT then finds nothing staged, on that channel only | `make test` (test_singular_capture) |
@@ -335,11 +335,6 @@ with its reason. Test cases that fail for a listed reason are also in `dv/known_
   failing). Three of them are 2.58 to 2.96 times worse by the model's long-run EP, one lies in the band
   where either decision agrees (1.62), and one (1.24) is a good refit rolled back from a low baseline.
   VERIFY agrees with the long-run EP in 19 of 20 refits.
-- `test_ep_accuracy.ep_spread_steady_bank` (listed as failing): every SOLVE and VERIFY EP equals the
-  model's, but two VERIFYs of the steady bank read 1.30 and 1.25 times the least EP of their capture,
-  against at most 1.25. Nearly all of the excess is the gain: the alignment's gain pass sums every
-  sample, while EP leaves out the samples around peaks, so the gain no longer minimizes the error over
-  the samples that EP sums. Leaving the same samples out of the gain pass is not built.
 - `verify_decision_accuracy_20` repeats the simulation of `verify_keeps_good_bank_20` with the same
   seed and makes the same twenty decisions, so `make test-long` spends a second run on a duplicate. It
   was not run on its own on the design as it lands; `verify_keeps_good_bank_20` was, with the same
