@@ -23,6 +23,8 @@ ALIGN_BUDGET = 7000  # cycles of ALIGN win 64 on a capture of 1024 with correlat
 ROUND_BUDGET = 1100  # cycles of a repeated probe round at correlation length 256
 ROUND_TOLERANCE = 4  # 1/256 sample, the Farrow error near the band edge
 AL_WEIGHTS = 5
+UNRELATED_LEAD = 400  # cycles from the capture request to its tdd trigger
+UNRELATED_FIRST = 4000  # scenario cycle of the first word of each unrelated capture
 
 
 def engine_value(dut, name):
@@ -279,14 +281,21 @@ async def test_align_fraction_probes(dut):
         within(expected.mu / 256, delay - expected.lag, FRACTION_TOLERANCE, f"fraction of delay {delay}")
         await run_pass(bench, ref, obs, ref, expected, 64, [(model.LANE_EP, 0, 0)] * 4)
 
+    # Each capture starts on the same scenario cycle whatever the cycle counts of the jobs before it,
+    # because only some captures of unrelated signals give residuals without curvature.
     flat = 0
     bench.configure(min_peak=-1.0)
     for number in range(6):
         reference = Scenario(f"unrelated ref {number}", rms=0.3)
         observation = Scenario(f"unrelated obs {number}", rms=0.3, noise=0.05)
-        bench.tap[1] = reference.tap
-        bench.observation[1] = observation.observation
-        ref, obs, _, _ = await capture_and_read(bench, 1, 128)
+        start = bench.cycle + UNRELATED_LEAD
+        shift = UNRELATED_FIRST - start
+        bench.tap[1] = lambda c, scenario=reference, shift=shift: scenario.tap(c + shift)
+        bench.observation[1] = lambda c, scenario=observation, shift=shift: scenario.observation(c + shift)
+        bench.tdd[1] = lambda c, start=start: int(c >= start)
+        ref, obs, c0, _ = await capture_and_read(bench, 1, 128, trig_tdd=True)
+        bench.tdd[1] = lambda c: 1
+        assert c0 == start, f"capture started in cycle {c0}, placed for {start}"
         expected, _ = await align_case(bench, ref, obs, 128, 4, min_peak=-1.0)
         if expected.status != ST_OK:
             continue
