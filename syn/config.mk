@@ -29,6 +29,7 @@ export MACRO_ROWS_HALO_X = 6
 export MACRO_ROWS_HALO_Y = 2
 export GDS_ALLOW_EMPTY = fake.*
 export POST_MACRO_PLACE_TCL = $(HDP_ROOT)/syn/macro_align.tcl
+export PRE_IO_PLACEMENT_TCL = $(HDP_ROOT)/syn/port_pins.tcl
 export POST_DETAIL_ROUTE_TCL = $(HDP_ROOT)/syn/route_again.tcl
 
 # FLOORPLAN AND PLACEMENT
