@@ -7,7 +7,8 @@ from tb_control import Bench
 from tb_loop import LAT_PORT, AdaptingChannel, Loop, Source, configure_channels, read_capture, wait_loop
 from test_cover_states import (CAPTURE_LEN, CONV_LOOSE, CONV_NEVER, MU_EXP, PLIM_ENABLE, SWEEPS, TRIP_DELAY,
                                VERIFY_MARGIN, WAIT_TIMEOUT, WIN, StateRun, bad_fields, hold_tdd_low, tdd_low_for)
-from test_singular_capture import TONE_AMPLITUDE, TONE_EDGE, TONE_FREQUENCY, Channel, equilibrated_pivots
+from test_singular_capture import (TONE_AMPLITUDE, TONE_EDGE, TONE_EP_PEAK, TONE_FREQUENCY, Channel,
+                                   equilibrated_pivots)
 
 ROWS = 16384
 LAMBDA_EXP = 20
@@ -37,6 +38,11 @@ SPIKE_MU_EXP = 4
 SPIKE_SWEEPS_POLY = 12  # POLY has one try, since a kept table commit leaves it
 SPIKE_SWEEPS_TABLE = 4
 SPIKE_ROUNDS_TABLE = 3
+
+# The white part of the spike segment lies above the reset EP_PEAK, and the corners (0.4 % of the rows)
+# put its 0.1 % CCDF amplitude above full scale. Its captures run with EP_PEAK at full scale, so that
+# nothing is left out, as for the tone.
+SPIKE_EP_PEAK = 0x8000
 
 TONE_LEN = 1024
 WORSE_DRIVE = 2.0  # PA drive factor that makes every bank of the tests worse than its baseline
@@ -181,6 +187,10 @@ class CellRun(StateRun):
         await self.bench.write_reg("ALIGN_MIN_PEAK", bits)
         self.chan.min_peak = bits
 
+    async def ep_peak(self, value):
+        await self.bench.write_reg("EP_PEAK", value)
+        self.chan.ep_peak = value
+
     async def worse(self, on):
         """A PA driven harder than the bank was fitted for, with the rise test at its reset margin."""
         self.loop.set_pa(self.ch, drive=self.drive * (WORSE_DRIVE if on else 1.0))
@@ -220,6 +230,7 @@ class CellRun(StateRun):
         """LMS on captures of the spike segment, each kept result committed, until one leaves the table
         range, then a COMMIT with nothing staged."""
         path = self.loop.paths[self.ch]
+        await self.ep_peak(SPIKE_EP_PEAK)
         for number in range(rounds):
             inner, scale = path.pa, path.adc_scale
             path.pa, path.adc_scale = SpikeAmplifier(self.loop, inner), SPIKE_ADC_SCALE
@@ -241,10 +252,12 @@ class CellRun(StateRun):
             await self.step(control.commit(self.ch))
         if record.status == Status.SINGULAR:
             await self.step(control.commit(self.ch))
+        await self.ep_peak(control.GLOBAL["EP_PEAK"].reset)
 
     async def solve_singular(self):
         """A tdd_on capture that starts on the zeros ahead of the tone, so the tone comes on inside the
         correlation length and leaves R singular."""
+        await self.ep_peak(TONE_EP_PEAK)
         await self.chan.rows(TONE_PUSH)
         self.chan.window = None
         await self.step(control.capture(self.ch, TONE_LEN, trig_tdd=True))
@@ -254,6 +267,7 @@ class CellRun(StateRun):
         self.chan.full_read = False
         await self.step(control.solve(self.ch, LAMBDA_EXP), Outcome(singular=self.chan.singular()))
         await self.step(control.commit(self.ch))
+        await self.ep_peak(control.GLOBAL["EP_PEAK"].reset)
 
     # TRIPS
 

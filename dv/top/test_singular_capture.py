@@ -20,6 +20,10 @@ TONE_FREQUENCY = 0.0371  # cycles per sample
 # search is the same integer on every sample, whatever the rounding of I and Q
 TONE_AMPLITUDE = np.sqrt(65536 * 4000.5) / 32768
 
+# The tone lies above the reset EP_PEAK on every sample, which would leave the ALIGN gain no samples. Its
+# channel runs with EP_PEAK at full scale, where nothing is left out, as firmware would set it for a tone.
+TONE_EP_PEAK = 0x8000
+
 # Tone channel rows: TDD low, then zeros with TDD high, then the tone. A tdd_on capture pushed in the
 # low part starts on the first zero row, so the tone comes on at analysis sample 100, inside the
 # correlation length of the delay search.
@@ -99,7 +103,7 @@ class Channel:
     """Commands of one channel, each record against the control model, and its captures rebuilt from the
     loop records."""
 
-    def __init__(self, bench, loop, model, channel):
+    def __init__(self, bench, loop, model, channel, ep_peak=None):
         self.bench = bench
         self.loop = loop
         self.model = model
@@ -107,6 +111,7 @@ class Channel:
         self.image = None
         self.alignment = None
         self.threshold = control.bits_f32(GLOBAL["SINGULAR_THRESHOLD"].reset)
+        self.ep_peak = GLOBAL["EP_PEAK"].reset if ep_peak is None else ep_peak
         self.log = bench.log
 
     def expect(self, cmd, record, outcome=None):
@@ -129,7 +134,7 @@ class Channel:
         await self.run(control.capture(self.ch, CAPTURE_LEN, trig_tdd))
         self.image = await self.read_capture(pushed)
         self.alignment = align.align(self.image, WIN, GLOBAL["ALIGN_CORR_LEN"].reset,
-                                     GLOBAL["ALIGN_MIN_PEAK"].reset)
+                                     GLOBAL["ALIGN_MIN_PEAK"].reset, self.ep_peak)
 
     async def read_capture(self, since):
         """Both memories read in full and explained by one window start in the loop records."""
@@ -183,7 +188,7 @@ class Channel:
     def check_ep(self, record, ep):
         if record.status not in (Status.OK, Status.SINGULAR, Status.ROLLED_BACK):
             return
-        expected = align.error_power(*align.stream(self.image, self.alignment), peak=GLOBAL["EP_PEAK"].reset)
+        expected = align.error_power(*align.stream(self.image, self.alignment), peak=self.ep_peak)
         assert abs(ep - expected) <= 1e-5 * expected, f"ch{self.ch} EP {ep:.6e}, model {expected:.6e}"
 
     async def check_status(self):
@@ -298,11 +303,12 @@ async def single_tone_and_zero_capture(dut):
     loop = singular_loop(bench, tone)
     loop.start()
     await configure_channels(bench)
+    await bench.write_reg("EP_PEAK", TONE_EP_PEAK)
     model = ControlModel(bench.channels, nodes=bench.nodes)
     errors = []
 
     # Tone
-    chan = Channel(bench, loop, model, tone)
+    chan = Channel(bench, loop, model, tone, TONE_EP_PEAK)
     before = await chan.copies()
     first = loop.cycle
     await constant_tone(bench, loop, chan, errors)
@@ -312,7 +318,7 @@ async def single_tone_and_zero_capture(dut):
     await unchanged(chan, before, first, errors)
 
     # Zero capture
-    chan = Channel(bench, loop, model, zero)
+    chan = Channel(bench, loop, model, zero, TONE_EP_PEAK)
     first = loop.cycle
     before = await chan.copies()
     await zero_capture(bench, loop, chan)
@@ -333,12 +339,13 @@ async def singular_flag_per_channel(dut):
     await configure_channels(bench)
     model = ControlModel(bench.channels, nodes=bench.nodes)
     errors = []
-    singular = Channel(bench, loop, model, tone)
+    singular = Channel(bench, loop, model, tone, TONE_EP_PEAK)
     adapting = Channel(bench, loop, model, normal)
     before = await singular.copies()
     first = loop.cycle
 
     # Tone, then the tone switched on, aligned
+    await bench.write_reg("EP_PEAK", TONE_EP_PEAK)
     await constant_tone(bench, loop, singular, errors)
     await tone_switched_on(bench, loop, singular, errors)
 
@@ -357,7 +364,10 @@ async def singular_flag_per_channel(dut):
     await singular.check_status()
     await adapting.check_status()
     adapting.image = await adapting.read_capture(pushed)
-    adapting.alignment = align.align(adapting.image, WIN)
+    adapting.alignment = align.align(adapting.image, WIN, ep_peak=adapting.ep_peak)
+
+    # EP_PEAK back at the QAM level, written once both records are in so that no pass runs across it
+    await bench.write_reg("EP_PEAK", adapting.ep_peak)
     await adapting.align()
     await adapting.solve()
 
