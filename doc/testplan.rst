@@ -645,17 +645,20 @@ test_singular_solve: singular_after_verified_commit   R3-3 with SINGULAR_THRESHO
                                                       without the convergence test and leaves both polynomial copies, and
                                                       the VERIFY after it neither rolls back nor tests. With VERIFY_MARGIN
                                                       -0.99 the next SOLVE rolls its commit back instead
-test_singular_capture: single_tone_and_zero_capture   default registers, channel 1: a tone of constant envelope gives
-                                                      ALIGN_RANGE, then SOLVE NOT_ALIGNED and COMMIT NOTHING_STAGED. The
-                                                      tone switched on inside the capture aligns, SOLVE gives SINGULAR as
-                                                      the pivots computed in the test predict, and COMMIT NOTHING_STAGED.
-                                                      A zero capture on channel 3 gives ALIGN_RANGE, NOT_ALIGNED and
-                                                      NOTHING_STAGED. STATUS after every command equals the model, every
-                                                      copy stays identity, the output equals the input and no round counts
+test_singular_capture: single_tone_and_zero_capture   default registers but EP_PEAK 0x8000, channel 1: a tone of constant
+                                                      envelope gives ALIGN_RANGE, then SOLVE NOT_ALIGNED and COMMIT
+                                                      NOTHING_STAGED. The tone switched on inside the capture aligns,
+                                                      SOLVE gives SINGULAR as the pivots computed in the test predict,
+                                                      and COMMIT NOTHING_STAGED. A zero capture on channel 3 gives
+                                                      ALIGN_RANGE, NOT_ALIGNED and NOTHING_STAGED. STATUS after every
+                                                      command equals the model, every copy stays identity, the output
+                                                      equals the input and no round counts
 test_singular_capture: singular_flag_per_channel      the same cases on channels 3 and 0 while channel 2 fits and commits
                                                       a QAM capture. The SOLVE of the tone and the CAPTURE of channel 2 are
-                                                      queued together, and so are both COMMITs. Channel 2 ends in POLY with
-                                                      round 1, the other two stay IDLE with round 0
+                                                      queued together, and so are both COMMITs. EP_PEAK is 0x8000 up to
+                                                      those two records and then back at its reset value for the ALIGN and
+                                                      SOLVE of channel 2. Channel 2 ends in POLY with round 1, the other
+                                                      two stay IDLE with round 0
 ====================================================  ======================================================================
 
 The last step of ``rollback_rules`` commits a refit of the kept bank on the good PA and lets the next
@@ -691,6 +694,13 @@ ramps up. The test builds R from the aligned capture with the fixed-point basis 
 equilibrates it with a diagonal of 1 + 2^-20 and takes the Cholesky pivots in double precision. The
 least pivot is 1.24e-6 against a SINGULAR_THRESHOLD of 1.53e-5, and the QAM capture of channel 2
 gives about 1.9e-4. The same computation decides the expected status of every SOLVE in the module.
+
+The tone lies above the reset EP_PEAK (0x2E00, 0.36 of full scale) on every sample. At that setting
+ALIGN would leave every sample out of its gain sums and end with ALIGN_RANGE, and SOLVE would never
+run. Firmware sets EP_PEAK to the 0.1 % CCDF amplitude of the channel's signal, which for a tone is the
+tone itself, so the module writes 0x8000 (no sample left out) before the tone's commands and gives the
+model the same value. The QAM channel of ``singular_flag_per_channel`` runs at the reset value, written
+back once the tone's SOLVE has completed.
 
 Command scripts
 ~~~~~~~~~~~~~~~
@@ -1042,7 +1052,7 @@ DR-11 fit check at equal conditioning
 itself. Its memory columns are those of the correlator. Its cross columns are formed at Q15 without
 the order shift t_k and saturated to 18 bits, as a memory column is. We ran the same check, with the
 same capture length, lambda, PA and white stimulus, on captures whose condition number lies within a
-factor 1.5 of the 467 of that test: with PAIRING 0 (the envelope reaching only 0.88, so that the memory
+factor 1.5 of the 477 of that test: with PAIRING 0 (the envelope reaching only 0.88, so that the memory
 columns alone are as badly conditioned), with the pushed pairing alone and with one term at d = 1,
 l = +3.
 
@@ -1061,10 +1071,10 @@ the specified basis was added.
 =================================  ==========  ==  =========  ===============  ===============
 Test                               PAIRING     n   Condition  Check's lstsq    Specified basis
 =================================  ==========  ==  =========  ===============  ===============
-pairing_held_for_solve             0x00007111  23  467        2.3e-3 (fails)   not computed
-pairing_held_for_solve_spec_basis  0x00007111  23  477        not computed     1.5e-5 (passes)
+pairing_held_for_solve             0x00007111  23  477        4.3e-3 (fails)   not computed
+pairing_held_for_solve_spec_basis  0x00007111  23  484        not computed     3.6e-5 (passes)
 pairing_pushed_at_dr11_condition   0x00007111  23  641        3.1e-3 (fails)   5.3e-5 (passes)
-pairing_zero_at_dr11_condition     0           15  471        4.8e-6 (passes)  4.8e-6 (passes)
+pairing_zero_at_dr11_condition     0           15  614        5.4e-6 (passes)  5.4e-6 (passes)
 pairing_well_scaled                0x00000033  19  473        5.2e-3 (fails)   4.4e-5 (passes)
 lead term d = 0, l = -1            0x00000071  19  208        1.6e-3 (fails)   not logged
 =================================  ==========  ==  =========  ===============  ===============
@@ -1217,7 +1227,7 @@ Results
    * - ``test_verify_stats.verify_keeps_good_bank`` (refits)
      - 3
      - no rollback
-     - 1 of 3, on the design as it lands, listed as failing
+     - 2 of 3, on the design as it lands, listed as failing
    * - ``test_verify_stats.verify_rolls_back_worse_bank``
      - 3
      - three rollbacks
@@ -2127,12 +2137,20 @@ is as follows.
   and the ADC scale is lowered from 0.7 to 0.1 to hold it. The corners carry too little energy to turn
   the gain normalisation, so their aligned ratio y~/x_al is about -2.7 and the LMS target at the last
   node is about 3.7 above the start. In POLY one LMS must do it, since a kept table commit leaves
-  POLY, and a 1,024-sample capture with mu 2^-4 and twelve sweeps takes the node to 4.06. In TABLE and
+  POLY, and a 1,024-sample capture with mu 2^-4 and twelve sweeps took the node to 4.06. On the design
+  as it lands it reaches only 3.955, and the model's LMS of that capture tends to about 3.99, so
+  ``poly_lms_singular`` fails (known issues). In TABLE and
   TRACKING each round has four sweeps and is committed while it stays in range, and the second round
   ends SINGULAR. ALIGN_MIN_PEAK is 0 for these ALIGNs. The expected status is the model's LMS of the
   aligned capture. A top-level LMS cannot diverge, because x_al stays below about 1.5 while the
   loop diverges only above about 2.1 at mu 2^-4 (``units/lms.rst``), so only a target outside the
   range can end it SINGULAR.
+* EP_PEAK: the tone and the white part of the spike segment lie above the reset EP_PEAK (0.36 of full
+  scale) on every sample, which would leave ALIGN no samples for its gain and end it with ALIGN_RANGE.
+  Firmware sets EP_PEAK to the 0.1 % CCDF amplitude of the signal, which is the tone itself or the
+  corners beyond full scale, so these commands run with EP_PEAK 0x8000 (no sample left out) and the
+  model aligns and measures EP with the same value. It is back at its reset value before the next
+  QAM capture.
 
    * - ``test_cover_states.poly_trips``, ``table_trips_in_jobs``, ``table_trips_in_waits``,
        ``tracking_trips_in_jobs``, ``tracking_trips_in_waits``

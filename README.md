@@ -282,13 +282,13 @@ with its reason. Test cases that fail for a listed reason are also in `dv/known_
   and `dv/params` still fit at zero delay, which puts the block up to 1.4 dB above them there
 (`test_table_aclr`).
 - DR-11 stays open on the check as written. `test_pairing.pairing_held_for_solve` (listed as failing)
-  shows the PAIRING lock and a SOLVE that stages the pushed pairing, with coefficients 2.3e-3 from lstsq
+  shows the PAIRING lock and a SOLVE that stages the pushed pairing, with coefficients 4.3e-3 from lstsq
   of that pairing against 4.7e-2 between the fits of the two pairings. Its reference forms the cross
   columns at Q15 without the order shift and clamps them to 18 bits, which moves that reference 7e-3 to
   1.5e-2 from lstsq on the specified double-precision basis. The same stimulus, lock sequence and SOLVE
-  against lstsq on the specified basis (`pairing_held_for_solve_spec_basis`) passes at 1.5e-5, and the
+  against lstsq on the specified basis (`pairing_held_for_solve_spec_basis`) passes at 3.6e-5, and the
   two cross-term cases at equal conditioning (`pairing_pushed_at_dr11_condition`,
-  `pairing_well_scaled`, listed as failing on the written check) lie within 5.3e-5 of it, against 4.8e-6
+  `pairing_well_scaled`, listed as failing on the written check) lie within 5.3e-5 of it, against 5.4e-6
   for PAIRING 0 at the same condition number (test plan, DR-11 fit check at equal conditioning). The
   correlator's fixed order shifts cost a factor of 2 to 11 against unshifted cross columns, no worse
   than a memory-only fit of similar conditioning and at most a third of the tolerance
@@ -331,10 +331,12 @@ with its reason. Test cases that fail for a listed reason are also in `dv/known_
   the three-round test). `test_table_adapt_long.test_table_aclr` follows it too (its first attempt at
   round 3 rolls back and the repeat is kept), and so do the cross-term comparisons, for each channel.
 - VERIFY of refits at lambda 2^-20 from one 1,024-sample capture rolls back 5 of 20
-  (`test_verify_stats_long` and the CI-sized `test_verify_stats.verify_keeps_good_bank`, listed as
-  failing). Three of them are 2.58 to 2.96 times worse by the model's long-run EP, one lies in the band
-  where either decision agrees (1.62), and one (1.24) is a good refit rolled back from a low baseline.
-  VERIFY agrees with the long-run EP in 19 of 20 refits.
+  (`test_verify_stats_long`, listed as failing). Three of them are 2.58 to 2.96 times worse by the
+  model's long-run EP, one lies in the band where either decision agrees (1.62), and one (1.24) is a
+  good refit rolled back from a low baseline. VERIFY agrees with the long-run EP in 19 of 20 refits.
+  The CI-sized `test_verify_stats.verify_keeps_good_bank` (listed as failing) rolls back 2 of 3, and
+  both decisions agree with the long-run EP, which puts those refits at 2.92 and 3.03 times the bank
+  they replaced.
 - `verify_decision_accuracy_20` repeats the simulation of `verify_keeps_good_bank_20` with the same
   seed and makes the same twenty decisions, so `make test-long` spends a second run on a duplicate. It
   was not run on its own on the design as it lands; `verify_keeps_good_bank_20` was, with the same
@@ -364,8 +366,11 @@ with its reason. Test cases that fail for a listed reason are also in `dv/known_
   about twice the reference and inverted, which the gain normalisation allows only for a node that
   holds little of the capture's energy, so that node adapts slowly. The tests reach it with full-scale
   corners whose observation the testbench inverts, and need 12,288 sample updates (about 234,000
-  cycles) in one LMS in POLY, which leaves the last node at 4.06, only 1.6% past the range limit, or two
-  kept rounds of 4,096 in TABLE and TRACKING.
+  cycles) in one LMS in POLY, or two kept rounds of 4,096 in TABLE and TRACKING. The LMS in POLY left
+  the last node at 4.06, only 1.6% past the range limit, and on the design as it lands it leaves it at
+  3.955, inside the range and equal to the model, so `test_cover_outcomes.poly_lms_singular` fails
+  (listed). The model's LMS of that capture tends to about 3.99, so more sweeps would not reach the
+  limit, and the stimulus was not retuned.
 - A recorded mutant proof or long-run kill is checked only against its own line, and a long-run kill
   against the digest of its test module alone. A change elsewhere in a file that the job reads, or in
   a module that the test imports (M66's test uses `Comparison.poly_round` of `test_xterm_adapt.py`),
