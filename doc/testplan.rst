@@ -2133,13 +2133,14 @@ is as follows.
 * SOLVE SINGULAR: a 1,024-sample ``tdd_on`` capture pushed while TDD is low starts on the zeros, so the
   tone comes on at analysis sample 100. The expected status comes from the equilibrated pivots of the
   captured memories, as in ``test_singular_capture``.
-* LMS SINGULAR: while the corners pass, the observation of each corner is inverted and scaled by 10,
+* LMS SINGULAR: while the corners pass, the observation of each corner is inverted and scaled by 8,
   and the ADC scale is lowered from 0.7 to 0.1 to hold it. The corners carry too little energy to turn
-  the gain normalisation, so their aligned ratio y~/x_al is about -2.7 and the LMS target at the last
-  node is about 3.7 above the start. In POLY one LMS must do it, since a kept table commit leaves
-  POLY, and a 1,024-sample capture with mu 2^-4 and twelve sweeps took the node to 4.06. On the design
-  as it lands it reaches only 3.955, and the model's LMS of that capture tends to about 3.99, so
-  ``poly_lms_singular`` fails (known issues). In TABLE and
+  the gain normalisation, so their aligned observation is a fraction of x_al and inverted, and the LMS
+  target at the last node lies outside the table range. In POLY one LMS must do it, since a kept table
+  commit leaves POLY. A 1,024-sample capture with mu 2^-4 and twelve sweeps takes the node to 4.32 in
+  ``poly_lms_singular``. With a scale of 10 it reached 4.06 on an earlier design, and only 3.955 once
+  ALIGN took twelve cycles longer and moved the capture, so the scale was lowered to 8 (6.5 gave 4.23).
+  In TABLE and
   TRACKING each round has four sweeps and is committed while it stays in range, and the second round
   ends SINGULAR. ALIGN_MIN_PEAK is 0 for these ALIGNs. The expected status is the model's LMS of the
   aligned capture. A top-level LMS cannot diverge, because x_al stays below about 1.5 while the

@@ -31,7 +31,7 @@ TONE_PUSH = (TDD_LOW_FIRST + 96, TDD_LOW_FIRST + 512)
 # it. The LMS target at the last node is then about 4, outside the table range, while the corners
 # carry too little energy to pull the gain normalisation round.
 SPIKE_PERIOD = 256
-SPIKE_GAIN = -10.0 * np.exp(-0.35j)
+SPIKE_GAIN = -8.0 * np.exp(-0.35j)
 SPIKE_ADC_SCALE = 0.1
 SPIKE_LEN = 1024
 SPIKE_MU_EXP = 4

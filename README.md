@@ -366,11 +366,10 @@ with its reason. Test cases that fail for a listed reason are also in `dv/known_
   about twice the reference and inverted, which the gain normalisation allows only for a node that
   holds little of the capture's energy, so that node adapts slowly. The tests reach it with full-scale
   corners whose observation the testbench inverts, and need 12,288 sample updates (about 234,000
-  cycles) in one LMS in POLY, or two kept rounds of 4,096 in TABLE and TRACKING. The LMS in POLY left
-  the last node at 4.06, only 1.6% past the range limit, and on the design as it lands it leaves it at
-  3.955, inside the range and equal to the model, so `test_cover_outcomes.poly_lms_singular` fails
-  (listed). The model's LMS of that capture tends to about 3.99, so more sweeps would not reach the
-  limit, and the stimulus was not retuned.
+  cycles) in one LMS in POLY, or two kept rounds of 4,096 in TABLE and TRACKING. The LMS in POLY
+  leaves the last node at 4.32, 8% past the range limit (`test_cover_outcomes.poly_lms_singular`).
+  The margin depends on where the capture falls: with the earlier corner scale the node went from 4.06
+  to 3.955 when ALIGN took twelve cycles longer.
 - A recorded mutant proof or long-run kill is checked only against its own line, and a long-run kill
   against the digest of its test module alone. A change elsewhere in a file that the job reads, or in
   a module that the test imports (M66's test uses `Comparison.poly_round` of `test_xterm_adapt.py`),
