@@ -2,6 +2,7 @@
 """Draws one-line RTL faults into the mutant table and runs each against the test named in its row."""
 
 import argparse
+import ast
 import concurrent.futures
 import fnmatch
 import hashlib
@@ -317,7 +318,8 @@ def run_test(root, test, args, venv):
     return "survived", output
 
 
-PROOF_COLUMNS = ["id", "top", "parameters", "sources", "control_line", "control_old", "control_new", "result"]
+PROOF_COLUMNS = ["id", "top", "parameters", "sources", "control_line", "control_old", "control_new", "result",
+                 "digest"]
 PROOF_TABLE = Path("formal/mutants/proofs.tsv")
 OPEN_LIST = Path("dv/mutants_open.txt")
 SAT_STRATEGY = re.compile(r"^\s*use\s+sat\b", re.MULTILINE)
@@ -348,13 +350,18 @@ def replace_line(lines, number, old, new):
     return True
 
 
-def record_proofs(path, verdicts):
+def record_proofs(path, verdicts, digests):
+    """Writes the verdict of each row, with the digest of what its proof read when it started."""
     lines = path.read_text().split("\n")
     for index, line in enumerate(lines):
         fields = line.split("\t")
-        if fields[0] in verdicts and len(fields) >= len(PROOF_COLUMNS):
+        fields += [""] * (len(PROOF_COLUMNS) - len(fields))
+        if fields[0] == "id":
+            lines[index] = "\t".join(PROOF_COLUMNS)
+        elif fields[0] in verdicts:
             verdict = verdicts[fields[0]]
             fields[PROOF_COLUMNS.index("result")] = "proved" if verdict == "equivalent" else verdict
+            fields[PROOF_COLUMNS.index("digest")] = digests.get(fields[0], "")
             lines[index] = "\t".join(fields)
     path.write_text("\n".join(lines))
 
@@ -418,6 +425,118 @@ def run_proof(root, job_folder, proof, threads, timeout):
     return code, result.stdout + result.stderr
 
 
+# RECORD DIGESTS
+# A recorded proof or long-run kill stands only while what its run read is unchanged. The digest
+# covers the row and job fields and the contents of every file, in path order.
+def digest(files, fields=()):
+    hashed = hashlib.sha256()
+    for field in fields:
+        hashed.update(f"field\0{field}\0".encode())
+    for file in sorted(set(files)):
+        path = Path(file)
+        hashed.update(f"file\0{file}\0".encode())
+        hashed.update(path.read_bytes() if path.is_file() else b"\0missing\0")
+    return hashed.hexdigest()[:16]
+
+
+def module_file(name, roots):
+    """File of a dotted module name under the first root that has it, or None."""
+    parts = name.split(".")
+    for root in roots:
+        for candidate in (root.joinpath(*parts).with_suffix(".py"), root.joinpath(*parts, "__init__.py")):
+            if candidate.is_file():
+                return candidate
+    return None
+
+
+def imported_files(start, roots):
+    """The module at start and every project module it imports, transitively, found under roots in the
+    order of the test's PYTHONPATH. Packages bring their __init__.py, and relative imports are resolved
+    from the importing file."""
+    found = []
+    pending = [start]
+    while pending:
+        path = pending.pop()
+        if path in found:
+            continue
+        found.append(path)
+        tree = ast.parse(path.read_text(), filename=str(path))
+        names = []
+        for node in ast.walk(tree):
+            if isinstance(node, ast.Import):
+                names += [(alias.name, path.parent, 0) for alias in node.names]
+            elif isinstance(node, ast.ImportFrom):
+                base = node.module or ""
+                names.append((base, path.parent, node.level))
+                names += [(f"{base}.{alias.name}" if base else alias.name, path.parent, node.level)
+                          for alias in node.names]
+        for name, folder, level in names:
+            if level:
+                anchor = folder
+                for _ in range(level - 1):
+                    anchor = anchor.parent
+                search = [anchor]
+            else:
+                search = roots
+            parts = name.split(".") if name else []
+            # Each leading package of a dotted name is imported too.
+            for depth in range(1, len(parts) + 1):
+                file = module_file(".".join(parts[:depth]), search)
+                if file is not None and file not in found:
+                    pending.append(file)
+            if not parts and level:
+                file = folder.joinpath(*([".."] * (level - 1)), "__init__.py").resolve()
+                if file.is_file():
+                    pending.append(file.relative_to(Path.cwd().resolve()))
+    return found
+
+
+def long_digest(row):
+    """Digest of a long-run kill: the test's module, the project modules it imports and the row's RTL
+    file, as the design has it."""
+    module = row["test"].partition(".")[0]
+    sources = sorted(Path("dv").rglob(f"{module}.py"))
+    if len(sources) != 1:
+        return ""
+    # The simulator runs the test with its bench folder, dv and dv/model on PYTHONPATH, in that order.
+    roots = [sources[0].parent, Path("dv"), Path("dv/model")]
+    files = [str(path) for path in imported_files(sources[0], roots)] + [row["file"]]
+    return digest(files, [row[column] for column in ("file", "line", "old", "new", "test")])
+
+
+def recipe(make_file, target):
+    """The rule of one make target: its line and the recipe lines below it."""
+    lines = Path(make_file).read_text().splitlines() if Path(make_file).is_file() else []
+    for index, line in enumerate(lines):
+        if line.startswith(f"{target}:"):
+            end = index + 1
+            while end < len(lines) and lines[end].startswith("\t"):
+                end += 1
+            return "\n".join(lines[index:end])
+    return ""
+
+
+JOB_FILE = re.compile(r"(?<![\w/.-])((?:rtl|formal|dv|syn|scripts)/[\w/.-]+\.(?:sv|svh|v|f|py))\b")
+
+
+def proof_digest(row, proof):
+    """Digest of a proof: every file of the repository that its job reads, the row's RTL file as the
+    design has it, and the row's and the control's fields. An eqy job is read with the files that its
+    scripts name, apply.py among them, and an equivalence job with its sources and the make rule that
+    runs the checker."""
+    fields = [row[column] for column in ("file", "line", "old", "new", "test")]
+    fields += [proof.get(column, "") for column in PROOF_COLUMNS[1:7]]
+    files = [row["file"]]
+    if row["test"].startswith("eqy:"):
+        job = row["test"][len("eqy:"):]
+        text = Path(job).read_text() if Path(job).is_file() else ""
+        files += [job] + [name for name in JOB_FILE.findall(text) if not name.startswith("build/")]
+    else:
+        files += [entry for entry in proof["sources"].split()] + proof_sources(Path("."), proof)
+        fields.append(recipe("tools/flow.mk", "mutant-proof"))
+    return digest(files, fields)
+
+
 def line_holds(row):
     """True when the row's line number still holds its old text in rtl/."""
     lines = Path(row["file"]).read_text().split("\n") if Path(row["file"]).is_file() else []
@@ -434,10 +553,12 @@ def standing_proof(row, proofs):
     if not line_holds(row):
         return f"not judged (line {row['line']} no longer holds the old text)"
     proof = proofs.get(row["id"])
-    if proof is None or not all(proof.get(column) for column in PROOF_COLUMNS):
+    if proof is None or not all(proof.get(column) for column in PROOF_COLUMNS[:-1]):
         return "not judged (no proof job and control in formal/mutants/proofs.tsv)"
     if proof["result"] != "proved":
         return f"not proved (make mutant-proofs recorded: {proof['result']})"
+    if not proof.get("digest"):
+        return "not judged (make mutant-proofs recorded no digest)"
     control = dict(row, line=proof["control_line"], old=proof["control_old"])
     if not line_holds(control):
         return f"not judged (line {proof['control_line']} no longer holds the control's old text)"
@@ -452,12 +573,14 @@ def standing_proof(row, proofs):
             return f"not judged ({job} does not read {row['file']})"
     elif row["file"] not in proof_sources(Path("."), proof):
         return f"not judged ({row['file']} is not among the sources of the proof)"
+    if proof["digest"] != proof_digest(row, proof):
+        return "not judged (a file that the proof reads changed since make mutant-proofs recorded it)"
     return STANDING
 
 
 STANDING = "equivalent (proved by make mutant-proofs)"
 
-LONG_COLUMNS = ["id", "file", "line", "old", "new", "test", "test_digest", "result", "seconds"]
+LONG_COLUMNS = ["id", "file", "line", "old", "new", "test", "digest", "result", "seconds"]
 LONG_TABLE = Path("dv/mutants_long.tsv")
 LONG_STANDING = "killed (recorded by make mutants-long)"
 
@@ -472,13 +595,6 @@ def is_long(row, patterns):
     return False
 
 
-def test_digest(test):
-    """Digest of the source of the test's module, so that a record is dropped when the test changes."""
-    module = test.partition(".")[0]
-    sources = sorted(Path("dv").rglob(f"{module}.py"))
-    return hashlib.sha256(sources[0].read_bytes()).hexdigest()[:16] if len(sources) == 1 else ""
-
-
 def read_long(path):
     records = {}
     if path.is_file():
@@ -489,11 +605,11 @@ def read_long(path):
     return records
 
 
-def record_long(path, row, verdict, seconds):
-    """Keeps one record per row, the last run's."""
+def record_long(path, row, verdict, seconds, started_digest):
+    """Keeps one record per row, the last run's, with the digest of what it read when it started."""
     records = read_long(path)
     records[row["id"]] = dict({column: row[column] for column in LONG_COLUMNS[:6]},
-                              test_digest=test_digest(row["test"]), result=verdict, seconds=f"{seconds:.0f}")
+                              digest=started_digest, result=verdict, seconds=f"{seconds:.0f}")
     lines = ["\t".join(LONG_COLUMNS)]
     lines += ["\t".join(record.get(column, "") for column in LONG_COLUMNS)
               for _, record in sorted(records.items(), key=lambda item: int(item[0][1:]))]
@@ -509,8 +625,9 @@ def standing_long(row, records):
         return "not judged (no run recorded by make mutants-long)"
     if any(record.get(column) != row[column] for column in ("file", "line", "old", "new", "test")):
         return "not judged (the row changed since make mutants-long recorded it)"
-    if not record.get("test_digest") or record["test_digest"] != test_digest(row["test"]):
-        return "not judged (the test changed since make mutants-long recorded the row)"
+    if not record.get("digest") or record["digest"] != long_digest(row):
+        return ("not judged (the test, a module it imports or the row's file changed since make mutants-long "
+                "recorded the row)")
     if not record["result"].startswith("killed"):
         return f"not killed (make mutants-long recorded: {record['result']})"
     return LONG_STANDING
@@ -652,10 +769,21 @@ def run(args):
             return f"killed by {test}"
         return verdict
 
+    def started_digest(row):
+        """Digest of what a recorded run reads, taken before the copy is made."""
+        if args.test:
+            return ""
+        if args.proofs and row["id"] in proofs:
+            return proof_digest(row, proofs[row["id"]])
+        if args.long_runs:
+            return long_digest(row)
+        return ""
+
     def timed(row):
         started = time.monotonic()
+        started_with = started_digest(row)
         verdict = judge(row)
-        return verdict, round(time.monotonic() - started, 1)
+        return verdict, round(time.monotonic() - started, 1), started_with
 
     # Rows run side by side, each in its own copy of the sources. The rows that took longest in the
     # last run start first, and without a last run the proofs do.
@@ -666,7 +794,7 @@ def run(args):
     results = []
     times = []
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        for row, (verdict, seconds) in zip(order, pool.map(timed, order)):
+        for row, (verdict, seconds, started_with) in zip(order, pool.map(timed, order)):
             results.append((row, verdict))
             times.append({"id": row["id"], "verdict": verdict, "seconds": seconds})
             print(f"{row['id']} {row['unit']:8} {row['file']}:{row['line']} {row['test']}: {verdict} "
@@ -674,9 +802,9 @@ def run(args):
             # A proof run records each verdict in the result column of its proof as it ends, which is
             # what a run without proofs accepts.
             if args.proofs and not args.test:
-                record_proofs(PROOF_TABLE, {row["id"]: verdict})
+                record_proofs(PROOF_TABLE, {row["id"]: verdict}, {row["id"]: started_with})
             if args.long_runs and not args.test:
-                record_long(LONG_TABLE, row, verdict, seconds)
+                record_long(LONG_TABLE, row, verdict, seconds, started_with)
 
     # A run without proofs keeps the times of the last proof run.
     kept = [entry for entry in history_entries(summary_file) if entry["id"] not in {row["id"] for row in rows}]
