@@ -1614,10 +1614,11 @@ Task                    Method and size                         Shows
 Sequencer progress
 ~~~~~~~~~~~~~~~~~~
 
-The tasks above prove safety only. ``formal/seq_progress.sby`` proves progress within a bound at one
-channel (``seq_progress_wrap``), with the engines, the sample path and the completion reader abstracted
-as answering within fixed bounds. Everything else is free as in ``seq.sby``: opcodes, fields, statuses,
-EP flags, trips and pushes.
+The tasks above prove safety only. ``formal/seq_progress.sby`` proves progress within a bound at one,
+two, four and eight channels (``seq_progress_wrap``, whose ``CHANNELS`` is the sequencer's
+``NUM_CHANNELS``), with the engines, the sample path and the completion reader abstracted as answering
+within fixed bounds. Everything else is free as in ``seq.sby``: opcodes, fields, statuses, EP flags,
+trips and pushes.
 
 ==================================================  ==========================
 Environment bound                                   Cycles
@@ -1630,6 +1631,16 @@ the record at the head of the completion FIFO       2
 WAIT_TIMEOUT and LEASE_TIMEOUT, taken in reset      at most 4
 ==================================================  ==========================
 
+With more than one channel the pushes follow one more rule. Firmware pushes a buffer command (CAPTURE,
+ALIGN, SOLVE, LMS or VERIFY) for a channel only while no other channel has a buffer command queued or
+running, that is, from the cycle after the record of the other channel's last buffer command is
+written. Firmware that waits until it has read those records keeps to the rule. The rule is needed
+because the lease owner keeps the capture buffer for as long as it has a buffer command queued or
+running (interface specification, capture buffer lease). A channel that waits for the buffer therefore
+waits without end while firmware keeps feeding the owner, for instance with ALIGN commands, and no
+bound holds. ``seq_progress_starve2`` shows such a wait of 30 cycles at two channels without the rule,
+which with the rule is bounded by LEASE_TIMEOUT (4).
+
 .. list-table::
    :header-rows: 1
    :widths: 22 18 60
@@ -1637,100 +1648,148 @@ WAIT_TIMEOUT and LEASE_TIMEOUT, taken in reset      at most 4
    * - Task
      - Method
      - Shows
-   * - ``seq_progress_prove``
-     - k-induction (depth 1)
-     - for all time after reset, no channel slot holds one command for 54 cycles or more (checker
-       ``seq_progress_slot``, bound into every slot), and every accepted push has its record at the
-       head of the completion FIFO within ``(a + 1) (S + 2) + 15 (POP_MAX + 1) + 2`` cycles of the push
-       (checker ``seq_progress_e2e``, ``a`` and ``S`` as below)
+   * - ``seq_progress_prove``, ``seq_progress_prove2``, ``seq_progress_prove4``, ``seq_progress_prove8``
+     - k-induction (depth 1), 1, 2, 4 and 8 channels
+     - for all time after reset, no channel slot holds one command for ``S + 1`` cycles or more
+       (checker ``seq_progress_slot``, one per slot), and every accepted push of every channel, and of
+       a refused channel field, has its record at the head of the completion FIFO within
+       ``(a + 1) (S + 1) + b + 15 (POP_MAX + 1) + 2`` cycles of the push (checker
+       ``seq_progress_e2e``, ``S``, ``a`` and ``b`` as below)
    * - ``seq_progress_cover``
-     - BMC, 60 cycles
+     - BMC, 60 cycles, 1 channel
      - a followed command reaches the head of the completion FIFO 24 cycles or more after its push, and
        a channel command pushed behind another of its slot reaches the head with a record written ahead
        of it, so the bounds leave commands room to run and the followed command of the proof is reached
+   * - ``seq_progress_cover2``
+     - BMC, 40 cycles, 2 channels
+     - the same, for a command of channel 1, and a lease that the timeout hands from an idle channel 0
+       to channel 1 after channel 1 has waited for it
+   * - ``seq_progress_starve2``
+     - BMC, 50 cycles, 2 channels, without the push rule
+     - channel 1 waits 30 cycles for the lease
 
-Both tasks pass. Run by the command that ``make formal`` gives the job, the proof took 24 to 29 s of
-wall-clock time (13 to 15 s of process time) in two runs, and the cover reached its statements at steps
-10 and 28 in about 70 s.
-The proof needs no depth bound and shows all that a BMC from reset would, so the job has no BMC task.
+All tasks pass. Each was run alone by the command that ``make formal`` gives the job, on the shared
+machine at a load of 20 to 30. The proofs took 108, 107, 114 and 117 s of wall-clock time at one, two,
+four and eight channels. ``seq_progress_cover`` reached its statements at steps 10 and 28 in 76 s,
+``seq_progress_cover2`` at steps 10, 14 and 27 in 205 s, and ``seq_progress_starve2`` reached the wait
+of 30 cycles at step 36 in 114 s.
+
+The proofs need no depth bound and show all that a BMC from reset would, so the job has no BMC task.
 
 Slot bound
 ^^^^^^^^^^
 
-The invariants that close the proof are assertions of ``seq_progress_inv`` (``formal/seq_progress_inv.sv``),
-which only the proof task reads. Each is proved together with the bound and none is assumed. They cut a
-command's time in the slot into stages, a stage being one phase of the slot and, in ``PH_JOB``, one job
-kind. The checker counts the cycles since the stage began and asserts that the slot age is at most the
-largest age at which that stage can begin plus that count. The largest age at the start of a stage is
-the one its longest predecessor leaves.
+The invariants that close the proof are assertions of ``seq_progress_inv``
+(``formal/seq_progress_inv.sv``), which only the proof tasks read. Each is proved together with the
+bound and none is assumed. They cut a command's time in the slot into stages, a stage being one phase of
+the slot and, in ``PH_JOB``, one job kind. The checker counts the cycles since the stage began and
+asserts that the slot age is at most the largest age at which that stage can begin plus that count. The
+largest age at the start of a stage is the one its longest predecessor leaves. C is the number of
+channels.
 
-==========================================  ===============  ====================================
-Stage                                       Cycles at most   Slot age on its first cycle, at most
-==========================================  ===============  ====================================
-``PH_CHECK``                                1                0
-``PH_LEASE``                                1                1
-``PH_JOB``, capture, SOLVE or LMS job       11               2
-``PH_JOB``, alignment job                   11               13
-``PH_JOB``, EP job                          11               24
-``PH_ARM``                                  1                35
-``PH_TAG``                                  5                36
-``PH_FLIP``                                 5                41
-``PH_DONE``                                 7                46
-==========================================  ===============  ====================================
+==========================================  ======================  =========================================
+Stage                                       Cycles at most          Slot age on its first cycle, at most
+                                                                    (one channel, more channels)
+==========================================  ======================  =========================================
+``PH_CHECK``                                1                       0
+``PH_LEASE``                                1, LEASE_TIMEOUT + 1    1
+                                            (5) for C > 1
+``PH_JOB``, capture, SOLVE or LMS job       11                      2, 6
+``PH_JOB``, alignment job                   11                      13, 17
+``PH_JOB``, EP job                          11                      24, 28
+``PH_ARM``                                  1                       35, 39
+``PH_TAG``                                  5                       36, 40
+``PH_FLIP``                                 5                       41, 45
+``PH_DONE``                                 (C + 1) (POP_MAX + 1)   46, 50
+                                            + 1 (7, 10, 16, 28)
+==========================================  ======================  =========================================
 
-A slot therefore holds one command for 53 cycles at most, which is the slot bound ``S``. The longest
-path is a VERIFY whose three jobs take their full time and end in a rollback. We have not shown that
-this path can be reached with every stage at its longest, so 53 is an upper bound only. The stage
-lengths rest on these invariants:
+A slot therefore holds one command for 53, 60, 66 and 78 cycles at most at one, two, four and eight
+channels, which is the slot bound ``S``. The longest path is a VERIFY whose three jobs take their full
+time and end in a rollback. We have not shown that this path can be reached with every stage at its
+longest, so ``S`` is an upper bound only. The stage lengths rest on these invariants:
 
+* only the lease owner runs a job. A slot in ``PH_JOB`` holds the lease, and an engine that is not free
+  is held by that slot for the matching job kind. The round-robin grants of the engines therefore never
+  see two requests, and other channels cost a job nothing,
 * the engine of a job is free only on the job's first cycle. A request has waited one cycle more than
   the wrapper's ready counter, and a running job at most ``READY_MAX + 2`` cycles more than its done
-  counter. An engine that is not free is held by the slot for the matching job kind, and the wrapper's
-  running flag is set exactly while its engine runs,
+  counter. The wrapper's running flag is set exactly while its engine runs,
+* at most one channel has buffer commands queued or running, and a slot in ``PH_LEASE`` or ``PH_JOB``
+  has one. A lease held by another channel therefore has an idle owner, whose timeout counter plus the
+  cycles spent in ``PH_LEASE`` stays within LEASE_TIMEOUT, so the timeout hands the lease over. A free
+  lease, and one that the slot's own channel holds, is granted in the cycle of the request. At one
+  channel ``PH_LEASE`` lasts one cycle,
 * the sample path is armed exactly while the slot is in ``PH_TAG``, whose cycles equal the tag counter.
   In ``PH_FLIP`` the swap counter is at least the cycles spent there,
-* in ``PH_DONE`` the cycles spent plus the wait still possible are at most 6. The record waits for a pop
-  when the FIFO is full and for a refused record that finished first. With both, up to
-  ``2 POP_MAX + 2`` cycles less the reader's wait counter remain, and with one of them
-  ``POP_MAX + 1`` less that counter,
-* with one channel the lease is granted in the cycle it is requested, because the lease and the engines
-  have no owner but channel 0. ``PH_CHECK``, ``PH_LEASE`` and ``PH_ARM`` last one cycle,
-* the wait counters of the wrapper are 0 outside their state and within their bounds, the timeouts
-  taken in reset stay within theirs, the FIFO holds 16 records at most and the completion age order
-  never has two slots each older than the other.
+* in ``PH_DONE`` the cycles spent plus the wait still possible are at most ``(C + 1) (POP_MAX + 1)``. A
+  record waits for each older record of another slot and for a pop when the FIFO is full. With ``k``
+  such reasons, up to ``k (POP_MAX + 1)`` cycles less the reader's wait counter remain. The completion
+  age order of the waiting records is total and transitive, so the oldest one is written first,
+* ``PH_CHECK`` and ``PH_ARM`` last one cycle. The wait counters of the wrapper are 0 outside their state
+  and within their bounds, the timeouts taken in reset stay within theirs, and the FIFO holds 16
+  records at most.
 
 In any state that meets the invariants the environment can meet its assumptions, because an engine is
-never asked to accept and to finish a job in the same state. The proof can therefore not pass on an
-environment that has no legal move. We checked that it is not vacuous on two copies of the RTL with a
-planted fault: a slot that keeps one tag in ``PH_DONE`` after its write, and a lease that is never
-granted at one LEASE_TIMEOUT. BMC from reset finds the slot bound broken on each. On a third copy,
-whose queue dispatches a refused command only while the channel slot is free, BMC finds the end-to-end
-bound below broken for a refused command queued behind channel commands. These runs are not part of
-``make formal``.
+never asked to accept and to finish a job in the same state, and the push rule only forbids pushes. The
+proof can therefore not pass on an environment that has no legal move.
 
 End-to-end bound
 ^^^^^^^^^^^^^^^^
 
-``seq_progress_e2e`` (``formal/seq_progress_e2e.sv``) follows one accepted push, chosen freely, from
-the queue through its slot into the FIFO by position: its queue index, the records ahead of it in the
-FIFO and the pops. The number ``a`` is taken in the push cycle as the commands of its slot that are
-queued or hold the slot. ``S`` is 53 for a channel command and ``2 POP_MAX + 3`` (7) for a refused
-one, whose slot holds it until its record is written. It asserts that the cycles since the push plus an
-upper bound on the cycles left never exceed the stated bound. The bound left is the sum of
+``seq_progress_e2e`` (``formal/seq_progress_e2e.sv``) follows one accepted push, chosen freely, from the
+queue through its slot into the FIFO by position: its queue index, the records ahead of it in the FIFO
+and the pops. In the push cycle, ``a`` is taken as the commands of its slot that are queued or hold the
+slot, and ``b`` as the queued commands of the other slots. ``S`` is the slot bound for a channel command
+and ``(C + 1) (POP_MAX + 1) + 1`` (7, 10, 16 and 28) for a refused one, whose slot holds it until its
+record is written. The checker asserts that the cycles since the push plus an upper bound on the cycles
+left never exceed the stated bound. The bound left is the sum of
 
 * the rest of the hold time of the command in its slot, from the slot age,
-* ``S + 2`` for each command of its slot ahead of it. One cycle is the free cycle after a write, and
-  one a dispatch of an older command of the other slot, after which that slot is busy,
+* ``S + 1`` for each command of its slot ahead of it, the extra cycle being the free cycle after a
+  write, in which the next command of the slot is dispatched,
+* one cycle for each older command of another slot that is still queued. The dispatcher takes the
+  oldest command whose slot is free, so such a command can take the dispatch cycle once, and a command
+  pushed later never can. What other channels do in their own slots costs the command nothing beyond
+  the waits of the slot bound,
 * ``15 (POP_MAX + 1) + 1`` for the records ahead of it in the FIFO, less the reader's wait counter once
   it is there.
 
-The proof uses two invariants beyond those of the slot bound: a refused record waits as a channel
-record does in ``PH_DONE``, and two waiting records are always ordered one way. That the record written
-while the command holds its slot is the command's own, and that the FIFO keeps the order of its
-writes, is shown by ``seq_system1`` to ``seq_system8`` and ``seq_compl``. For a channel command with
-16 commands of its slot ahead the bound is 982 cycles. The wrapper's rule for its cover, that no push
-takes the tag of the command it follows, also holds in the proof. Tags only go into the records, so
-the rule removes no control behaviour.
+A refused record waits as a channel record does in ``PH_DONE``, which the checker proves as well. That
+the record written while the command holds its slot is the command's own, and that the FIFO keeps the
+order of its writes, is shown by ``seq_system1`` to ``seq_system8`` and ``seq_compl``. The wrapper's
+rule for its cover, that no push takes the tag of the command it follows, also holds in the proof. Tags
+only go into the records, so the rule removes no control behaviour.
+
+=========  ===========================  ==============================================
+Channels   Slot bound ``S`` (cycles)    Bound with 16 commands of its slot ahead (cycles)
+=========  ===========================  ==============================================
+1          53                           965
+2          60                           1,084
+4          66                           1,186
+8          78                           1,390
+=========  ===========================  ==============================================
+
+A command with nothing ahead gets its record at the FIFO head within ``S + 48`` cycles (101, 108, 114
+and 126). The covers reach records 24 cycles or more after their push, so a bound that leaves commands
+no room to run would show there, but we have not shown how close to the bound the longest reachable
+wait comes. The lease stage is loose by three cycles at least: the owner's timeout already runs while
+the waiting command is pushed, dispatched and checked, so ``seq_progress_cover2`` reaches a wait of one
+cycle where the table allows LEASE_TIMEOUT.
+
+We checked that the proofs are not vacuous on copies of the RTL with a planted fault, a round-robin
+pick in ``hdp_seq_rr`` that never counts a request of the last channel, so that the lease and the
+engines skip it. BMC from reset (``abc bmc3``, the wrapper's checkers alone) finds the slot bound broken
+at one channel in step 57 and at two channels in step 64, a CAPTURE of the last channel never leaving
+``PH_LEASE``. At four and eight channels BMC with the invariants finds the ``PH_LEASE`` invariant broken
+in step 5, the free lease not granted to the last channel. BMC of the slot bound alone at four channels
+reached step 70, the first in which that bound can break, and was stopped there after 20 minutes
+without an answer. Of the faults planted for the one-channel proof before it was generalized, the queue
+that dispatches a refused command only while the channel slot is free was run again at one channel
+against the end-to-end bound alone. BMC found no violation up to step 63 in 25 minutes (yices, then
+``abc bmc3``) and was stopped. The other two (a slot that keeps one tag in ``PH_DONE`` after its write,
+and a lease that is never granted at one LEASE_TIMEOUT) were not run again. These runs are not part of
+``make formal``.
 
 The simulated bound of ``test_progress.test_every_record_within_bound`` still stands for the bench's
 own engines, which are slower than the formal environment. It pushes 400 commands on channel 0
@@ -1739,10 +1798,11 @@ the queue has room, with every engine job taking 1 to 40 cycles, WAIT_TIMEOUT at
 cycles after the tag, and pops the FIFO at least every 8 cycles. With ``S = WAIT_TIMEOUT + 3 (40 + 8) +
 20 + 16 = 480`` every record must arrive within ``(a + 1) (480 + 16) + 128`` cycles of its push. In its
 run on the design with the cross terms the longest waits were 39 cycles with none ahead and 1,011 cycles
-with 16 ahead, against bounds of 624 and 8,560.
+with 16 ahead, against bounds of 624 and 8,560. The progress properties have no concurrent-assertion
+twin in ``hdp_seq_chk``, because they hold only for the abstracted engines and the push rule.
 
-The proofs hold at one channel and for the environment bounds of the table. More channels add the
-round-robin waits for the engines and the lease, which the invariants do not describe.
+The proofs hold for the environment bounds of the table, and at more than one channel for firmware that
+keeps to the push rule.
 
 Coverage
 --------

@@ -1,11 +1,13 @@
-// Bound from the push of one command to its record at the head of the completion FIFO, one channel.
+// Bound from the push of one command to its record at the head of the completion FIFO.
 module seq_progress_e2e
   import hdp_pkg::*;
 #(
     parameter int unsigned CHANNELS = 1,
     parameter int unsigned POP_MAX = 2,
     parameter int unsigned SLOT_LAST = 52,  // largest channel slot age in the cycle of its write
-    localparam int unsigned DEPTH = CMD_QUEUE_DEPTH
+    localparam int unsigned DEPTH = CMD_QUEUE_DEPTH,
+    localparam int unsigned SLOTS = CHANNELS + 1,
+    localparam int unsigned SLOT_W = $clog2(SLOTS)
 ) (
     input logic clk,
     input logic rst_n,
@@ -19,14 +21,15 @@ module seq_progress_e2e
     input logic                         dispatch,
     input logic     [              3:0] pick,
 
-    // slots, 0 for channel 0 and 1 for refused channel fields
-    input logic             slot_busy,
-    input logic [15:0]      slot_age,
-    input logic             reject_busy,
-    input logic [ 1:0]      record_valid,
-    input logic [ 1:0]      taken,
-    input logic [ 1:0]      waiting,
-    input logic [ 1:0][1:0] older,
+    // slots, the last one for refused channel fields
+    input logic [CHANNELS-1:0]            slot_busy,
+    input logic [CHANNELS-1:0][     15:0] slot_age,
+    input logic                           reject_busy,
+    input logic [   SLOTS-1:0]            record_valid,
+    input logic [   SLOTS-1:0]            taken,
+    input logic [   SLOTS-1:0]            waiting,
+    input logic [   SLOTS-1:0][SLOTS-1:0] older_q,
+    input logic [   SLOTS-1:0][SLOTS-1:0] older,
 
     // completion FIFO and its reader
     input logic [4:0] fifo_stored,
@@ -37,20 +40,18 @@ module seq_progress_e2e
 
   // COSTS
   // A refused record waits at most as long as a channel record in PH_DONE. Each command ahead in
-  // its slot costs its hold time and two cycles, the free cycle after its write and a dispatch of
-  // an older command of the other slot.
-  localparam int unsigned REJECT_LAST = 2 * POP_MAX + 2;
-  localparam int unsigned CHANNEL_STEP = SLOT_LAST + 3;
-  localparam int unsigned REJECT_STEP = REJECT_LAST + 3;
+  // its slot costs its hold time and the free cycle after its write, in which the next one is
+  // dispatched. Each older command of another slot can take one dispatch cycle.
+  localparam int unsigned REJECT_LAST = SLOTS * (POP_MAX + 1);
   localparam int unsigned READ_MAX = (COMPL_FIFO_DEPTH - 1) * (POP_MAX + 1) + 1;
-
-  if (CHANNELS != 1) begin : g_channels_check
-    $error("seq_progress_e2e holds for one channel only");
-  end
 
   localparam logic [1:0] IN_QUEUE = 2'd0;
   localparam logic [1:0] IN_SLOT = 2'd1;
   localparam logic [1:0] IN_FIFO = 2'd2;
+
+  function automatic logic [SLOT_W-1:0] slot_of(input logic [CMD_CHANNEL_W-1:0] channel);
+    return (channel < CMD_CHANNEL_W'(CHANNELS)) ? SLOT_W'(channel) : SLOT_W'(CHANNELS);
+  endfunction
 
   // FIFO
   logic [5:0] fifo_count;
@@ -66,7 +67,7 @@ module seq_progress_e2e
   logic reject_busy_q;
   logic [7:0] reject_run_q;
   logic [7:0] reject_age;
-  logic channel_ahead;
+  logic [3:0] reject_ahead;
   logic [7:0] reject_left;
 
   assign reject_age = reject_busy_q ? reject_run_q + 1'b1 : '0;
@@ -81,22 +82,19 @@ module seq_progress_e2e
     end
   end
 
-  // A channel record ahead of the refused one, by the age order of the completion select.
-  assign channel_ahead = record_valid[0] && (!waiting[1] || (waiting[0] && older[0][1]));
-
   always_comb begin
-    if (full && channel_ahead) reject_left = 8'(2 * POP_MAX + 2) - pop_wait;
-    else if (full || channel_ahead) reject_left = 8'(POP_MAX + 1) - pop_wait;
-    else reject_left = '0;
+    reject_ahead = 4'(full);
+    for (int j = 0; j < CHANNELS; j++) begin
+      if (record_valid[j] && older[j][CHANNELS]) reject_ahead = reject_ahead + 1'b1;
+    end
+    reject_left = (reject_ahead != '0) ? 8'(reject_ahead) * 8'(POP_MAX + 1) - pop_wait : '0;
   end
 
   always_comb begin
     if (rst_n) begin
       assert (queue_count <= 5'(DEPTH));
-      assert (record_valid[1] == reject_busy);
-      if (waiting == 2'b11) assert (older[0][1] != older[1][0]);
       if (reject_busy) begin
-        assert (waiting[1] == (reject_age != '0));
+        assert (waiting[CHANNELS] == (reject_age != '0));
         assert (32'(reject_age) + 32'(reject_left) <= REJECT_LAST);
       end
     end
@@ -104,41 +102,51 @@ module seq_progress_e2e
 
   // TRACKED COMMAND
   logic tracking_q;
-  logic reject_q;  // it goes to the refused slot
+  logic [SLOT_W-1:0] slot_q;  // its slot
   logic [1:0] where_q;
   logic [3:0] index_q;
   logic [4:0] position_q;  // records ahead of it in the FIFO
-  logic missed_q;  // its slot was free and kept its commands queued
   logic [15:0] elapsed_q;
   logic [15:0] bound_q;
 
+  logic reject;
   logic own_busy;
   logic [7:0] own_age;
   logic [7:0] own_last;
-  logic [7:0] own_step;
-  logic own_dispatch;
   logic [4:0] ahead_queued;  // commands of its slot ahead of it in the queue
+  logic [4:0] others_queued;  // commands of other slots ahead of it in the queue
+  logic [SLOT_W-1:0] push_slot;
+  logic push_busy;
+  logic [7:0] push_last;
   logic [4:0] ahead_at_push;
+  logic [4:0] others_at_push;
   logic [15:0] left;
 
+  assign reject = (slot_q == SLOT_W'(CHANNELS));
+  assign push_slot = slot_of(push_channel);
+
   always_comb begin
-    own_busy = reject_q ? reject_busy : slot_busy;
-    own_age = reject_q ? reject_age : 8'(slot_age);
-    own_last = reject_q ? 8'(REJECT_LAST) : 8'(SLOT_LAST);
-    own_step = reject_q ? 8'(REJECT_STEP) : 8'(CHANNEL_STEP);
-    own_dispatch = dispatch && ((entry[pick].channel != '0) == reject_q);
+    own_busy = reject ? reject_busy : slot_busy[slot_q];
+    own_age = reject ? reject_age : 8'(slot_age[slot_q]);
+    own_last = reject ? 8'(REJECT_LAST) : 8'(SLOT_LAST);
+    push_busy = (push_slot == SLOT_W'(CHANNELS)) ? reject_busy : slot_busy[push_slot];
+    push_last = (push_slot == SLOT_W'(CHANNELS)) ? 8'(REJECT_LAST) : 8'(SLOT_LAST);
 
     ahead_queued = '0;
+    others_queued = '0;
     for (int k = 0; k < DEPTH; k++) begin
-      if (k < 32'(index_q) && 5'(k) < queue_count && (entry[k].channel != '0) == reject_q) begin
-        ahead_queued = ahead_queued + 1'b1;
+      if (k < 32'(index_q) && 5'(k) < queue_count) begin
+        if (slot_of(entry[k].channel) == slot_q) ahead_queued = ahead_queued + 1'b1;
+        else others_queued = others_queued + 1'b1;
       end
     end
 
-    ahead_at_push = (push_channel != '0) ? 5'(reject_busy) : 5'(slot_busy);
+    ahead_at_push  = 5'(push_busy);
+    others_at_push = '0;
     for (int k = 0; k < DEPTH; k++) begin
-      if (5'(k) < queue_count && (entry[k].channel != '0) == (push_channel != '0)) begin
-        ahead_at_push = ahead_at_push + 1'b1;
+      if (5'(k) < queue_count) begin
+        if (slot_of(entry[k].channel) == push_slot) ahead_at_push = ahead_at_push + 1'b1;
+        else others_at_push = others_at_push + 1'b1;
       end
     end
   end
@@ -147,12 +155,9 @@ module seq_progress_e2e
   always_comb begin
     unique case (where_q)
       IN_QUEUE: begin
-        if (own_busy) begin
-          left = 16'(own_last - own_age) + 16'(ahead_queued + 1'b1) * 16'(own_step) + 16'(READ_MAX);
-        end else begin
-          left = 16'(own_last) + 16'd2 - 16'(missed_q) + 16'(ahead_queued) * 16'(own_step) +
-              16'(READ_MAX);
-        end
+        left = (own_busy ? 16'(own_last - own_age) + 16'd1 : '0) +
+            16'(ahead_queued) * (16'(own_last) + 16'd2) + 16'(others_queued) + 16'd1 +
+            16'(own_last) + 16'(READ_MAX);
       end
       IN_SLOT: left = 16'(own_last - own_age) + 16'(READ_MAX);
       default: begin
@@ -164,28 +169,25 @@ module seq_progress_e2e
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       tracking_q <= 1'b0;
-      missed_q   <= 1'b0;
     end else if (!tracking_q) begin
-      missed_q <= 1'b0;
       if (accepted && track) begin
         tracking_q <= 1'b1;
-        reject_q <= (push_channel != '0);
+        slot_q <= push_slot;
         where_q <= IN_QUEUE;
         index_q <= 4'(queue_count - 5'(dispatch));
         elapsed_q <= 16'd1;
-        bound_q <= 16'(ahead_at_push + 1'b1) * ((push_channel != '0) ? 16'(REJECT_STEP) :
-            16'(CHANNEL_STEP)) + 16'(READ_MAX) + 16'd1;
+        bound_q <= 16'(ahead_at_push + 1'b1) * (16'(push_last) + 16'd2) + 16'(others_at_push) +
+            16'(READ_MAX) + 16'd1;
       end
     end else begin
       elapsed_q <= elapsed_q + 1'b1;
-      missed_q  <= (where_q == IN_QUEUE) && !own_busy && !own_dispatch;
       unique case (where_q)
         IN_QUEUE: begin
           if (dispatch && pick == index_q) where_q <= IN_SLOT;
           else if (dispatch && pick < index_q) index_q <= index_q - 1'b1;
         end
         IN_SLOT: begin
-          if (taken[reject_q]) begin
+          if (taken[slot_q]) begin
             where_q <= IN_FIFO;
             position_q <= 5'(fifo_count - 6'(popped));
           end
@@ -204,14 +206,14 @@ module seq_progress_e2e
       assert (elapsed_q <= bound_q);
 
       assert (where_q != 2'd3);
+      assert (32'(slot_q) <= CHANNELS);
       if (where_q == IN_QUEUE) begin
         assert (5'(index_q) < queue_count);
-        assert ((entry[index_q].channel != '0) == reject_q);
+        assert (slot_of(entry[index_q].channel) == slot_q);
       end
       if (where_q == IN_SLOT) assert (own_busy);
       if (where_q == IN_FIFO) assert (6'(position_q) < fifo_count);
       if (own_busy) assert (own_age <= own_last);
-      if (missed_q) assert (where_q == IN_QUEUE && !own_busy && own_dispatch && pick <= index_q);
       assert (32'(elapsed_q) + 32'(left) <= 32'(bound_q));
     end
   end
@@ -222,12 +224,12 @@ module seq_progress_e2e
 
   always_ff @(posedge clk) begin
     if (!rst_n || !tracking_q) behind_q <= 1'b0;
-    else if (where_q == IN_SLOT && taken[reject_q] && fifo_count > 6'(popped)) behind_q <= 1'b1;
+    else if (where_q == IN_SLOT && taken[slot_q] && fifo_count > 6'(popped)) behind_q <= 1'b1;
   end
 
   always_ff @(posedge clk) begin
     if (rst_n && tracking_q) begin
-      cover (!reject_q && bound_q > 16'(2 * CHANNEL_STEP + READ_MAX) && behind_q &&
+      cover (!reject && bound_q > 16'(2 * (SLOT_LAST + 2) + READ_MAX) && behind_q &&
              where_q == IN_FIFO && position_q == '0);
     end
   end
@@ -235,8 +237,9 @@ module seq_progress_e2e
 endmodule
 
 bind seq_progress_wrap seq_progress_e2e #(
-    .CHANNELS(CHANNELS),
-    .POP_MAX (POP_MAX)
+    .CHANNELS (CHANNELS),
+    .POP_MAX  (POP_MAX),
+    .SLOT_LAST(AGE_MAX - 1)
 ) u_e2e (
     .clk(clk),
     .rst_n(rst_n),
@@ -247,13 +250,14 @@ bind seq_progress_wrap seq_progress_e2e #(
     .entry(u_seq.u_queue.entry_q),
     .dispatch(u_seq.dispatch),
     .pick(u_seq.u_queue.pick),
-    .slot_busy(!u_seq.slot_free[0]),
-    .slot_age(u_seq.g_slot[0].u_slot.u_progress.age_q),
+    .slot_busy(~u_seq.slot_free),
+    .slot_age(slot_age),
     .reject_busy(u_seq.reject_busy_q),
     .record_valid(u_seq.record_valid),
     .taken(u_seq.record_taken),
     .waiting(u_seq.u_compl.waiting_q),
-    .older(u_seq.u_compl.older_q),
+    .older_q(u_seq.u_compl.older_q),
+    .older(u_seq.u_compl.older),
     .fifo_stored(u_seq.u_compl.u_fifo.stored_q),
     .fifo_head_valid(u_seq.u_compl.u_fifo.head_valid_q),
     .pop(compl_pop),

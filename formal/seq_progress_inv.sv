@@ -1,4 +1,4 @@
-// Invariants that make the slot bound of seq_progress_wrap inductive, for one channel.
+// Invariants that make the slot bound of seq_progress_wrap inductive.
 module seq_progress_inv #(
     parameter  int unsigned CHANNELS  = 1,
     parameter  int unsigned READY_MAX = 2,
@@ -8,40 +8,47 @@ module seq_progress_inv #(
     parameter  int unsigned POP_MAX   = 2,
     parameter  int unsigned WAIT_MAX  = 4,
     parameter  int unsigned LEASE_MAX = 4,
-    localparam int unsigned ENGINES   = 3
+    localparam int unsigned ENGINES   = 3,
+    localparam int unsigned SLOTS     = CHANNELS + 1,
+    localparam int unsigned INDEX_W   = CHANNELS > 1 ? $clog2(CHANNELS) : 1
 ) (
     input logic clk,
     input logic rst_n,
 
     // environment of the wrapper
-    input logic [       31:0]      wait_timeout,
-    input logic [       31:0]      lease_timeout,
-    input logic [ENGINES-1:0]      running,
-    input logic [ENGINES-1:0][7:0] ready_wait,
-    input logic [ENGINES-1:0][7:0] done_wait,
-    input logic                    armed,
-    input logic                    flipping,
-    input logic [        7:0]      tag_wait,
-    input logic [        7:0]      flip_wait,
-    input logic [        7:0]      pop_wait,
+    input logic [        31:0]      wait_timeout,
+    input logic [        31:0]      lease_timeout,
+    input logic [ ENGINES-1:0]      running,
+    input logic [ ENGINES-1:0][7:0] ready_wait,
+    input logic [ ENGINES-1:0][7:0] done_wait,
+    input logic [CHANNELS-1:0]      armed,
+    input logic [CHANNELS-1:0]      flipping,
+    input logic [CHANNELS-1:0][7:0] tag_wait,
+    input logic [CHANNELS-1:0][7:0] flip_wait,
+    input logic [         7:0]      pop_wait,
 
-    // channel slot
-    input logic [ 2:0] phase,
-    input logic [ 2:0] job_kind,
-    input logic [15:0] age,
+    // channel slots
+    input logic [CHANNELS-1:0][ 2:0] phase,
+    input logic [CHANNELS-1:0][ 2:0] job_kind,
+    input logic [CHANNELS-1:0][15:0] age,
+    input logic [CHANNELS-1:0]       buffer_queued,
+    input logic [CHANNELS-1:0]       buffer_running,
 
     // lease and engine grants
-    input logic                    lease_valid,
-    input logic                    lease_owner,
-    input logic [ENGINES-1:0][1:0] engine_state,
-    input logic [ENGINES-1:0]      engine_owner,
+    input logic                            lease_valid,
+    input logic [INDEX_W-1:0]              lease_owner,
+    input logic [       31:0]              idle_count,
+    input logic [ENGINES-1:0][        1:0] engine_state,
+    input logic [ENGINES-1:0][INDEX_W-1:0] engine_owner,
 
-    // completions, slot 0 for the channel and slot 1 for refused channel fields
-    input logic            reject_busy,
-    input logic [1:0]      waiting,
-    input logic [1:0][1:0] older,
-    input logic [4:0]      fifo_stored,
-    input logic            fifo_head_valid
+    // completions, the last slot for refused channel fields
+    input logic                        reject_busy,
+    input logic [SLOTS-1:0]            record_valid,
+    input logic [SLOTS-1:0]            waiting,
+    input logic [SLOTS-1:0][SLOTS-1:0] older_q,
+    input logic [SLOTS-1:0][SLOTS-1:0] older,
+    input logic [      4:0]            fifo_stored,
+    input logic                        fifo_head_valid
 );
 
   localparam logic [2:0] PH_IDLE = 3'd0;
@@ -59,20 +66,19 @@ module seq_progress_inv #(
   localparam logic [1:0] ENG_REQUEST = 2'd1;
   localparam logic [1:0] ENG_RUN = 2'd2;
 
-  if (CHANNELS != 1) begin : g_channels_check
-    $error("seq_progress_inv holds for one channel only");
-  end
-
   // STAGE LENGTHS
-  // Last cycle of each stage, counted from 0 at its first cycle.
+  // Last cycle of each stage, counted from 0 at its first cycle. A lease held by another channel
+  // ends within LEASE_TIMEOUT cycles, because its owner has no buffer command, and a record waits
+  // behind the older records of every other slot.
+  localparam int unsigned LEASE_LAST = (CHANNELS > 1) ? LEASE_MAX : 0;
   localparam int unsigned JOB_LAST = READY_MAX + DONE_MAX + 2;
   localparam int unsigned TAG_LAST = TAG_MAX;
   localparam int unsigned FLIP_LAST = FLIP_MAX;
-  localparam int unsigned DONE_LAST = 2 * POP_MAX + 2;
+  localparam int unsigned DONE_LAST = SLOTS * (POP_MAX + 1);
 
   // Largest slot age on the first cycle of each stage. A VERIFY runs the capture, alignment and EP
   // jobs in turn, and any job can end in a rollback, which arms the swap back.
-  localparam int unsigned CAPTURE_FIRST = 2;
+  localparam int unsigned CAPTURE_FIRST = 2 + LEASE_LAST;
   localparam int unsigned ALIGN_FIRST = CAPTURE_FIRST + JOB_LAST + 1;
   localparam int unsigned EP_FIRST = ALIGN_FIRST + JOB_LAST + 1;
   localparam int unsigned ARM_FIRST = EP_FIRST + JOB_LAST + 1;
@@ -80,35 +86,6 @@ module seq_progress_inv #(
   localparam int unsigned FLIP_FIRST = TAG_FIRST + TAG_LAST + 1;
   localparam int unsigned DONE_FIRST = FLIP_FIRST + FLIP_LAST + 1;
   localparam int unsigned AGE_MAX = DONE_FIRST + DONE_LAST + 1;  // on the IDLE cycle after
-
-  // STAGE
-  // A stage is a phase, and in PH_JOB the job kind too.
-  logic [3:0] stage;
-  logic [3:0] stage_q;
-  logic [7:0] run_q;
-  logic [7:0] stage_age;
-  logic [1:0] engine;
-
-  assign stage = (phase == PH_JOB) ? {1'b1, job_kind} : {1'b0, phase};
-  assign stage_age = (stage == stage_q) ? run_q + 1'b1 : '0;
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      stage_q <= {1'b0, PH_IDLE};
-      run_q   <= '0;
-    end else begin
-      stage_q <= stage;
-      run_q   <= stage_age;
-    end
-  end
-
-  always_comb begin
-    unique case (job_kind)
-      JOB_CAPTURE: engine = 2'd0;
-      JOB_ALIGN: engine = 2'd1;
-      default: engine = 2'd2;
-    endcase
-  end
 
   function automatic int unsigned first_age(input logic [2:0] phase_now, input logic [2:0] kind);
     unique case (phase_now)
@@ -127,20 +104,34 @@ module seq_progress_inv #(
     endcase
   endfunction
 
-  // COMPLETION WAIT
-  // Cycles the record of the slot may still wait: a pop within POP_MAX cycles when the FIFO is
-  // full, and one refused record written ahead of it when that one finished first.
+  function automatic logic [1:0] engine_of(input logic [2:0] kind);
+    unique case (kind)
+      JOB_CAPTURE: return 2'd0;
+      JOB_ALIGN: return 2'd1;
+      default: return 2'd2;
+    endcase
+  endfunction
+
+  // FIFO
   logic full;
-  logic reject_ahead;
-  logic [7:0] done_left;
 
   assign full = (6'(fifo_stored) + 6'(fifo_head_valid)) == 6'd16;
-  assign reject_ahead = reject_busy && waiting[1] && (!waiting[0] || older[1][0]);
 
-  always_comb begin
-    if (full && reject_ahead) done_left = 8'(2 * POP_MAX + 2) - pop_wait;
-    else if (full || reject_ahead) done_left = 8'(POP_MAX + 1) - pop_wait;
-    else done_left = '0;
+  // COMPLETION WAIT
+  // Cycles a record may still wait: each older record and a full FIFO cost a pop, which comes
+  // within POP_MAX cycles, and one write.
+  logic [SLOTS-1:0][7:0] done_left;
+
+  for (genvar i = 0; i < SLOTS; i++) begin : g_done_left
+    logic [3:0] ahead;
+
+    always_comb begin
+      ahead = 4'(full);
+      for (int j = 0; j < SLOTS; j++) begin
+        if (j != i && record_valid[j] && older[j][i]) ahead = ahead + 1'b1;
+      end
+      done_left[i] = (ahead != '0) ? 8'(ahead) * 8'(POP_MAX + 1) - pop_wait : '0;
+    end
   end
 
   // ENVIRONMENT
@@ -156,61 +147,129 @@ module seq_progress_inv #(
         if (engine_state[e] != ENG_REQUEST) assert (ready_wait[e] == '0);
         if (!running[e]) assert (done_wait[e] == '0);
       end
-      assert (armed == (phase == PH_TAG));
-      assert (tag_wait <= TAG_MAX);
-      assert (flip_wait <= FLIP_MAX);
-      if (!flipping) assert (flip_wait == '0);
+      for (int c = 0; c < CHANNELS; c++) begin
+        assert (armed[c] == (phase[c] == PH_TAG));
+        assert (tag_wait[c] <= TAG_MAX);
+        assert (flip_wait[c] <= FLIP_MAX);
+        if (!flipping[c]) assert (flip_wait[c] == '0);
+      end
       assert (pop_wait <= POP_MAX);
       if (!fifo_head_valid) assert (pop_wait == '0);
     end
   end
 
-  // GRANTS AND COMPLETIONS
+  // GRANTS
+  // Only the lease owner runs a job, so an engine that is not free belongs to the one slot in
+  // PH_JOB, and buffer commands of one channel at a time leave the lease to that channel.
   always_comb begin
     if (rst_n) begin
-      if (lease_valid) assert (!lease_owner);
+      assert (((buffer_queued | buffer_running) & ((buffer_queued | buffer_running) - 1'b1)) == '0);
+      assert (idle_count <= lease_timeout);
+      if (lease_valid) assert (32'(lease_owner) < CHANNELS);
       for (int e = 0; e < ENGINES; e++) begin
         if (engine_state[e] != ENG_FREE) begin
-          assert (!engine_owner[e]);
-          assert (phase == PH_JOB && engine == 2'(e));
+          assert (32'(engine_owner[e]) < CHANNELS);
+          assert (phase[engine_owner[e]] == PH_JOB);
+          assert (engine_of(job_kind[engine_owner[e]]) == 2'(e));
         end
       end
-      assert (!(older[0][1] && older[1][0]));
-      if (waiting[0]) assert (phase == PH_DONE);
-      if (waiting[1]) assert (reject_busy);
+      for (int c = 0; c < CHANNELS; c++) begin
+        if (phase[c] inside {PH_LEASE, PH_JOB}) assert (buffer_running[c]);
+        if (phase[c] == PH_JOB) assert (lease_valid && lease_owner == INDEX_W'(c));
+      end
+    end
+  end
+
+  // COMPLETION ORDER
+  always_comb begin
+    if (rst_n) begin
+      for (int c = 0; c < CHANNELS; c++) begin
+        assert (record_valid[c] == (phase[c] == PH_DONE));
+        if (waiting[c]) assert (phase[c] == PH_DONE);
+      end
+      assert (record_valid[CHANNELS] == reject_busy);
+      if (waiting[CHANNELS]) assert (reject_busy);
+      for (int i = 0; i < SLOTS; i++) begin
+        for (int j = 0; j < SLOTS; j++) begin
+          if (i != j && waiting[i] && waiting[j]) begin
+            assert (older_q[i][j] != older_q[j][i]);
+            for (int k = 0; k < SLOTS; k++) begin
+              if (k != i && k != j && waiting[k] && older_q[i][j] && older_q[j][k])
+                assert (older_q[i][k]);
+            end
+          end
+        end
+      end
       assert (6'(fifo_stored) + 6'(fifo_head_valid) <= 6'd16);
       if (!fifo_head_valid) assert (fifo_stored == '0);
     end
   end
 
   // STAGE TIMING
-  always_comb begin
-    if (rst_n) begin
-      if (phase inside {PH_CHECK, PH_LEASE, PH_ARM}) assert (stage_age == '0);
-      if (phase inside {PH_LEASE, PH_JOB}) assert (job_kind <= JOB_EP);
-      if (phase == PH_JOB) begin
-        assert (stage_age <= JOB_LAST);
-        unique case (engine_state[engine])
-          ENG_FREE: assert (stage_age == '0);
-          ENG_REQUEST: assert (32'(stage_age) == 32'(ready_wait[engine]) + 1);
-          default: assert (32'(stage_age) <= 32'(done_wait[engine]) + READY_MAX + 2);
-        endcase
+  // A stage is a phase, and in PH_JOB the job kind too. The checker counts the cycles since the
+  // stage began and bounds the slot age by the largest age at which the stage can begin.
+  for (genvar c = 0; c < CHANNELS; c++) begin : g_stage
+    logic [3:0] stage;
+    logic [3:0] stage_q;
+    logic [7:0] run_q;
+    logic [7:0] stage_age;
+    logic [1:0] engine;
+
+    assign stage = (phase[c] == PH_JOB) ? {1'b1, job_kind[c]} : {1'b0, phase[c]};
+    assign stage_age = (stage == stage_q) ? run_q + 1'b1 : '0;
+    assign engine = engine_of(job_kind[c]);
+
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        stage_q <= {1'b0, PH_IDLE};
+        run_q   <= '0;
+      end else begin
+        stage_q <= stage;
+        run_q   <= stage_age;
       end
-      if (phase == PH_TAG) begin
-        assert (stage_age <= TAG_LAST);
-        assert (stage_age == tag_wait);
+    end
+
+    always_comb begin
+      if (rst_n) begin
+        if (phase[c] inside {PH_CHECK, PH_ARM}) assert (stage_age == '0);
+        if (phase[c] inside {PH_LEASE, PH_JOB}) assert (job_kind[c] <= JOB_EP);
+        if (phase[c] == PH_LEASE) begin
+          if (lease_valid && lease_owner != INDEX_W'(c)) begin
+            assert (32'(stage_age) + idle_count <= LEASE_LAST);
+          end else begin
+            assert (stage_age == '0);
+          end
+        end
+        if (phase[c] == PH_JOB) begin
+          assert (stage_age <= JOB_LAST);
+          unique case (engine_state[engine])
+            ENG_FREE: assert (stage_age == '0);
+            ENG_REQUEST: begin
+              assert (engine_owner[engine] == INDEX_W'(c));
+              assert (32'(stage_age) == 32'(ready_wait[engine]) + 1);
+            end
+            default: begin
+              assert (engine_owner[engine] == INDEX_W'(c));
+              assert (32'(stage_age) <= 32'(done_wait[engine]) + READY_MAX + 2);
+            end
+          endcase
+        end
+        if (phase[c] == PH_TAG) begin
+          assert (stage_age <= TAG_LAST);
+          assert (stage_age == tag_wait[c]);
+        end
+        if (phase[c] == PH_FLIP) begin
+          assert (stage_age <= FLIP_LAST);
+          assert (flipping[c] && stage_age <= flip_wait[c]);
+        end
+        if (phase[c] == PH_DONE) begin
+          assert (waiting[c] == (stage_age != '0));
+          assert (32'(stage_age) + 32'(done_left[c]) <= DONE_LAST);
+        end
+        if (phase[c] == PH_IDLE)
+          assert (age[c] <= AGE_MAX);
+          else assert (32'(age[c]) <= first_age(phase[c], job_kind[c]) + 32'(stage_age));
       end
-      if (phase == PH_FLIP) begin
-        assert (stage_age <= FLIP_LAST);
-        assert (flipping && stage_age <= flip_wait);
-      end
-      if (phase == PH_DONE) begin
-        assert (waiting[0] == (stage_age != '0));
-        assert (32'(stage_age) + 32'(done_left) <= DONE_LAST);
-      end
-      if (phase == PH_IDLE)
-        assert (age <= AGE_MAX);
-        else assert (32'(age) <= first_age(phase, job_kind) + 32'(stage_age));
     end
   end
 
@@ -233,16 +292,19 @@ bind seq_progress_wrap seq_progress_inv #(
     .running(running_q),
     .ready_wait(ready_wait_q),
     .done_wait(done_wait_q),
-    .armed(armed_q[0]),
-    .flipping(flipping_q[0]),
-    .tag_wait(tag_wait_q[0]),
-    .flip_wait(flip_wait_q[0]),
+    .armed(armed_q),
+    .flipping(flipping_q),
+    .tag_wait(tag_wait_q),
+    .flip_wait(flip_wait_q),
     .pop_wait(pop_wait_q),
-    .phase(u_seq.g_slot[0].u_slot.phase_q),
-    .job_kind(u_seq.g_slot[0].u_slot.job_q.kind),
-    .age(u_seq.g_slot[0].u_slot.u_progress.age_q),
+    .phase(slot_phase),
+    .job_kind(slot_job_kind),
+    .age(slot_age),
+    .buffer_queued(u_seq.buffer_queued),
+    .buffer_running(u_seq.buffer_running),
     .lease_valid(u_seq.u_lease.lease_valid_q),
     .lease_owner(u_seq.u_lease.owner_q),
+    .idle_count(u_seq.u_lease.idle_count_q),
     .engine_state({
       u_seq.u_solve_grant.state_q, u_seq.u_align_grant.state_q, u_seq.u_cap_grant.state_q
     }),
@@ -250,8 +312,10 @@ bind seq_progress_wrap seq_progress_inv #(
       u_seq.u_solve_grant.owner_q, u_seq.u_align_grant.owner_q, u_seq.u_cap_grant.owner_q
     }),
     .reject_busy(u_seq.reject_busy_q),
+    .record_valid(u_seq.record_valid),
     .waiting(u_seq.u_compl.waiting_q),
-    .older(u_seq.u_compl.older_q),
+    .older_q(u_seq.u_compl.older_q),
+    .older(u_seq.u_compl.older),
     .fifo_stored(u_seq.u_compl.u_fifo.stored_q),
     .fifo_head_valid(u_seq.u_compl.u_fifo.head_valid_q)
 );

@@ -11,7 +11,14 @@ module seq_progress_wrap
     parameter int unsigned WAIT_MAX = 4,  // largest WAIT_TIMEOUT
     parameter int unsigned LEASE_MAX = 4,  // largest LEASE_TIMEOUT
     parameter int unsigned COVER_AGE = 24,  // age of the record that the cover task must reach
-    localparam int unsigned ENGINES = 3
+    parameter bit BUFFER_RULE = 1'b1,  // firmware keeps buffer commands to one channel at a time
+    parameter int unsigned STARVE_WAIT = 30,  // lease wait that the cover without the rule reaches
+    localparam int unsigned ENGINES = 3,
+    // largest slot age on the IDLE cycle after a command, as derived in seq_progress_inv
+    localparam int unsigned LEASE_LAST = (CHANNELS > 1) ? LEASE_MAX : 0,
+    localparam int unsigned DONE_LAST = (CHANNELS + 1) * (POP_MAX + 1),
+    localparam int unsigned AGE_MAX = 2 + LEASE_LAST + 3 * (READY_MAX + DONE_MAX + 3) + 1 +
+        (TAG_MAX + 1) + (FLIP_MAX + 1) + DONE_LAST + 1
 ) (
     input logic clk,
     input logic rst_n,
@@ -212,6 +219,30 @@ module seq_progress_wrap
     end
   end
 
+  // BUFFER COMMANDS
+  // Firmware pushes a buffer command (CAPTURE, ALIGN, SOLVE, LMS, VERIFY) only while no other
+  // channel has one queued or running. The lease owner keeps the lease for as long as it has one,
+  // so without this rule a channel can wait for the buffer without end.
+  logic push_buffer;
+  logic [CHANNELS-1:0] buffer_active;
+  logic [CHANNELS-1:0] others_active;
+
+  assign push_buffer = push_opcode inside {OP_CAPTURE, OP_ALIGN, OP_SOLVE, OP_LMS, OP_VERIFY} &&
+      push_channel < CMD_CHANNEL_W'(CHANNELS);
+  assign buffer_active = u_seq.buffer_queued | u_seq.buffer_running;
+
+  for (genvar c = 0; c < CHANNELS; c++) begin : g_others
+    assign others_active[c] = |(buffer_active & ~(CHANNELS'(1) << c));
+  end
+
+  always_comb begin
+    for (int c = 0; c < CHANNELS; c++) begin
+      if (BUFFER_RULE && rst_n && push && push_buffer && push_channel == CMD_CHANNEL_W'(c)) begin
+        assume (!others_active[c]);
+      end
+    end
+  end
+
   // COMPLETION READER
   logic [7:0] pop_wait_q;
 
@@ -261,9 +292,57 @@ module seq_progress_wrap
     end
   end
 
+  // SLOT AGES
+  logic [CHANNELS-1:0][ 2:0] slot_phase;
+  logic [CHANNELS-1:0][ 2:0] slot_job_kind;
+  logic [CHANNELS-1:0][15:0] slot_age;
+
+  for (genvar c = 0; c < CHANNELS; c++) begin : g_age
+    assign slot_phase[c] = u_seq.g_slot[c].u_slot.phase_q;
+    assign slot_job_kind[c] = u_seq.g_slot[c].u_slot.job_q.kind;
+
+    seq_progress_slot #(
+        .BOUND(AGE_MAX + 1)
+    ) u_age (
+        .clk  (clk),
+        .rst_n(rst_n),
+        .phase(slot_phase[c]),
+        .age  (slot_age[c])
+    );
+  end
+
   // REACHABILITY
   always_ff @(posedge clk) begin
     if (rst_n && !in_reset) cover (tracked_record && age_q >= 16'(COVER_AGE));
+  end
+
+  // With several channels, the last channel waits for the lease until the timeout of an idle owner
+  // hands it over.
+  if (CHANNELS > 1) begin : g_channels_cover
+    localparam int unsigned LAST = CHANNELS - 1;
+    logic [7:0] lease_wait_q;
+    logic handed_over;
+
+    always_ff @(posedge clk) begin
+      if (!rst_n || slot_phase[LAST] != 3'd2) lease_wait_q <= '0;
+      else lease_wait_q <= lease_wait_q + 1'b1;
+    end
+
+    assign handed_over = u_seq.u_lease.lease_valid_q && u_seq.u_lease.owner_q != LAST &&
+        u_seq.u_lease.timed_out && u_seq.lease_grant[LAST];
+
+    always_ff @(posedge clk) begin
+      if (rst_n && !in_reset && BUFFER_RULE) begin
+        cover (handed_over && lease_wait_q != '0);
+        cover (tracked_record && age_q >= 16'(COVER_AGE) && cmd.compl.channel == LAST);
+      end
+    end
+
+    // Without the rule the owner keeps the lease while it has a buffer command queued or running,
+    // as the specification has it, so the last channel waits for as long as channel 0 is fed.
+    always_ff @(posedge clk) begin
+      if (rst_n && !in_reset && !BUFFER_RULE) cover (lease_wait_q >= 8'(STARVE_WAIT));
+    end
   end
 
 endmodule
@@ -272,12 +351,15 @@ endmodule
 module seq_progress_slot #(
     parameter int unsigned BOUND = 54
 ) (
-    input logic       clk,
-    input logic       rst_n,
-    input logic [2:0] phase
+    input  logic        clk,
+    input  logic        rst_n,
+    input  logic [ 2:0] phase,
+    output logic [15:0] age
 );
 
   logic [15:0] age_q;
+
+  assign age = age_q;
 
   always_ff @(posedge clk) begin
     if (!rst_n || phase == '0) age_q <= '0;
@@ -289,9 +371,3 @@ module seq_progress_slot #(
   end
 
 endmodule
-
-bind hdp_seq_slot seq_progress_slot u_progress (
-    .clk(clk),
-    .rst_n(rst_n),
-    .phase(phase_q)
-);

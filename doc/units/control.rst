@@ -441,8 +441,13 @@ Task              Method            Engine         Result
 
 What is not proved:
 
-* Progress. Every property is a safety property, so a command that never completes (an engine that
-  never returns ``done``) is allowed. The TIMEOUT of a trigger or a commit tag is not a property.
+* Progress in these tasks. Every property here is a safety property, so a command that never
+  completes (an engine that never returns ``done``) is allowed. ``formal/seq_progress.sby`` proves
+  progress within a bound at one, two, four and eight channels, with engines, sample path and
+  completion reader that answer within bounds (test plan, sequencer progress). At more than one
+  channel it assumes that firmware pushes buffer commands for one channel at a time, because the lease
+  owner keeps the buffer while it has a buffer command queued or running, so a channel that waits for
+  the buffer can otherwise wait without end.
 * Covers at sizes other than two channels.
 * The pairing properties at eight channels. Their induction ran for 30 minutes on a loaded machine
   without an answer, so ``system8`` is built without ``formal/seq_pairing.sv``. The pairing logic is
