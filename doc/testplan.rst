@@ -1672,7 +1672,8 @@ All tasks pass. Each was run alone by the command that ``make formal`` gives the
 machine at a load of 20 to 30. The proofs took 108, 107, 114 and 117 s of wall-clock time at one, two,
 four and eight channels. ``seq_progress_cover`` reached its statements at steps 10 and 28 in 76 s,
 ``seq_progress_cover2`` at steps 10, 14 and 27 in 205 s, and ``seq_progress_starve2`` reached the wait
-of 30 cycles at step 36 in 114 s.
+of 30 cycles at step 36 in 114 s. A whole ``make formal`` with these tasks was not run, so the CI time
+in the README was measured without the five tasks added for several channels.
 
 The proofs need no depth bound and show all that a BMC from reset would, so the job has no BMC task.
 

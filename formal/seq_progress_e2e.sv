@@ -28,7 +28,6 @@ module seq_progress_e2e
     input logic [   SLOTS-1:0]            record_valid,
     input logic [   SLOTS-1:0]            taken,
     input logic [   SLOTS-1:0]            waiting,
-    input logic [   SLOTS-1:0][SLOTS-1:0] older_q,
     input logic [   SLOTS-1:0][SLOTS-1:0] older,
 
     // completion FIFO and its reader
@@ -256,7 +255,6 @@ bind seq_progress_wrap seq_progress_e2e #(
     .record_valid(u_seq.record_valid),
     .taken(u_seq.record_taken),
     .waiting(u_seq.u_compl.waiting_q),
-    .older_q(u_seq.u_compl.older_q),
     .older(u_seq.u_compl.older),
     .fifo_stored(u_seq.u_compl.u_fifo.stored_q),
     .fifo_head_valid(u_seq.u_compl.u_fifo.head_valid_q),
