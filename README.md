@@ -105,7 +105,7 @@ make elab        # synthesis read of the default build, no latch, loop or undriv
 make formal      # the proofs in formal/
 make mutants     # the deliberate test bugs of dv/mutants.tsv, proved rows judged by their proof
 make mutant-proofs # the equivalence proofs of the surviving rows, each with its control mutant
-make mutants-long # the rows judged by a make test-long test, each verdict recorded with the test's digest
+make mutants-long # the rows judged by a make test-long test, each verdict recorded with a digest of what it read
 make synth       # four-channel default at the slow corner
 make synth-units # area by unit
 make pnr-place   # four-channel default through placement and repair
@@ -185,8 +185,8 @@ the requirement.
 | Functional coverage | every cover point of the test plan | 223 of 223 bins and all 152 command cells that the specification allows, every excluded cell with its rule | `make coverage` |
 | Tests | every unit and top-level test passes, failures only as listed | `.ci/run` on 8 cores in a fresh clone with an empty HOME: 294 passed and 7 failed, every one of them listed | `make test` |
 | CI time | lint, test, elaboration, formal and the CI units' mutants within half an hour on 8 cores | 27 min 0 s: lint 54 s, `make test` 15 min 59 s (the runner's estimate 15.2 min by the wall times, 15.1 by the CPU times), elaboration 2 s, formal 6 min 47 s (19 tasks, 8 at a time, all passed), mutants 2 min 27 s (52 killed, 10 proved, 2 waived), the rest installing; 156 minutes of CPU | `.ci/run` |
-| Mutants, one-line test bugs | each killed, or proved equivalent, at most two waived | 64 rows, 14 of them drawn from the cross-term lines (two by hand for the linearization): 52 killed (M66 by the long linearization test, recorded by `make mutants-long`, failing first on the repeat rule), 10 proved equivalent by eqy or the equivalence checker with a control mutant refused (M01, M03, M06, M17, M42 and M51 again after the delay-line rewrite, M27 on this design), 2 waived | `make mutants`, `make mutants-long`, `make mutant-proofs` |
-| Formal | bank-swap atomicity, exclusive observation grant | bank_swap proved by k-induction (depth 8) on the register-file tables for the polynomial stage at depth 1 and 3, with two cross terms at depth 2 (output sample, tables and pairing together), and for the gain table; obs_grant proved (PDR) and BMC to depth 40; sequencer proved without a depth bound (k-induction) at 1, 2, 4 and 8 channels: queue order, one record per command in push order, queue and FIFO bounds, lease exclusivity and ending, commit and rollback bank state, with covers, and the PAIRING lock and the SOLVE's copy of it at one, two and four channels; progress proved without a depth bound at one channel (k-induction): no slot holds a command for 54 cycles or more, and every record reaches the head of the completion FIFO within a bound of its push, with engines, sample path and reader that answer within bounds | `make formal` |
+| Mutants, one-line test bugs | each killed, or proved equivalent, at most two waived | 64 rows, 14 of them drawn from the cross-term lines (two by hand for the linearization): 52 killed (M66 by the long linearization test, recorded by `make mutants-long`, failing first on the repeat rule), 10 proved equivalent by eqy or the equivalence checker with a control mutant refused (M01, M03, M06, M17, M42 and M51 again after the delay-line rewrite, M27 on this design), 2 waived; every proof and the M66 kill recorded again with a digest of what its run read | `make mutants`, `make mutants-long`, `make mutant-proofs` |
+| Formal | bank-swap atomicity, exclusive observation grant | bank_swap proved by k-induction (depth 8) on the register-file tables for the polynomial stage at depth 1 and 3, with two cross terms at depth 2 (output sample, tables and pairing together), and for the gain table; obs_grant proved (PDR) and BMC to depth 40; sequencer proved without a depth bound (k-induction) at 1, 2, 4 and 8 channels: queue order, one record per command in push order, queue and FIFO bounds, lease exclusivity and ending, commit and rollback bank state, with covers, and the PAIRING lock and the SOLVE's copy of it at one, two and four channels; progress proved without a depth bound (k-induction) at one, two, four and eight channels, at more than one for firmware that pushes buffer commands for one channel at a time: no slot holds a command for more than 53, 60, 66 and 78 cycles, and every record reaches the head of the completion FIFO within a bound of its push, with engines, sample path and reader that answer within bounds | `make formal` |
 
 ### Firmware guidance on VERIFY
 
@@ -371,18 +371,24 @@ with its reason. Test cases that fail for a listed reason are also in `dv/known_
   corners whose observation the testbench inverts, and need 12,288 sample updates (about 234,000
   cycles) in one LMS in POLY, which leaves the last node at 4.06, only 1.6% past the range limit, or two
   kept rounds of 4,096 in TABLE and TRACKING.
-- A recorded mutant proof or long-run kill is checked only against its own line, and a long-run kill
-  against the digest of its test module alone. A change elsewhere in a file that the job reads, or in
-  a module that the test imports (M66's test uses `Comparison.poly_round` of `test_xterm_adapt.py`),
-  is not caught.
-- Sequencer progress is proved for all time at one channel only, with the engines, the sample path
-  and the completion reads assumed to answer within 2, 6, 4, 4 and 2 cycles: no slot holds a command
-  for 54 cycles or more, and every record reaches the head of the completion FIFO within (a + 1)(S + 2)
-  + 15(POP_MAX + 1) + 2 cycles of its push (982 with 16 commands ahead), a being the commands of its
-  slot ahead of it (`make formal`, seq_progress_prove). Several channels are not proved.
-  `test_progress.test_every_record_within_bound` asserts in simulation, with the bench's slower
-  engines, that every record arrives within (a + 1)(480 + 16) + 128 cycles of its push (worst seen
-  1,011 cycles).
+- A recorded mutant proof or long-run kill carries a digest of what its run read (`dv/mutants.rst`):
+  a long-run kill that of its test module, the project modules it imports, transitively, and the
+  row's RTL file, and a proof that of every file its job reads. A change of another RTL file, of the
+  testbench top or of the libraries that the layout configuration names is not caught.
+- Sequencer progress is proved for all time (`make formal`, seq_progress_prove, seq_progress_prove2,
+  seq_progress_prove4 and seq_progress_prove8) at one, two, four and eight channels, with the engines,
+  the sample path and the completion reads assumed to answer within 2, 6, 4, 4 and 2 cycles: no slot
+  holds a command for more than S cycles (53, 60, 66 and 78), and every record reaches the head of the
+  completion FIFO within (a + 1)(S + 1) + b + 15(POP_MAX + 1) + 2 cycles of its push (1,186 at four
+  channels with 16 commands of its slot ahead), a being the commands of its slot ahead of it and b the
+  older queued commands of other slots. At more than one channel the proofs assume that firmware
+  pushes a buffer command only while no other channel has one queued or running. Without that rule no
+  bound holds: the lease owner keeps the capture buffer while it has a buffer command queued or
+  running, as the interface specification has it, so a channel waiting for the buffer can wait without
+  end while firmware keeps feeding the owner (seq_progress_starve2 shows a wait of 30 cycles).
+  `test_progress.test_every_record_within_bound` asserts in simulation, at one channel with the
+  bench's slower engines, that every record arrives within (a + 1)(480 + 16) + 128 cycles of its push
+  (worst seen 1,011 cycles).
 - EP_PEAK must be set to the 0.1% CCDF amplitude of the channel's signal. Its reset value suits the
   signal of the tests (rms 0.2 of full scale). EP leaves out the samples around the largest peaks, so a
   bank that only worsens the largest peaks is judged on the rest of the signal.
