@@ -1778,19 +1778,19 @@ wait comes. The lease stage is loose by three cycles at least: the owner's timeo
 the waiting command is pushed, dispatched and checked, so ``seq_progress_cover2`` reaches a wait of one
 cycle where the table allows LEASE_TIMEOUT.
 
-We checked that the proofs are not vacuous on copies of the RTL with a planted fault, a round-robin
-pick in ``hdp_seq_rr`` that never counts a request of the last channel, so that the lease and the
-engines skip it. BMC from reset (``abc bmc3``, the wrapper's checkers alone) finds the slot bound broken
-at one channel in step 57 and at two channels in step 64, a CAPTURE of the last channel never leaving
+We checked that the proofs are not vacuous on copies of the RTL with a planted fault, a round-robin pick
+in ``hdp_seq_rr`` that never counts a request of the last channel, so that the lease and the engines
+skip it. BMC from reset (``abc bmc3``, the wrapper's checkers alone) finds the slot bound broken at one
+channel in step 57 and at two channels in step 64, a CAPTURE of the last channel never leaving
 ``PH_LEASE``. At four and eight channels BMC with the invariants finds the ``PH_LEASE`` invariant broken
 in step 5, the free lease not granted to the last channel. BMC of the slot bound alone at four channels
-reached step 70, the first in which that bound can break, and was stopped there after 20 minutes
-without an answer. Of the faults planted for the one-channel proof before it was generalized, the queue
-that dispatches a refused command only while the channel slot is free was run again at one channel
-against the end-to-end bound alone. BMC found no violation up to step 63 in 25 minutes (yices, then
-``abc bmc3``) and was stopped. The other two (a slot that keeps one tag in ``PH_DONE`` after its write,
-and a lease that is never granted at one LEASE_TIMEOUT) were not run again. These runs are not part of
-``make formal``.
+reached step 70, about where that bound would break, and was stopped there after 20 minutes without
+an answer. Of the faults planted for the one-channel proof before it was generalized, the queue that
+dispatches a refused command only while the channel slot is free was run again at one channel against
+the end-to-end bound alone. BMC (yices, with the assertion left unchecked in the first 50 steps) finds
+that bound broken in step 64, in 12 minutes. The other two (a slot that keeps one tag in ``PH_DONE``
+after its write, and a lease that is never granted at one LEASE_TIMEOUT) were not run again. These runs
+are not part of ``make formal``.
 
 The simulated bound of ``test_progress.test_every_record_within_bound`` still stands for the bench's
 own engines, which are slower than the formal environment. It pushes 400 commands on channel 0
