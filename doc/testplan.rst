@@ -1668,12 +1668,13 @@ which with the rule is bounded by LEASE_TIMEOUT (4).
      - BMC, 50 cycles, 2 channels, without the push rule
      - channel 1 waits 30 cycles for the lease
 
-All tasks pass. Each was run alone by the command that ``make formal`` gives the job, on the shared
-machine at a load of 20 to 30. The proofs took 108, 107, 114 and 117 s of wall-clock time at one, two,
-four and eight channels. ``seq_progress_cover`` reached its statements at steps 10 and 28 in 76 s,
-``seq_progress_cover2`` at steps 10, 14 and 27 in 205 s, and ``seq_progress_starve2`` reached the wait
-of 30 cycles at step 36 in 114 s. A whole ``make formal`` with these tasks was not run, so the CI time
-in the README was measured without the five tasks added for several channels.
+All tasks pass. Each was run alone by the command that ``make formal`` gives the job, twice, on the
+shared machine at a load of 20 to 30. The proofs took 62 to 108 s, 35 to 107 s, 41 to 114 s and 91 to
+117 s of wall-clock time at one, two, four and eight channels. ``seq_progress_cover`` reached its
+statements at steps 10 and 28 in 76 to 96 s, ``seq_progress_cover2`` at steps 10, 14 and 27 in 106 to
+205 s, and ``seq_progress_starve2`` reached the wait of 30 cycles at step 36 in 79 to 114 s. A whole
+``make formal`` with these tasks was not run, so the CI time in the README was measured without the
+five tasks added for several channels.
 
 The proofs need no depth bound and show all that a BMC from reset would, so the job has no BMC task.
 
@@ -1783,14 +1784,14 @@ in ``hdp_seq_rr`` that never counts a request of the last channel, so that the l
 skip it. BMC from reset (``abc bmc3``, the wrapper's checkers alone) finds the slot bound broken at one
 channel in step 57 and at two channels in step 64, a CAPTURE of the last channel never leaving
 ``PH_LEASE``. At four and eight channels BMC with the invariants finds the ``PH_LEASE`` invariant broken
-in step 5, the free lease not granted to the last channel. BMC of the slot bound alone at four channels
-reached step 70, about where that bound would break, and was stopped there after 20 minutes without
-an answer. Of the faults planted for the one-channel proof before it was generalized, the queue that
+in step 5, the free lease not granted to the last channel. BMC of the slot bound alone (yices, the
+assertion left unchecked in the first 60 steps) finds it broken at four channels too, in step 70 after
+17 minutes. Of the faults planted for the one-channel proof before it was generalized, the queue that
 dispatches a refused command only while the channel slot is free was run again at one channel against
-the end-to-end bound alone. BMC (yices, with the assertion left unchecked in the first 50 steps) finds
-that bound broken in step 64, in 12 minutes. The other two (a slot that keeps one tag in ``PH_DONE``
-after its write, and a lease that is never granted at one LEASE_TIMEOUT) were not run again. These runs
-are not part of ``make formal``.
+the end-to-end bound alone. BMC (yices, the assertion left unchecked in the first 50 steps) finds that
+bound broken in step 64 after 12 minutes. The other two (a slot that keeps one tag in ``PH_DONE`` after
+its write, and a lease that is never granted at one LEASE_TIMEOUT) were not run again. These runs are
+not part of ``make formal``.
 
 The simulated bound of ``test_progress.test_every_record_within_bound`` still stands for the bench's
 own engines, which are slower than the formal environment. It pushes 400 commands on channel 0
