@@ -5,7 +5,8 @@ from model import align, control, gmp, lsq, pa, signals
 from model.control import At, ControlModel, State, Status
 from model.gmp import Structure, Term
 from tb_control import Bench
-from tb_loop import LAT_PORT, LAT_TAP, AdaptingChannel, Loop, Source, configure_channels, read_capture, wait_loop
+from tb_loop import (LAT_PORT, LAT_TAP, AdaptingChannel, Loop, Source, configure_channels, last_window, output_window,
+                     read_capture, wait_loop)
 from tb_rounds import RepeatedRounds
 
 PAIRING_BASE = 0x080
@@ -445,10 +446,10 @@ class Comparison:
 
     async def measure(self, label):
         await wait_loop(self.bench, self.loop, self.loop.cycle + ACLR_WINDOW + 400)
-        first = self.loop.cycle - ACLR_WINDOW
+        first = min(last_window(self.loop, chan.ch, ACLR_WINDOW) for chan, _, _ in self.lanes.values())
         figures = {}
         for name, (chan, reference, _) in self.lanes.items():
-            seen = signals.aclr_db(self.loop.pa_output(chan.ch, first, first + ACLR_WINDOW))
+            seen = signals.aclr_db(await output_window(self.bench, self.loop, chan.ch, first, ACLR_WINDOW))
             row = self.loop.input_index(first - LAT_PORT)
             x = self.loop.source.x[:, chan.ch]
             expected = signals.aclr_db(np.roll(reference.output(x), -row)[:ACLR_WINDOW])
