@@ -770,19 +770,21 @@ SOLVE and LMS. The model's output is the PA output of the source repeated withou
 plays it. The block's ACLR is taken on 8,192 output samples once the loop has processed all of them.
 
 Measured on channel 2 of the default build, on the simulator, with default registers, both in the
-fast build of the bench. ``test_adapt.three_rounds`` runs in ``make test`` and
-``test_table_adapt_long.table_aclr`` in ``make test-long``.
+fast build of the bench, on the design as it lands (the ALIGN gain over the samples that EP sums).
+``test_adapt.three_rounds`` runs in ``make test`` and ``test_table_adapt_long.table_aclr`` in ``make
+test-long``. Both ran in one ``make test-long`` call with the other long tests.
 
 ========================================================  ==============  ===================================
 Result                                                    Target          Measured
 ========================================================  ==============  ===================================
 CAPTURE to commit-ready (1,024 samples, 15 coefficients)  under 60,000    56,692 cycles at most
 ACLR without predistortion (three_rounds, table_aclr)                     35.6, 35.2 dB (model 35.6, 35.2 dB)
-ACLR after three polynomial rounds (three_rounds)         20 dB better    59.3 dB, 23.7 dB better (model 59.1 dB)
+ACLR after three polynomial rounds (three_rounds)         20 dB better    59.4 dB, 23.8 dB better (model 59.2 dB)
 ACLR after table adaptation (table_aclr)                  20 dB better    58.3 dB, 23.1 dB better
 Difference from the floating-point model after table      1.5 dB or less  0.1 dB below the model (58.4 dB)
 adaptation
-The same over 64 window starts (table_aclr)                               0.04 to 0.18 dB below the model
+The same over 64 window starts (table_aclr)                               0.10 dB below to 0.03 dB above the
+                                                                          model
 LMS, 1,024 samples, 4 sweeps, 32 nodes                                    79,548 cycles from push to record
 ========================================================  ==============  ===================================
 
@@ -791,10 +793,12 @@ In ``three_rounds`` VERIFY rolled back the first attempt of round 2, and the rep
 ALIGN 46/256 or 47/256.
 
 ``table_aclr`` follows the same firmware rule. VERIFY rolled back the first attempt at round 3, whose
-SOLVE capture measured 2.511e-6 and whose VERIFY capture 7.896e-6, above the limit of 4.81e-6. The
-repeated round 3 (baseline 2.625e-6, VERIFY 2.410e-6) was kept and the channel converged. The three
-kept rounds gave 59.8 dB (model 59.9 dB), and two table rounds, both kept, reached TRACKING. The model
-found 45/256 in all five rounds, and ALIGN 52/256 or 53/256.
+SOLVE capture measured 2.533e-6 and whose VERIFY capture 8.083e-6, above the limit of 4.85e-6. The
+repeated round 3 (baseline 3.461e-6, VERIFY 2.540e-6) was kept and the channel converged. The three
+kept rounds gave 60.5 dB (model 60.4 dB), and two table rounds, both kept, reached TRACKING. The model
+found 45/256 in all five rounds, and ALIGN 53/256 in every capture. On the design before the gain
+change this test rolled back the same attempt (2.511e-6 against 7.896e-6) and gave 59.8 dB after the
+polynomial rounds (model 59.9 dB) and 58.3 dB after the table rounds.
 
 Window starts
 ^^^^^^^^^^^^^
@@ -810,16 +814,18 @@ same rows with and without the fractional delay.
 ===============================  ==============  ================  =========================
 ACLR (dB)                        Test's window   64 window starts  Block minus model
 ===============================  ==============  ================  =========================
-Block                            58.3            57.4 to 61.7
-Aligned model (the test's)       58.4            57.5 to 61.8      −0.18 to −0.04, mean −0.11
-Zero-delay model, same rows      58.0            57.2 to 60.7      +0.17 to +0.95, mean +0.55
+Block                            58.3            57.6 to 61.5
+Aligned model (the test's)       58.4            57.7 to 61.6      −0.10 to +0.03, mean −0.05
+Zero-delay model, same rows      58.1            57.4 to 60.7      +0.15 to +0.89, mean +0.52
 ===============================  ==============  ================  =========================
 
-The first two rows come from ``make test-long ONLY=test_table_adapt_long.test_table_aclr``, and the
-replay gives the aligned model's figures again exactly.
+The first two rows come from ``make test-long`` (``test_table_adapt_long.test_table_aclr``) on the
+design as it lands, and the replay gives the aligned model's figures again exactly. The same window one
+sample short gives 58.2 dB on these banks. On the design before the gain change the block gave 57.4 to
+61.7 dB over the 64 starts, 0.18 to 0.04 dB below its model.
 
-The block used to end 1.4 dB above its model (59.4 against 58.0 dB) in this test. The run above has
-the same captures, rolled-back attempt and EPs as that run, and the gap is explained:
+Before that, the block ended 1.4 dB above its model (59.4 against 58.0 dB) in this test. A run with
+the same captures, rolled-back attempt and EPs as that run explained the gap:
 
 * The block's window was cut short. The test took the 8,192 samples that end on the present loop
   cycle, but the PA output of the loop trails that cycle by up to TB_DELAY and a block of 32. With even
@@ -840,11 +846,13 @@ started from a zero history on row 0 of the record, which put a transient of up 
 first samples. With the memory taps of the aligned model it lowered the 32 windows that hold row 0 by
 1.0 dB on average, and by up to 2.0 dB. The model now takes the middle of three copies of the record.
 
-``test_table_adapt_long.tracking_rounds`` (DR-6) passed on the design as it lands, in the fast build.
-All ten tracking rounds (256 samples, mu 2^-9, one sweep) were kept in TRACKING with EPs of 5.36e-6
-to 9.18e-6, every LMS completed 5,820 cycles after its push, and no FAULT or IRQ_FAULT was seen. The
-last table (mu 2^-4, four sweeps, 20,418 cycles) had a baseline of 6.969e-6 and a rise limit of
-1.317e-5, the float model put its EP on the changed PA at 4.817e-3, and VERIFY rolled it back.
+``test_table_adapt_long.tracking_rounds`` (DR-6) passed on the design as it lands, in the fast build
+(``make test-long``, 2 min 29 s). All ten tracking rounds (256 samples, mu 2^-9, one sweep) were kept
+in TRACKING with EPs of 5.17e-6 to 1.13e-5, every LMS completed 5,820 cycles after its push, and no
+FAULT or IRQ_FAULT was seen. The last table (mu 2^-4, four sweeps, 20,418 cycles) had a baseline of
+8.640e-6 and a rise limit of 1.630e-5, the float model put its EP on the changed PA at 4.817e-3, and
+VERIFY rolled it back. On the design before the gain change the ten EPs were 5.36e-6 to 9.18e-6 and
+the last baseline 6.969e-6.
 
 Cross terms in adaptation
 ~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -962,45 +970,49 @@ test_xterm_memory_long: xterm_memory_aclr           the supply-line PA on one ch
 Linearization results
 ^^^^^^^^^^^^^^^^^^^^^
 
-Measured on the simulator at the default build, each long test run alone through its bench. All
+Measured on the simulator at the default build, in the fast build of the bench, by one ``make
+test-long`` on the design as it lands, whose ALIGN gain leaves out the samples that EP leaves out. All
 four run in ``make test-long``: ``xterm_memory_aclr`` in ``test_xterm_memory_long``, ``xterm_three_rounds``
 in ``test_xterm_adapt`` and the two table runs in ``test_xterm_adapt_long``. Every figure is an ACLR in
 dB, the block's with its aligned float model's in parentheses. The supply-line run gives both stages of
 channel 2, the others channel 3 without terms and channel 2 with them, after three rounds or after the
 table rounds. Each channel counts its own polynomial rounds and repeats a rolled-back one at most twice,
 as firmware does (``interface.rst``). In these runs every VERIFY kept its round at the first attempt,
-and all four pass.
+on every channel, and all four pass.
 
 ==========================  ===================  ============  ============  ============  ===========
 Test                        PA                   No DPD        No term       Two terms     Gain
 ==========================  ===================  ============  ============  ============  ===========
-xterm_memory_aclr           supply line          30.7 (30.8)   44.6 (44.7)   53.6 (53.8)   +9.0 (+9.2)
-xterm_three_rounds          requirements'        34.7 (34.8)   59.8 (59.5)   60.6 (60.6)   +0.9 (+1.1)
-xterm_table_aclr            requirements'        34.7 (34.8)   59.7 (59.6)   60.5 (60.6)   +0.7 (+0.9)
-xterm_table_aclr_prefilter  filter on each side  34.3 (34.4)   59.2 (59.1)   60.4 (60.4)   +1.2 (+1.4)
+xterm_memory_aclr           supply line          30.8 (30.8)   44.5 (44.6)   53.4 (53.6)   +8.8 (+9.0)
+xterm_three_rounds          requirements'        34.8 (34.8)   59.5 (59.3)   60.5 (60.6)   +1.0 (+1.3)
+xterm_table_aclr            requirements'        34.8 (34.8)   59.6 (59.5)   60.5 (60.7)   +0.9 (+1.2)
+xterm_table_aclr_prefilter  filter on each side  34.4 (34.4)   59.1 (58.9)   60.4 (60.4)   +1.3 (+1.5)
 ==========================  ===================  ============  ============  ============  ===========
 
 With the terms the block lies within 0.2 dB of its model in every run, and its gain within 0.3 dB of the
 model's, against 1.5 dB for both. After the polynomial rounds the active banks held the pairing written,
 with cross coefficients on exactly the enabled terms. Both channels reached TRACKING after two table
-rounds in both table runs. The three comparisons on the requirements' and prefilter PAs took 50, 68 and
-68 minutes on a loaded machine in the checked build of the bench. We reran all four in the fast build
-after the tests took up the repeat rule, each as a ``make test-long`` or ``make test`` of its own, four
-at a time at a load of about 16. Every figure of the table above came out the same, and every round
-was kept at its first attempt on both channels. The make calls took 11 min 51 s for
-``xterm_memory_aclr``, 11 min 53 s for ``xterm_three_rounds``, and 12 min 59 s and 12 min 46 s for the
-two table runs.
+rounds in both table runs, each table round kept at its first attempt.
 
-The float model now plays its output as a periodic record (adaptation results). We reran the four
-comparisons in the fast build, in three ``make test-long`` calls, two at a time. All four pass,
-and every figure stayed the same except the model's two-term figure of ``xterm_memory_aclr``, whose
-window holds the first row of the record. It reads 53.8 dB instead of 53.4 dB, and the model's gain
-+9.2 instead of +8.7 dB. The block's figures of these comparisons are still taken on the 8,192 samples
-that end on the present loop cycle, so they can miss the last Welch segment (adaptation results,
-window starts).
+The block's figures are now taken on the latest 8,192-sample window that the loop has processed in
+full (``last_window`` and ``output_window`` in ``dv/top/tb_loop.py``), as in the adaptation results.
+The comparisons used to take the 8,192 samples that end on the present loop cycle, which the PA output
+trails, so a window could miss its last Welch segment. The wait before the measurement is unchanged
+and the window is read without a further wait, so the measurement moves no later command or capture.
+Every round was kept at its first attempt, as in the earlier runs. On the design before the gain
+change and with the old window, the block gave 30.7, 44.6 and 53.6 dB (+9.0 dB) on the supply-line
+PA, and gains of +0.7 to +1.2 dB (model +0.9 to +1.4 dB) on the other two PAs. We did not separate the
+share of the gain change from that of the window.
 
-The first runs fitted the float models at zero delay, which gave the figures below. The block's figures
-were the same as in the table above, because the model only judges the block. ALIGN found fractions of
+The four comparisons ran in one ``make test-long`` call with the other long tests, four at a time at
+a load of 17 to 26. The runner gave 6 min 45 s of wall time for ``xterm_memory_aclr``, 8 min 20 s for
+``xterm_three_rounds``, and 14 min 35 s and 14 min 53 s for the two table runs. Earlier runs of the
+three comparisons on the requirements' and prefilter PAs took 50 to 68 minutes on a loaded machine in
+the checked build of the bench.
+
+The first runs, on the design before the gain change, fitted the float models at zero delay, which gave
+the figures below. The block's figures were those of the aligned runs on that design, because the model
+only judges the block. ALIGN found fractions of
 48/256 to 58/256 on the supply-line PA, 41/256 to 47/256 on the requirements' PA and 75/256 to 80/256 on
 the prefilter PA. A fit at zero delay has to follow that delay with causal memory taps. On the
 requirements' and prefilter PAs the aligned model gained 1.2 to 2.6 dB on the channel without terms and
@@ -1034,6 +1046,11 @@ Solver against lstsq, three pairings                 1e-3 relative   2.2e-7, 8.3
 
 Both rounds of ``round_cycles`` staged the pairing that was written. The round with the two terms read
 cross coefficients up to 0.195 in magnitude on both, and the round with PAIRING 0 read none.
+
+``test_xterm_lstsq`` (``make test-long``) makes the lstsq check on the largest build, (1,7,4,64,4), with
+every cross term enabled (PAIRING 0x27133771, n = 52). On the design as it lands the staged
+coefficients lay 2.47e-7 from lstsq on the integer basis at condition number 56, and the test passes.
+They lie 3.43e-3 from lstsq on the float basis, which the test logs and does not check.
 
 DR-11 fit check at equal conditioning
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1094,7 +1111,8 @@ PA must reach three times the steady long-run EP. The shares of delay, Farrow fi
 rounding and converter are logged, and the figures are in ``units/observation.rst``.
 
 The test passes. Measured with ``make test-long ONLY=test_ep_accuracy`` in the fast build (3.5
-minutes at a load of about 22):
+minutes at a load of about 22), and again in the ``make test-long`` call of the VERIFY statistics,
+which gave every figure of the table and of the shares below once more:
 
 =========================================  ================  ==========================================
 Result                                     Required          Measured
@@ -1201,15 +1219,15 @@ Results
    * - ``test_verify_accuracy_long.verify_decision_accuracy_20``
      - 20
      - at least 19 agree
-     - 19 agree, 5 rolled back, on the design as it lands
+     - 18 agree, 7 rolled back, on the design as it lands, listed as failing
    * - ``test_verify_accuracy_long.verify_refits_tracking_lambda_20`` (lambda 2^-16 after bring-up at 2^-20)
      - 20
      - at least 19 agree
-     - 19 agree, 2 rolled back, on the design as it lands
+     - 19 agree, 1 rolled back, on the design as it lands
    * - ``test_verify_accuracy_long.verify_refits_tracking_lambda_from_bring_up_20`` (lambda 2^-16 throughout)
      - 20
      - at least 19 agree
-     - 19 agree, 2 rolled back, on the design as it lands
+     - 19 agree, 1 rolled back, on the design as it lands
    * - ``test_verify_accuracy_long.verify_refits_longest_capture_10`` (3,956 samples)
      - 10
      - at least 9 agree
@@ -1217,7 +1235,7 @@ Results
    * - ``test_verify_stats.verify_keeps_good_bank`` (refits)
      - 3
      - no rollback
-     - 1 of 3, on the design as it lands, listed as failing
+     - 2 of 3, on the design as it lands, listed as failing
    * - ``test_verify_stats.verify_rolls_back_worse_bank``
      - 3
      - three rollbacks
@@ -1225,49 +1243,75 @@ Results
    * - ``test_verify_stats_long.verify_keeps_good_bank_20`` (refits)
      - 20
      - at most one rollback
-     - 5 of 20, on the design as it lands, listed as failing
+     - 7 of 20, on the design as it lands, listed as failing
    * - ``test_verify_stats_long.verify_rolls_back_worse_bank_20``
      - 20
      - at least 19 rollbacks
      - 20 of 20, on the design as it lands
 
+The long runs were measured on the design as it lands, whose ALIGN gain leaves out the samples that
+EP leaves out, in one ``make test-long`` call, and ``verify_keeps_good_bank`` and
+``verify_decision_accuracy`` in one ``make test`` call. The short runs of the unchanged and the worse
+bank were not rerun on this design.
+
 The refit tests of ``test_verify_stats`` keep the target of an unchanged bank, although a refit is not
-an unchanged bank. On the design as it lands, ``verify_keeps_good_bank_20`` rolled back refits 3, 4,
-9, 10 and 16. Three of them are 2.58 to 2.96 times worse than the bank they replaced by the long-run
-EP, so the rule is right to roll them back, and refit 10 (1.62) lies in the band where either decision
-agrees. Refit 9 is a good refit rolled back: its long-run EP is 1.24 times the bank it replaced, but
-its baseline capture measured 2.12e-6 and its VERIFY 2.58 times that. The floating-point model with
-the same procedure rolls back 1 to 10 of 20 such refits (median 5.5).
+an unchanged bank. ``verify_keeps_good_bank_20`` rolled back refits 2, 3, 8, 9, 15, 19 and 20. Five of
+them are 2.49 to 3.13 times worse than the bank they replaced by the long-run EP, so the rule is right
+to roll them back. Refits 8 and 9 are good refits rolled back. Their long-run EPs are 1.10 and 1.37
+times the bank they replaced, but their baselines measured 2.06e-6 and 2.18e-6 and their VERIFYs 2.81
+and 2.79 times that. Refits 10 and 17 (1.82 and 1.58) were kept in the band where either decision
+agrees. ``verify_keeps_good_bank`` runs the first three of these refits and rolls back two.
 
-``verify_decision_accuracy_20`` runs the same refits from the same seed, and on the design as it lands
-it made the same twenty decisions, so refit 9 is its one disagreement (19 of 20 agree). A rerun of
-``verify_keeps_good_bank_20`` in the fast build, after the delay lines were given a single writer, made
-the same twenty decisions at the same ratios and logged every refit against the long-run EP, again with
-refit 9 as the one disagreement and refits 10, 11, 12 and 18 in the band where either decision agrees.
-``verify_decision_accuracy_20`` itself was not rerun.
+``verify_decision_accuracy_20`` runs the same refits from the same seed and made the same twenty
+decisions, so 18 of 20 agree with the long-run EP against the 19 it requires, and it fails. It is
+listed as failing with refits 8 and 9 as the two disagreements.
 
-At lambda 2^-16 after bring-up at 2^-20, on the design as it lands, 2 of 20 refits were rolled back
-and 19 of 20 decisions agree with the long-run EP. Refit 9 is the one disagreement (VERIFY 2.29 times
-its baseline, long-run EP 1.33 times the bank it replaced), and refit 17 (2.12, long run 1.46) lies in
-the band where either decision agrees. The other eighteen were kept at 0.48 to 1.54. Refits 9 and 17
-lie within 0.01 of their figures in the run at lambda 2^-16 from bring-up (2.30 and 1.34, 2.11 and
-1.45), so on this design the switch of lambda after a bring-up at 2^-20 no longer costs a run of
-rollbacks. Why the two runs come this close was not traced. On the design before the register-file
-storage the first seven refits were rolled back against the 2^-20 bank, and the eighth was kept at a
-long-run EP of 3.03 from a baseline of 8.9e-6, the one disagreement of that run.
+We traced both captures of every refit of this run in a copy of the test that hands a trace list to
+``refit_trials``, as the run from bring-up does. The copy made the same twenty decisions at the same
+EPs. In all 40 captures the analysis window started on the row the test reads back, with no sample
+of TDD low or of a wrong tag, and the block's lag, coarse fraction, fraction, gain and EP equalled the
+model's on the same buffers. ``dv/top/verify_trace_replay.py`` puts all four captures of refits 8 and
+9 at the fraction of least EP (mu 45). The two disagreements therefore come from the rise test on two
+windows of the source, as the float EPs of the traced rows show:
 
-The worse banks of ``verify_rolls_back_worse_bank_20`` were all rolled back on the design as it
-lands. The model puts their long-run EP at 16.9 to 28.0 times that of the converged bank (9.44e-6),
-and VERIFY measured 15.5 to 29.0 times the baseline (median 20.2).
+=============================================  ===========  ===========
+Float EP on the traced rows                    Refit 8      Refit 9
+=============================================  ===========  ===========
+Kept bank, SOLVE rows                          2.03e-6      2.68e-6
+Kept bank, VERIFY rows                         5.24e-6      2.39e-6
+Refit, VERIFY rows                             5.80e-6      6.04e-6
+Block VERIFY EP over baseline                  2.81         2.79
+Refit over kept bank, long run                 1.10         1.37
+=============================================  ===========  ===========
 
-With lambda 2^-16 from bring-up, on the design as it lands, 2 of 20 refits were rolled back and 19
-of 20 decisions agree with the long-run EP, which meets the target. Refit 9 is the one disagreement.
-Its VERIFY measured 2.30 times the baseline, while its long-run EP is 1.34 times the bank it
-replaced. Refit 17 measured 2.11 times its baseline and is 1.45 times worse by the long run, which
-lies in the band where either decision agrees. The other eighteen were kept at 0.48 to 1.58 times the
-bank they replaced. On the design before the register-file storage and the repeated probe rounds, the
-same run gave 17 of 20, with VERIFYs at 2.40, 11.2 and 2.00 times the baseline of refits that the
-long-run EP puts at 0.91, 0.89 and 1.24.
+Refit 8 is 1.11 times the kept bank on its VERIFY rows, but the kept bank reads 2.59 times higher on
+those rows than on its SOLVE rows. Refit 9 is 2.53 times the kept bank on its VERIFY rows and only 1.37
+times over the whole record, so that one window judges it far worse than the long run does. Neither
+is a fault of the block.
+
+On the design before the gain change the same run rolled back refits 3, 4, 9, 10 and 16, and 19 of
+20 agreed. The gain change moves the aligned observation and so every fitted bank, and the two runs
+cannot be compared refit by refit. The floating-point model with the same procedure rolled back 1 to
+10 of 20 such refits (median 5.5) before the gain change, and was not rerun.
+
+At lambda 2^-16 after bring-up at 2^-20, 1 of 20 refits was rolled back and 19 of 20 decisions agree
+with the long-run EP. Refit 7 is the one disagreement (VERIFY 2.11 times its baseline, long-run EP
+1.31 times the bank it replaced), and refit 6 (1.57) was kept in the band where either decision
+agrees. The nineteen kept refits lie at 0.62 to 1.57. On the design before the gain change this run
+rolled back 2 of 20, also with 19 agreeing.
+
+With lambda 2^-16 from bring-up, 1 of 20 refits was rolled back and 19 of 20 decisions agree. Refit 9
+is the one disagreement. Its VERIFY measured 2.16 times the baseline, while its long-run EP is 1.29
+times the bank it replaced. Refits 8 (1.43) and 19 (1.59) were kept in the band where either decision
+agrees, and the nineteen kept refits lie at 0.63 to 1.59. On the design before the gain change this
+run rolled back 2 of 20, with 19 agreeing, and on the design before the register-file storage and the
+repeated probe rounds it gave 17 of 20, with VERIFYs at 2.40, 11.2 and 2.00 times the baseline of
+refits that the long-run EP puts at 0.91, 0.89 and 1.24.
+
+The worse banks of ``verify_rolls_back_worse_bank_20`` were all rolled back. The model puts their
+long-run EP at 23.7 to 41.3 times that of the converged bank (6.80e-6), and VERIFY measured 19.9 to
+42.2 times the baseline (median 27.8). On the design before the gain change the figures were 16.9 to
+28.0 times a converged bank of 9.44e-6, and 15.5 to 29.0 (median 20.2).
 
 Rollbacks from a misaligned capture
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
@@ -1350,68 +1394,68 @@ folder, and ``dv/top/verify_trace_replay.py`` repeats the trace and searches the
 capture without the simulator. The search steps by 1/256, because the EP of a capture can rise by a
 third one step away from its least.
 
-On the design as it lands the run had no misaligned capture. In every capture the block's lag,
-fraction, gain and EP equalled the model's. Both captures of refit 9 and the SOLVE capture of refit
-17 were aligned at the fraction of least EP, and the VERIFY capture of refit 17 at mu 46, 0.5 % above
-the least at mu 45. Both rollbacks come from the spread of the windows, as the float EPs of the traced
-rows show:
+On the design as it lands the run had no misaligned capture. In all 40 captures the block's lag,
+coarse fraction, fraction, gain and EP equalled the model's, and every capture was aligned at mu 45.
+Both captures of refit 9, the one rollback, lie at the fraction of least EP. The rollback comes from
+the spread of the windows, as the float EPs of the traced rows show:
 
-=============================================  ===========  ===========
-Float EP on the traced rows                    Refit 9      Refit 17
-=============================================  ===========  ===========
-Kept bank, SOLVE rows                          1.06e-5      8.03e-6
-Kept bank, VERIFY rows                         1.74e-5      1.11e-5
-Refit, VERIFY rows                             2.47e-5      1.66e-5
-Block VERIFY EP over baseline                  2.30         2.11
-=============================================  ===========  ===========
+=============================================  ===========
+Float EP on the traced rows                    Refit 9
+=============================================  ===========
+Kept bank, SOLVE rows                          1.10e-5
+Kept bank, VERIFY rows                         1.77e-5
+Refit, VERIFY rows                             2.39e-5
+Block VERIFY EP over baseline                  2.16
+=============================================  ===========
 
-On the VERIFY rows refit 9 is 1.42 times the kept bank, and the kept bank is 1.64 times worse on
-those rows than on its SOLVE rows, so the two together cross the limit. The run took 83 minutes on
-the loaded machine.
+On the VERIFY rows refit 9 is 1.35 times the kept bank, and the kept bank is 1.61 times worse on
+those rows than on its SOLVE rows, so the two together cross the limit. On the design before the gain
+change the same run rolled back refits 9 and 17 for the same reason (1.42 and 1.64 for refit 9).
 
-On the design as it lands no 3,956-sample refit was rolled back. All ten were kept at 0.40 to 1.15
-times the bank they replaced by the long-run EP, with VERIFY at 0.38 to 1.24 times the baseline, and
-every decision agrees. On the design before the register-file storage the first five 3,960-sample
+On the design as it lands no 3,956-sample refit was rolled back. All ten were kept at 0.41 to 1.34
+times the bank they replaced by the long-run EP, with VERIFY at 0.41 to 1.45 times the baseline, and
+every decision agrees. On the design before the gain change the ten were kept at 0.40 to 1.15, with
+VERIFY at 0.38 to 1.24. On the design before the register-file storage the first five 3,960-sample
 refits were 2.10 to 2.39 times worse than the bank from bring-up and were rolled back, and the sixth
 (1.86) was kept.
 
-The runs on the design as it lands shared the eight cores with other work, at a load of about 25 at
-first. A twenty-trial run took 30 minutes for the unchanged bank and 69 to 83 minutes for refits on
-1,024-sample captures, ``test_ep_accuracy`` 16 minutes and ``test_adapt.test_three_rounds`` 13, or 7
-at a load of about 20 with its repeated round. On
-the older design the ten refits on 3,960-sample captures took 62 minutes. A round on the longest
-capture takes about three times the simulated time of a round on 1,024 samples.
+We ran the tests below in one ``make test-long`` call with ``ONLY`` and four jobs, in the fast build
+of the bench, with ``test_adapt.test_three_rounds`` of ``make test`` among them, on the shared machine
+at a load of 17 to 26. The call took 47.2 minutes, and the runner gave these wall and CPU times per
+test:
 
-We ran these tests in the fast build of the bench, each as a ``make test-long`` of its own with its
-build, four at a time at a load of about 15, once before and once after the delay lines were given a
-single writer. Both sets logged the same APB accesses, statuses and EPs at the same simulated times,
-and the checked build gave that log for ``verify_keeps_good_bank`` as well, so the fast build makes
-the same decisions. The make calls of the second set took:
+==================================================================================  ============  ============
+Test                                                                                Wall          CPU
+==================================================================================  ============  ============
+``test_verify_accuracy_long.verify_refits_longest_capture_10``                      19 min 39 s   7 min 44 s
+``test_verify_stats_long.verify_keeps_good_bank_20``                                14 min 58 s   5 min 57 s
+``test_xterm_adapt_long.test_xterm_table_aclr_prefilter``                           14 min 53 s   5 min 56 s
+``test_xterm_adapt_long.test_xterm_table_aclr``                                     14 min 35 s   5 min 39 s
+``test_verify_stats_long.verify_rolls_back_worse_bank_20``                          14 min 9 s    5 min 52 s
+``test_verify_accuracy_long.verify_refits_tracking_lambda_from_bring_up_20``        14 min 3 s    6 min 32 s
+``test_verify_accuracy_long.verify_refits_tracking_lambda_20``                      13 min 43 s   5 min 41 s
+``test_verify_unchanged_long.verify_keeps_unchanged_bank_20``                       11 min 17 s   4 min 4 s
+``test_verify_accuracy_long.verify_decision_accuracy_20``                           9 min 17 s    6 min 23 s
+``test_xterm_adapt.test_xterm_three_rounds``                                        8 min 20 s    3 min 6 s
+``test_xterm_memory_long.test_xterm_memory_aclr``                                   6 min 45 s    2 min 28 s
+``test_fault_recovery.test_trip_sweep_over_solve`` (both parts)                     6 min 8 s     2 min 50 s
+``test_table_adapt_long.test_table_aclr``                                           5 min 2 s     2 min 53 s
+``test_recovery.test_ten_rounds_no_fault``                                          4 min 28 s    1 min 57 s
+``test_adapt.test_three_rounds``                                                    3 min 43 s    1 min 29 s
+``test_ep_accuracy.ep_spread_steady_bank``                                          3 min 29 s    1 min 55 s
+``test_xterm_lstsq.test_solve_matches_lstsq``                                       3 min 15 s    1 min 12 s
+==================================================================================  ============  ============
 
-==============================================================  ===================  ===================
-Test                                                            Wall                 CPU
-==============================================================  ===================  ===================
-``test_verify_stats_long.verify_rolls_back_worse_bank_20``      10 min 18 s          9 min 34 s
-``test_verify_accuracy_long.verify_refits_tracking_lambda_20``  9 min 55 s           9 min 12 s
-``test_verify_accuracy_long.verify_refits_longest_capture_10``  12 min 43 s          11 min 56 s
-``test_table_adapt_long.test_table_aclr``                       3 min 28 s           3 min 17 s
-``test_verify_stats.verify_keeps_good_bank``                    2 min 51 s           2 min 23 s
-==============================================================  ===================  ===================
+``test_table_adapt_long.test_tracking_rounds`` ran in a call of its own beside the last of them (2 min
+29 s wall, 1 min 15 s CPU). The simulator ran 4,040 to 8,060 ns of simulated time a second of wall
+time. A round on the longest capture takes about three times the simulated time of a round on 1,024
+samples.
 
-The simulator ran 6,350 to 7,170 ns of simulated time a second in the fast build. In the checked
-build ``verify_keeps_good_bank`` ran at 1,409 ns a second and took 11 min 14 s.
-
-A later set, also in the fast build and four at a time, but at a load of about 16 with longer runs
-beside it, took:
-
-==============================================================  ===================  ===================
-Test                                                            Wall                 CPU
-==============================================================  ===================  ===================
-``test_verify_stats_long.verify_keeps_good_bank_20``            20 min 12 s          9 min 15 s
-``test_table_adapt_long.test_tracking_rounds``                  6 min 4 s            2 min 8 s
-==============================================================  ===================  ===================
-
-The simulator ran 3,378 and 2,165 ns of simulated time a second in these two runs.
+Earlier sets of these runs in the fast build, four at a time, logged the same APB accesses, statuses
+and EPs at the same simulated times before and after the delay lines were given a single writer, and
+the checked build gave that log for ``verify_keeps_good_bank`` as well, so the fast build makes the
+same decisions. In the checked build ``verify_keeps_good_bank`` ran at 1,409 ns a second and took 11
+min 14 s.
 
 Rollback in the three-round test
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
@@ -1472,25 +1516,26 @@ this one.
 
 The interface specification now has firmware repeat a rolled-back round, at most twice, and the
 test does the same. It fails when one round rolls back three times in a row, and it still requires
-three kept rounds and the ACLR of the third. In its run on the design as it lands the first attempt
-of round 2 rolled back on the windows above. The repeated round 2 refitted from the round 1 bank on
-the capture that round 3 of the traced run used, with the same EPs (baseline 1.236e-5, VERIFY EP
-3.018e-6) and 59.8 dB of ACLR, and was kept. Round 3 was kept as well, although its refit is 1.30
-times the repeated round 2 by the long-run EP (the model's 1.35), inside the band the rule keeps.
-That is why its ACLR lies 0.5 dB below that of round 2 in the block, and 0.6 dB in the model.
+three kept rounds and the ACLR of the third. In its run on the design as it lands, whose ALIGN gain
+leaves out the samples that EP leaves out, the first attempt of round 2 rolled back again, fitted on
+the same SOLVE capture (source row 5548). Its baseline was again 2.672e-6 and its VERIFY EP 5.162e-6,
+1 % over the limit of 5.11e-6. The repeated round 2 (baseline 1.339e-5, VERIFY EP 3.030e-6) was kept
+with 60.0 dB of ACLR, and round 3 (baseline 3.220e-6, VERIFY EP 4.937e-6) was kept as well, 0.6 dB
+below round 2 in the block and in the model. On the design before the gain change the repeated round 2 had measured
+1.236e-5 and 3.018e-6 and given 59.8 dB, and round 3 had given 59.3 dB.
 
 =================================  =============  =============  =============  =============
 Attempt                            Round 1        Round 2, 1st   Round 2, 2nd   Round 3
 =================================  =============  =============  =============  =============
 VERIFY                             OK             ROLLED_BACK    OK             OK
-CAPTURE to commit-ready (cycles)   56,692         56,556         56,556         56,556
-ACLR after the attempt (dB)        56.6           56.2           59.8           59.3
-Model ACLR (dB)                    56.8           56.3           59.7           59.1
+CAPTURE to commit-ready (cycles)   56,692         56,556         56,556         56,590
+ACLR after the attempt (dB)        56.6           56.2           60.0           59.4
+Model ACLR (dB)                    56.8           56.4           59.8           59.2
 =================================  =============  =============  =============  =============
 
 The model figures of this section come from the model that delays the reference as ALIGN does, and
-the ACLR figures from complete output windows (adaptation results). The run that gave them, in the
-fast build, had the captures, EPs and verdicts of the traced run.
+the ACLR figures from complete output windows (adaptation results). The table comes from the run on the
+design as it lands, in the fast build.
 
 Protection and review cases
 ---------------------------
@@ -1591,10 +1636,14 @@ test_fault_recovery: trip_sweep_over_solve    20 trips spread evenly over an und
 ============================================  ==========================================================================
 
 The sweep looks for a race between the abort and a pass result without looking inside. Its step
-of about 790 cycles is not a multiple of the pass length, so the trips fall at different phases of a
+of about 810 cycles is not a multiple of the pass length, so the trips fall at different phases of a
 pass, including the cycles in which a pass is accepted or returns. An abort that loses a pass result
 or leaves the solver busy shows as a SOLVE of the next channel that never completes or completes
 wrongly.
+
+On the design as it lands the sweep passed in ``make test-long``. The undisturbed SOLVE of 64 samples
+took 15,854 cycles, every one of the 20 trips (100 to 15,554 cycles into the SOLVE) ended the SOLVE
+with FAULT, and the round of the next channel completed in 17,412 to 18,222 cycles.
 
 Requests that meet and recovery
 -------------------------------
@@ -1651,6 +1700,11 @@ test_recovery: ten_rounds_no_fault       ten rounds of CAPTURE (512 samples), AL
                                          on a steady PA, every status as the control model says, never FAULT
                                          nor IRQ_FAULT, the round counter equal to the kept rounds (DR-6)
 =======================================  ========================================================================
+
+On the design as it lands ``ten_rounds_no_fault`` passed in ``make test-long``. VERIFY rolled back
+rounds 5, 8 and 10, the other seven were kept, and the round counter read 7 with no FAULT and no
+IRQ_FAULT. The EP after each round lay between 2.61e-6 and 1.62e-5. On the design before the gain
+change two of the ten rounds were rolled back.
 
 The output after a commit is compared with a polynomial model built from the coefficients read back
 from the window: tap gains at the 64 node envelopes rounded to 18 bits, linear interpolation and

@@ -22,7 +22,7 @@ least-squares engine.
 Release 1.1 is the block as this repository builds it: release 1.0 with the first of the later
 features, the cross terms of the generalized memory polynomial in the polynomial stage, its replica,
 the basis and the solver (`CROSS_TERMS`, default 2). On a PA whose envelope memory needs them, two
-cross terms gain 9.0 dB of ACLR, as the float model of the same structure predicts (8.7 dB). The
+cross terms gain 8.8 dB of ACLR, as the float model of the same structure predicts (9.0 dB). The
 VERSION register (0x008) reads 0x00010001, as `HDP_VERSION_VALUE` in `sw/hdp_regs.h` does. Every
 feature below is built and tested at the top level. What the block misses is listed under known
 issues, each with its best figure; the one-channel layout still leaves 54 router DRC violations, and
@@ -157,19 +157,19 @@ the requirement.
 | Crest factor with the thresholds firmware programs for 8.0 dB (one rule, chosen on seeds 1000 to 1063), seeds 16 to 31 over the four channels | as above | 7.78 to 7.93 dB out, 1.11 to 2.45% EVM, -52.7 to -58.9 dBc, equal to the model, on the design before the cross terms | `make test` (test_sample_cfr_firmware) |
 | Crest factor, NR OFDM from the start of a slot, a stress case beyond the requirement | as above | 10.10 to 10.51 dB in, 7.86 to 7.92 dB out, 6.5 to 8.1% EVM, see known issues | `make test` (test_sample_cfr.cfr_papr_target) |
 | Crest factor, 16 carriers of 16-QAM | as above | 8.63 dB in, 7.73 dB out, 2.09% EVM | `make test` (test_sample_cfr.cfr_papr_qam_carriers) |
-| Adaptation time, one ILA round, N = 1,024, K·M = 15 | under 60,000 cycles | 56,692 cycles from CAPTURE to commit-ready on the default build with no cross term enabled (polled every 32 cycles) | `make test` (test_adapt.test_three_rounds) |
+| Adaptation time, one ILA round, N = 1,024, K·M = 15 | under 60,000 cycles | 56,692 cycles from CAPTURE to commit-ready on the default build with no cross term enabled (polled every 32 cycles), on the design as it lands | `make test` (test_adapt.test_three_rounds) |
 | Adaptation time with two cross terms enabled (n = 23) | under 120,000 cycles | 109,634 cycles from CAPTURE to commit-ready with two terms enabled, and 56,678 with none on the same build (polled every 32 cycles) | `make test` (test_xterm_adapt.test_round_cycles) |
-| ACLR after three polynomial rounds plus table adaptation, TWT plus three-tap memory PA, 16-QAM, 2 dB backoff | 20 dB better than no predistortion, within 1.5 dB of the NumPy model | 35.3 dB without, 59.7 dB after three kept polynomial rounds (round 3 rolled back once and repeated, as the specification has firmware do), 59.4 dB after two table rounds and TRACKING (+24.1 dB), model 58.0 dB (1.4 dB) | `make test-long` (test_table_adapt_long.test_table_aclr) |
-| ACLR after three polynomial rounds | as above, polynomial part | 35.7 dB without, 59.3 dB after the third kept round (+23.6 dB), model 58.4 dB; round 2 rolled back once and was repeated, as the specification has firmware do | `make test` (test_adapt.test_three_rounds) |
-| ACLR with two cross terms, the requirements' PA and one with a three-tap filter on each side of the TWT | within 1.5 dB of the model, gain over the design's own figure without cross terms within 1.5 dB of the model's | requirements' PA after two table rounds and TRACKING: 60.5 dB with the terms (model 60.6), 59.7 dB without (model 59.6), gain +0.7 dB (model +0.9); filter on each side: 60.4 dB (model 60.4), 59.2 dB without (model 59.1), +1.2 dB (model +1.4); after three polynomial rounds on the requirements' PA: 60.6 dB (model 60.6), +0.9 dB (model +1.1); each channel repeats a rolled-back round at most twice, and every round was kept at its first attempt | `make test-long` (test_xterm_adapt_long, test_xterm_adapt.test_xterm_three_rounds) |
-| ACLR gain from two cross terms on a PA with envelope memory (a TWT whose supply line follows the envelope one sample ahead and two behind) | ACLR and gain from the terms each within 1.5 dB of the model, model gain at least 5 dB | 30.7 dB without predistortion, 44.6 dB after three rounds with no term (model 44.7), 53.6 dB after three more with PAIRING 0x00007111 (model 53.4), gain +9.0 dB (model +8.7), every round kept at its first attempt | `make test-long` (test_xterm_memory_long.test_xterm_memory_aclr) |
+| ACLR after three polynomial rounds plus table adaptation, TWT plus three-tap memory PA, 16-QAM, 2 dB backoff | 20 dB better than no predistortion, within 1.5 dB of the NumPy model | on the design as it lands: 35.2 dB without, 60.5 dB after three kept polynomial rounds (round 3 rolled back once and repeated, as the specification has firmware do), 58.3 dB after two table rounds and TRACKING (+23.1 dB), model 58.4 dB (0.1 dB), and 0.10 dB below to 0.03 dB above the model over 64 window starts | `make test-long` (test_table_adapt_long.test_table_aclr) |
+| ACLR after three polynomial rounds | as above, polynomial part | on the design as it lands: 35.6 dB without, 59.4 dB after the third kept round (+23.8 dB), model 59.2 dB; round 2 rolled back once and was repeated, as the specification has firmware do | `make test` (test_adapt.test_three_rounds) |
+| ACLR with two cross terms, the requirements' PA and one with a three-tap filter on each side of the TWT | within 1.5 dB of the model, gain over the design's own figure without cross terms within 1.5 dB of the model's | on the design as it lands, requirements' PA after two table rounds and TRACKING: 60.5 dB with the terms (model 60.7), 59.6 dB without (model 59.5), gain +0.9 dB (model +1.2); filter on each side: 60.4 dB (model 60.4), 59.1 dB without (model 58.9), +1.3 dB (model +1.5); after three polynomial rounds on the requirements' PA: 60.5 dB (model 60.6), +1.0 dB (model +1.3); each channel repeats a rolled-back round at most twice, and every round was kept at its first attempt | `make test-long` (test_xterm_adapt_long, test_xterm_adapt.test_xterm_three_rounds) |
+| ACLR gain from two cross terms on a PA with envelope memory (a TWT whose supply line follows the envelope one sample ahead and two behind) | ACLR and gain from the terms each within 1.5 dB of the model, model gain at least 5 dB | on the design as it lands: 30.8 dB without predistortion, 44.5 dB after three rounds with no term (model 44.6), 53.4 dB after three more with PAIRING 0x00007111 (model 53.6), gain +8.8 dB (model +9.0), every round kept at its first attempt | `make test-long` (test_xterm_memory_long.test_xterm_memory_aclr) |
 | LMS, len 1,024, 4 sweeps, 32 nodes | no target | 79,494 cycles from job to done (unit bench) | `make test` (dv/unit/solve) |
-| VERIFY of an unchanged bank (an LMS of step 2^-31 stages the active table again), twenty trials | at most one rollback | 0 of 20 rolled back, VERIFY EP 0.82 to 1.37 times its baseline | `make test-long` (test_verify_unchanged_long) |
-| VERIFY of refits at lambda 2^-20 from one 1,024-sample capture, twenty trials | at most one rollback, taken from the unchanged-bank target | 5 of 20 rolled back: three of them 2.58 to 2.96 times worse by the model's long-run EP, one at 1.62, one good refit (1.24) from a low baseline; see known issues | `make test-long` (test_verify_stats_long) |
-| VERIFY decisions against the model's long-run EP, twenty refits | at least 19 agree | 19 of 20 agree, 5 rolled back | `make test-long` (test_verify_accuracy_long.verify_decision_accuracy_20) |
-| VERIFY of a bank three or more times worse, twenty trials | at least 19 rollbacks | 20 of 20 rolled back, VERIFY 15.5 to 29.0 times its baseline, the model's long-run EP 16.9 to 28.0 times the converged bank | `make test-long` (test_verify_stats_long) |
-| EP of a steady bank, twenty VERIFYs | within 25% of the least EP of each capture | 2.17e-6 to 5.08e-6, equal to the model, 0.99 to 1.16 times the least EP; a four times worse PA 4.39 times the steady EP | `make test-long` (test_ep_accuracy) |
-| Ten tracking rounds on a steady PA | no FAULT | no FAULT, 2 of 10 rounds rolled back | `make test-long` (test_recovery.test_ten_rounds_no_fault) |
+| VERIFY of an unchanged bank (an LMS of step 2^-31 stages the active table again), twenty trials | at most one rollback | on the design as it lands: 0 of 20 rolled back, VERIFY EP 0.77 to 1.36 times its baseline | `make test-long` (test_verify_unchanged_long) |
+| VERIFY of refits at lambda 2^-20 from one 1,024-sample capture, twenty trials | at most one rollback, taken from the unchanged-bank target | on the design as it lands: 7 of 20 rolled back, five of them 2.49 to 3.13 times worse by the model's long-run EP and two good refits (1.10 and 1.37) from low baselines: missed, see known issues | `make test-long` (test_verify_stats_long) |
+| VERIFY decisions against the model's long-run EP, twenty refits | at least 19 agree | on the design as it lands: 18 of 20 agree, 7 rolled back: missed, see known issues | `make test-long` (test_verify_accuracy_long.verify_decision_accuracy_20) |
+| VERIFY of a bank three or more times worse, twenty trials | at least 19 rollbacks | on the design as it lands: 20 of 20 rolled back, VERIFY 19.9 to 42.2 times its baseline, the model's long-run EP 23.7 to 41.3 times the converged bank | `make test-long` (test_verify_stats_long) |
+| EP of a steady bank, twenty VERIFYs | within 25% of the least EP of each capture | on the design as it lands: 2.17e-6 to 5.08e-6, equal to the model, 0.99 to 1.16 times the least EP; a four times worse PA 4.39 times the steady EP | `make test-long` (test_ep_accuracy) |
+| Ten tracking rounds on a steady PA | no FAULT | on the design as it lands: no FAULT, 3 of 10 rounds rolled back | `make test-long` (test_recovery.test_ten_rounds_no_fault) |
 | Alignment of captures whose coarse fraction misses the best delay by more than 32/256, at the traced VERIFY windows | EP within 25% of the least EP of the capture | rows 6468, 4804 and 3268 align at mu 46, 45 and 46 (best 46) with EP at most 1.00 times the least, equal to the model | `make test` (test_verify_trace) |
 | Singular capture | flag it and do not commit | a zero capture and a constant-envelope tone end ALIGN with ALIGN_RANGE; a tone switched on within the capture ends SOLVE with SINGULAR; COMMIT then finds nothing staged, on that channel only | `make test` (test_singular_capture) |
 | Solver against numpy.linalg.lstsq, well-conditioned captures | relative error at most 1e-3 | 1.4e-7 at K·M = 15, 6.8e-7 at K·M = 28, 2.1e-7 to 3.8e-7 on the other builds | `make test` (dv/unit/solve, dv/unit/solve_km28, dv/params) |
@@ -192,14 +192,14 @@ the requirement.
 
 Measured with `make test-long` (test_verify_accuracy_long) on the design as it lands. Switching to a
 tracking lambda of 2^-16, or to the longest capture, after a bring-up at 2^-20 no longer costs a run of
-rollbacks: the kept refits lie at 0.40 to 1.54 times the bank they replace by the model's long-run EP.
+rollbacks: the kept refits lie at 0.41 to 1.59 times the bank they replace by the model's long-run EP.
 On the design before the register-file storage the first refits after such a switch were 2.1 to 4.2
 times worse than the bring-up bank and were rolled back until one was kept.
 
 | Refits | Rolled back | Agree with the long-run EP |
 |---|---|---|
-| lambda 2^-16 after a bring-up at 2^-20, 1,024 samples, twenty | 2 | 19 of 20 |
-| lambda 2^-16 from bring-up, 1,024 samples, twenty | 2 | 19 of 20 |
+| lambda 2^-16 after a bring-up at 2^-20, 1,024 samples, twenty | 1 | 19 of 20 |
+| lambda 2^-16 from bring-up, 1,024 samples, twenty | 1 | 19 of 20 |
 | lambda 2^-20, 3,956 samples (the longest capture), ten | 0 | 10 of 10 |
 
 ### Area by unit
@@ -270,17 +270,15 @@ with its reason. Test cases that fail for a listed reason are also in `dv/known_
 
 - The cross terms are in release 1.1 with the layout sign-off below still missed. Their linearization is measured: on a PA whose supply line
   gives it envelope memory around each sample (test plan, cross terms in adaptation) the block gains
-  +9.0 dB of ACLR from two cross terms against the float model's +8.7 dB
+  +8.8 dB of ACLR from two cross terms against the float model's +9.0 dB
   (`test_xterm_memory_long.test_xterm_memory_aclr`), and a copy whose cross products never reach the
   output (M66) is killed by that test, because VERIFY rolls every cross round back.
 - On the requirements' PA and on the PA with a filter on each side of the TWT the cross terms gain only
-  0.7 to 1.2 dB (0.9 to 1.4 dB in the model), inside the 1.5 dB tolerance of the comparison, so those
+  0.9 to 1.3 dB (1.2 to 1.5 dB in the model), inside the 1.5 dB tolerance of the comparison, so those
   two comparisons cannot tell a fitted cross term from an empty one and also read back the active
   pairing and cross coefficients. The supply-line comparison is the one whose pass depends on the
-  terms. Its float model and those of the other cross-term comparisons delay the reference by the
-  fraction of each capture, as ALIGN does; the float models of `test_adapt`, `test_table_adapt_long`
-  and `dv/params` still fit at zero delay, which puts the block up to 1.4 dB above them there
-(`test_table_aclr`).
+  terms. Its float model and those of the other cross-term comparisons, of `test_adapt` and of
+  `test_table_adapt_long` delay the reference by the fraction of each capture, as ALIGN does.
 - DR-11 stays open on the check as written. `test_pairing.pairing_held_for_solve` (listed as failing)
   shows the PAIRING lock and a SOLVE that stages the pushed pairing, with coefficients 2.3e-3 from lstsq
   of that pairing against 4.7e-2 between the fits of the two pairings. Its reference forms the cross
@@ -330,20 +328,24 @@ with its reason. Test cases that fail for a listed reason are also in `dv/known_
   so and passes: its first attempt at round 2 rolls back and the repeat is kept (test plan, rollback in
   the three-round test). `test_table_adapt_long.test_table_aclr` follows it too (its first attempt at
   round 3 rolls back and the repeat is kept), and so do the cross-term comparisons, for each channel.
-- VERIFY of refits at lambda 2^-20 from one 1,024-sample capture rolls back 5 of 20
-  (`test_verify_stats_long` and the CI-sized `test_verify_stats.verify_keeps_good_bank`, listed as
-  failing). Three of them are 2.58 to 2.96 times worse by the model's long-run EP, one lies in the band
-  where either decision agrees (1.62), and one (1.24) is a good refit rolled back from a low baseline.
-  VERIFY agrees with the long-run EP in 19 of 20 refits.
+- VERIFY of refits at lambda 2^-20 from one 1,024-sample capture rolls back 7 of 20 on the design as
+  it lands (`test_verify_stats_long` and the CI-sized `test_verify_stats.verify_keeps_good_bank`, 2 of
+  3, listed as failing). Five of them are 2.49 to 3.13 times worse by the model's long-run EP. Refits 8
+  and 9 (1.10 and 1.37) are good refits rolled back, so VERIFY agrees with the long-run EP in 18 of 20
+  refits and misses the target of 19 (`verify_decision_accuracy_20`, listed as failing). A trace of
+  both captures of every refit found the block's alignment and EP equal to the model's in all 40. Refit
+  8 was judged against a low baseline (the kept bank reads 2.59 times higher on its VERIFY rows than on
+  its SOLVE rows), and refit 9 is 2.53 times the kept bank on its VERIFY rows against 1.37 over the
+  whole record (test plan, VERIFY statistics). On the design before the ALIGN gain change the run rolled
+  back 5 of 20 and agreed in 19.
 - `verify_decision_accuracy_20` repeats the simulation of `verify_keeps_good_bank_20` with the same
-  seed and makes the same twenty decisions, so `make test-long` spends a second run on a duplicate. It
-  was not run on its own on the design as it lands; `verify_keeps_good_bank_20` was, with the same
-  twenty decisions as before (19 of 20 agree with the long-run EP).
+  seed and makes the same twenty decisions, so `make test-long` spends a second run on a duplicate.
 - ACLR over the 8,192 samples of the 16-QAM record varies by 3 to 4 dB with the start of the window,
   for the block and the float model alike, because one peak (|x| 0.406) lies above the envelope of
-  every capture, so the polynomial extrapolates there. `test_table_aclr` ends 1.4 dB above its model,
-  inside the 1.5 dB tolerance, and its margin depends on where its window falls; at 64 window starts
-  the block lies 0.2 to 1.0 dB above the zero-delay model. The exact 1.4 dB was not explained.
+  every capture, so the polynomial extrapolates there. The test asserts one window only. On the design
+  as it lands `test_table_aclr` gives 57.6 to 61.5 dB over 64 window starts, 0.10 dB below to 0.03 dB
+  above its aligned model on every one of them. The 1.4 dB by which it used to exceed the model came
+  from a window one sample short and a model fitted at zero delay (test plan, window starts).
 - `make coverage` takes about 28 minutes on 8 cores (27 min 38 s in its first run on the design as it
   lands, 9 min 50 s of it building the 19 instrumented benches), so with lint, formal and the mutants
   CI would run past its half hour. CI therefore keeps `make test`, and `make coverage` runs on its own.
@@ -381,8 +383,9 @@ with its reason. Test cases that fail for a listed reason are also in `dv/known_
 - EP_PEAK must be set to the 0.1% CCDF amplitude of the channel's signal. Its reset value suits the
   signal of the tests (rms 0.2 of full scale). EP leaves out the samples around the largest peaks, so a
   bank that only worsens the largest peaks is judged on the rest of the signal.
-- The VERIFY defaults were set from 1,024-sample captures. With 256-sample captures (the DR-6 rounds)
-  two of ten steady rounds were rolled back, without FAULT.
+- The VERIFY defaults were set from 1,024-sample captures. With 512-sample captures
+  (`test_recovery.test_ten_rounds_no_fault`) three of ten steady rounds were rolled back on the design
+  as it lands, without FAULT.
 - `test_solve_km28.two_pass_matches_numpy` fails: its stimulus gives a second-fit matrix with condition
   number about 4,300, above the 1e3 bound that the check requires. The solver result matches NumPy to
   1.4e-6. The well-conditioned K·M = 28 two_pass case (condition number about 520) passes.
