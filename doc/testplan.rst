@@ -1264,7 +1264,9 @@ agrees. ``verify_keeps_good_bank`` runs the first three of these refits and roll
 
 ``verify_decision_accuracy_20`` runs the same refits from the same seed and made the same twenty
 decisions, so 18 of 20 agree with the long-run EP against the 19 it requires, and it fails. It is
-listed as failing with refits 8 and 9 as the two disagreements.
+listed as failing with refits 8 and 9 as the two disagreements. A second ``make test-long`` of both
+tests made the same twenty decisions at the same ratios, and the runner reported both as listed
+failures.
 
 We traced both captures of every refit of this run in a copy of the test that hands a trace list to
 ``refit_trials``, as the run from bring-up does. The copy made the same twenty decisions at the same
