@@ -87,8 +87,9 @@ lint: lists
 # test, and compares the results with $(KNOWN_FAILURES).
 # Statistical runs that take longer than the rest of the suite stay out of make test and run with
 # make test-long: every module named test_*_long and the tests below. The three-round cross-term
-# comparison and the lstsq check of the largest build (a SOLVE of about 447,000 cycles) join them,
-# because each takes over half an hour on its own.
+# comparison and the lstsq check of the largest build (a SOLVE of about 447,000 cycles) join them.
+# Each took over half an hour in the checked build. The fast build runs them in about 7 and 3
+# minutes, which CI's half hour has no room for.
 LONG_TESTS ?= test_*_long test_ep_accuracy test_recovery.test_ten_rounds_no_fault \
   test_fault_recovery.test_trip_sweep_over_solve test_xterm_adapt.test_xterm_three_rounds \
   test_xterm_lstsq

@@ -126,5 +126,5 @@ README.
   with and without cross terms against the float model of the same structure),
   test_xterm_adapt.test_xterm_three_rounds (the same after three polynomial rounds),
   test_xterm_adapt.test_solve_matches_lstsq (lstsq with cross terms enabled). All five pass. On the
-  requirements' and prefilter PAs the terms gain 0.7 to 1.2 dB, inside the 1.5 dB tolerance, so only the
+  requirements' and prefilter PAs the terms gain 0.9 to 1.3 dB (1.2 to 1.5 dB in the model), inside the 1.5 dB tolerance, so only the
   supply-line comparison tells a fitted cross term from an empty one by its ACLR.

@@ -329,8 +329,8 @@ with its reason. Test cases that fail for a listed reason are also in `dv/known_
   the three-round test). `test_table_adapt_long.test_table_aclr` follows it too (its first attempt at
   round 3 rolls back and the repeat is kept), and so do the cross-term comparisons, for each channel.
 - VERIFY of refits at lambda 2^-20 from one 1,024-sample capture rolls back 7 of 20 on the design as
-  it lands (`test_verify_stats_long`, listed as failing). Five of them are 2.49 to 3.13 times worse by the model's long-run EP. Refits 8
-  and 9 (1.10 and 1.37) are good refits rolled back, so VERIFY agrees with the long-run EP in 18 of 20
+  it lands (`test_verify_stats_long`, listed as failing). Five of them are 2.49 to 3.13 times worse
+  by the model's long-run EP. Refits 8 and 9 (1.10 and 1.37) are good refits rolled back, so VERIFY agrees with the long-run EP in 18 of 20
   refits and misses the target of 19 (`verify_decision_accuracy_20`, listed as failing). A trace of
   both captures of every refit found the block's alignment and EP equal to the model's in all 40. Refit
   8 was judged against a low baseline (the kept bank reads 2.59 times higher on its VERIFY rows than on
