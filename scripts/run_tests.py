@@ -8,6 +8,7 @@ import heapq
 import json
 import os
 import re
+import signal
 import subprocess
 import sys
 import tempfile
@@ -80,6 +81,84 @@ class Finished:
         self.cpu = cpu
 
 
+# STOPPING
+# Every simulation runs under timeout, which puts itself in a process group of its own, so a Ctrl-C
+# at the terminal never reaches it. On SIGINT or SIGTERM the runner starts nothing more and signals
+# the process group of everything below each make call it is waiting for, then exits.
+_running = set()
+_running_lock = threading.Lock()
+_stopping = False
+
+
+def _descendants(roots):
+    """Process ids below the given ones, read from /proc."""
+    children = {}
+    for entry in Path("/proc").iterdir():
+        if not entry.name.isdigit():
+            continue
+        try:
+            # The command name in parentheses may hold spaces, so the fields are counted from its end.
+            fields = (entry / "stat").read_text().rpartition(")")[2].split()
+        except OSError:
+            continue
+        children.setdefault(int(fields[1]), []).append(int(entry.name))
+    found = []
+    pending = list(roots)
+    while pending:
+        pid = pending.pop()
+        for child in children.get(pid, []):
+            found.append(child)
+            pending.append(child)
+    return found
+
+
+def _stop(signum, _frame):
+    global _stopping
+    with _running_lock:
+        _stopping = True
+        roots = [process.pid for process in _running]
+    print(f"\n{signal.Signals(signum).name}: stopping {len(roots)} runs", flush=True)
+    # The tree is read before anything is signalled, because a child whose make has ended moves to init.
+    tree = roots + _descendants(roots)
+    groups = set()
+    for pid in tree:
+        try:
+            groups.add(os.getpgid(pid))
+        except ProcessLookupError:
+            pass
+    groups.discard(os.getpgrp())
+    for pid in tree:
+        try:
+            os.kill(pid, signal.SIGTERM)
+        except ProcessLookupError:
+            pass
+    for group in groups:
+        try:
+            os.killpg(group, signal.SIGTERM)
+        except ProcessLookupError:
+            pass
+
+    # A simulation that has not ended within a few seconds is killed
+    deadline = time.monotonic() + 5
+    while groups and time.monotonic() < deadline:
+        time.sleep(0.1)
+        groups = {group for group in groups if _group_alive(group)}
+    for group in groups:
+        try:
+            os.killpg(group, signal.SIGKILL)
+        except ProcessLookupError:
+            pass
+    os._exit(128 + signum)
+
+
+def _group_alive(group):
+    try:
+        os.killpg(group, 0)
+    except ProcessLookupError:
+        return False
+    return True
+
+
 def make(target, bench, sim, coverage, extra=(), flavour="checked"):
     command = ["make", "-s", "--no-print-directory", target, f"BENCH={bench}", f"SIM={sim}", f"FLAVOUR={flavour}"]
     if coverage:
@@ -87,9 +166,15 @@ def make(target, bench, sim, coverage, extra=(), flavour="checked"):
     command += list(extra)
     started = time.monotonic()
     with tempfile.TemporaryFile(mode="w+") as output:
-        process = subprocess.Popen(command, stdout=output, stderr=subprocess.STDOUT, text=True)
+        with _running_lock:
+            if _stopping:
+                return Finished(1, "stopped", 0.0, 0.0)
+            process = subprocess.Popen(command, stdout=output, stderr=subprocess.STDOUT, text=True)
+            _running.add(process)
         # wait4 gives the CPU time of make and of every process below it that was waited for.
         _, status, usage = os.wait4(process.pid, 0)
+        with _running_lock:
+            _running.discard(process)
         process.returncode = os.waitstatus_to_exitcode(status)
         output.seek(0)
         text = output.read()
@@ -295,6 +380,8 @@ def main():
                         help="register route of the tests of the benches with stand-ins")
     parser.add_argument("--forced", help="module.test patterns that also run on the register stand-in")
     args = parser.parse_args()
+    signal.signal(signal.SIGINT, _stop)
+    signal.signal(signal.SIGTERM, _stop)
 
     benches, problems = find_benches(args.bench)
     for problem in problems:
