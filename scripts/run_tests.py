@@ -18,7 +18,7 @@ import xml.etree.ElementTree as ElementTree
 from pathlib import Path
 
 BENCH_PATTERNS = ("dv/unit/*", "dv/top", "dv/params/*")
-ESTIMATE_CORES = 8
+ESTIMATE_CORES = (8, 2)
 
 
 def find_benches(explicit):
@@ -545,12 +545,16 @@ def main():
     print(f"selection: {placed['checked']} tests in checked builds, {placed['fast']} in fast builds, "
           f"{on_force} of them on the register stand-in")
     estimate = {}
-    for kind, index in (("wall", 0), ("CPU", 1)):
-        build_time = makespan([done[index] for done in builds_done], ESTIMATE_CORES) if builds_done else 0.0
-        test_times = [entry.get("seconds" if index == 0 else "cpu_seconds", 0.0) for entry in runs]
-        estimate[kind] = (build_time + makespan(test_times, ESTIMATE_CORES)) / 60
-    print(f"took {elapsed / 60:.1f} min with {args.jobs} jobs; estimate on {ESTIMATE_CORES} cores "
-          f"{estimate['wall']:.1f} min by the wall times, {estimate['CPU']:.1f} min by the CPU times")
+    for cores in ESTIMATE_CORES:
+        for kind, index in (("wall", 0), ("CPU", 1)):
+            build_time = makespan([done[index] for done in builds_done], cores) if builds_done else 0.0
+            test_times = [entry.get("seconds" if index == 0 else "cpu_seconds", 0.0) for entry in runs]
+            estimate[cores, kind] = (build_time + makespan(test_times, cores)) / 60
+    cpu_total = (sum(done[1] for done in builds_done) + sum(entry.get("cpu_seconds", 0.0) for entry in runs)) / 60
+    print(f"took {elapsed / 60:.1f} min with {args.jobs} jobs, {cpu_total:.1f} min of CPU in builds and tests")
+    for cores in ESTIMATE_CORES:
+        print(f"estimate on {cores} cores {estimate[cores, 'wall']:.1f} min by the wall times, "
+              f"{estimate[cores, 'CPU']:.1f} min by the CPU times")
     print(f"{passed} passed, {failed} failed")
     return 1 if unlisted or problems else 0
 
