@@ -5,9 +5,10 @@ from pathlib import Path
 
 from cocotb.simtime import convert, get_sim_time
 from cocotb.triggers import FallingEdge, RisingEdge, Timer
-from cocotbext.apb import ApbBus, ApbMaster
+from cocotbext.apb import ApbBus
 
 import coverage_model
+from tb_apb import QuietApbMaster
 from tb_sample import start_clock
 
 from model import control
@@ -57,7 +58,7 @@ class Bench:
                 getattr(dut, name).value = 0
         if hasattr(dut, "loop"):
             dut.loop.run.value = 0
-        self.apb = ApbMaster(ApbBus.from_entity(dut), dut.clk, timeout_max=20000)
+        self.apb = QuietApbMaster(ApbBus.from_entity(dut), dut.clk, timeout_max=20000)
         self.apb.log.setLevel(logging.WARNING)
 
         # Reset is driven before the first clock edge so that no checker sees a random rst_n

@@ -334,9 +334,10 @@ class SampleBench:
 
     def apb(self):
         if self._apb is None:
-            from cocotbext.apb import ApbBus, ApbMaster
+            from cocotbext.apb import ApbBus
+            from tb_apb import QuietApbMaster
 
-            self._apb = ApbMaster(ApbBus.from_entity(self.dut), self.dut.clk)
+            self._apb = QuietApbMaster(ApbBus.from_entity(self.dut), self.dut.clk)
         return self._apb
 
     def idle_tables(self):
