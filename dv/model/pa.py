@@ -192,3 +192,55 @@ class Switch:
     def noise(self):
         i, q = self.rng.integers(-OBS_FULL, OBS_FULL, 2)
         return int(pack_obs(i, q))
+
+
+def stream_paths(paths, x):
+    """Column c of x through paths[c], as [path.stream(x[:, c]) for every path].
+
+    The elementwise steps (the TWT, the ADC and the packing) are taken for all columns at once where the
+    paths allow it, because on blocks of a few dozen samples the cost is in the calls, not the samples.
+    Every sample goes through the same operations as in ObservationPath.stream, on arrays of the same
+    layout, so the words and the PA output are bit for bit the same."""
+    results = [None] * len(paths)
+    plain = []
+    for c, path in enumerate(paths):
+        if type(path) is ObservationPath and type(path.pa) is PowerAmplifier:
+            plain.append(c)
+        else:
+            results[c] = path.stream(x[:, c])
+    if len(plain) < 2:
+        for c in plain:
+            results[c] = paths[c].stream(x[:, c])
+        return results
+
+    # PA INPUT FILTER AND DRIVE
+    driven = np.empty((len(plain), x.shape[0]), dtype=complex)
+    for row, c in enumerate(plain):
+        amplifier = paths[c].pa
+        data = np.concatenate([amplifier.pre_history, np.asarray(x[:, c], dtype=complex)])
+        filtered = np.convolve(data, amplifier.pre_taps, mode="valid")
+        amplifier.pre_history = data[len(data) - len(amplifier.pre_history):]
+        driven[row] = amplifier.drive * filtered
+
+    # TWT, MEMORY AND DELAY
+    compressed_rows = twt(driven)
+    outputs = []
+    received = np.empty_like(driven)
+    for row, c in enumerate(plain):
+        path = paths[c]
+        amplifier = path.pa
+        compressed = np.concatenate([amplifier.history, compressed_rows[row]])
+        y = np.convolve(compressed, amplifier.taps, mode="valid")
+        amplifier.history = compressed[len(compressed) - len(amplifier.history):]
+        outputs.append(y)
+        received[row] = path.delay.stream(y) * path.gain
+
+    # ADC
+    scales = {paths[c].adc_scale for c in plain}
+    if len(scales) == 1:
+        words = pack_obs(*adc(received, scales.pop()))
+    else:
+        words = [pack_obs(*adc(received[row], paths[c].adc_scale)) for row, c in enumerate(plain)]
+    for row, c in enumerate(plain):
+        results[c] = (words[row], outputs[row])
+    return results
