@@ -19,6 +19,7 @@ LAT_PORT = LAT_TAP + LAT_TAP_TO_OUT  # s_axis_tx to tx_out
 # Sizes of the loop player in the testbench top
 CHANNEL_W = 3
 OBS_WORD_W = 2 * pa.OBS_W
+SENT_W = 1 + CHANNEL_W + OBS_WORD_W  # valid, tdest and data of one cycle
 NOISE_WORDS = 64
 RING_BLOCKS = 8
 
@@ -191,11 +192,24 @@ class CycleSet(set):
         return set, (set(self),)
 
 
+def obs_load_word(words):
+    """The ADC words of every channel, one block each, packed as the player's obs_load_data."""
+    packed = np.concatenate(words).astype(np.uint64)
+    # Two 28-bit words fill exactly seven bytes
+    pairs = packed[0::2] | packed[1::2] << np.uint64(OBS_WORD_W)
+    return int.from_bytes(pairs.astype("<u8").view(np.uint8).reshape(-1, 8)[:, :7].tobytes(), "little")
+
+
 def known_bits(value):
     """Integer value of a simulator value, with unknown bits read as zero."""
     text = str(value)
-    if text.strip("01"):
-        text = "".join(bit if bit in "01" else "0" for bit in text)
+    # int() takes a leading sign, so a value that starts with the don't-care bit goes the long way
+    if text[:1] != "-":
+        try:
+            return int(text, 2)
+        except ValueError:
+            pass
+    text = "".join(bit if bit in "01" else "0" for bit in text)
     return int(text, 2)
 
 
@@ -512,18 +526,27 @@ class Loop:
         words, valid_words, tdd_words = self._words, self._valid_words, self._tdd_words
         tdd_override, gaps, wrong_tags = self._tdd_override, self._gaps, self._wrong_tags
         length = self.source.length
-        data = control = 0
-        for n in range(BLOCK):
-            k = block * BLOCK + n
-            row = (k - self._input_offset) % length
+        first = block * BLOCK
+        rows = [(k - self._input_offset) % length for k in range(first, first + BLOCK)]
+        control = 0
+        for n, row in enumerate(rows):
+            k = first + n
             word = valid_words[row] & mask | (tdd_override.get(k, tdd_words[row]) & mask) << channels
             if k in gaps:
                 word |= 1 << (2 * channels)
             tag = wrong_tags.get(k)
             if tag is not None:
                 word |= 1 << (2 * channels + 1) | (tag & (1 << CHANNEL_W) - 1) << (2 * channels + 2)
-            data |= words[row] << (n * lanes_width)
             control |= word << (n * control_width)
+
+        # A word wider than its lanes overlaps the next cycle's, as it does when the words are shifted in
+        try:
+            data = int.from_bytes(b"".join([words[row].to_bytes(lanes_width // 8, "little") for row in rows]),
+                                  "little")
+        except (AttributeError, OverflowError):
+            data = 0
+            for n, row in enumerate(rows):
+                data |= words[row] << (n * lanes_width)
         player = self._player
         if block % 2:
             player.data_odd.value = data
@@ -558,48 +581,40 @@ class Loop:
             return
         if played - self._recorded > BLOCK:
             raise RuntimeError(f"loop records lost: {played - self._recorded} cycles since the last block")
-        channels = self.channels
-        lanes_width = 32 * channels
-        lanes_mask = (1 << lanes_width) - 1
-        sent_width = 1 + CHANNEL_W + OBS_WORD_W
-        tx = known_bits(player.tx_record.value)
-        sent = known_bits(player.sent_record.value)
-        for k in range(self._recorded, played):
-            entry = k % BLOCK
-            list.append(self.tx_raw, tx >> (entry * lanes_width) & lanes_mask)
-            word = sent >> (entry * sent_width)
-            list.append(self.obs_sent, (word >> (sent_width - 1) & 1, word >> OBS_WORD_W & (1 << CHANNEL_W) - 1,
-                                        word & (1 << OBS_WORD_W) - 1))
+        # The transmit record holds whole bytes per cycle and the sent record one 32-bit word
+        lanes_bytes = 4 * self.channels
+        tx = known_bits(player.tx_record.value).to_bytes(BLOCK * lanes_bytes, "little")
+        sent = np.frombuffer(known_bits(player.sent_record.value).to_bytes(4 * BLOCK, "little"), dtype="<u4")
+        entries = [k % BLOCK for k in range(self._recorded, played)]
+        list.extend(self.tx_raw, [int.from_bytes(tx[e * lanes_bytes:(e + 1) * lanes_bytes], "little") for e in entries])
+        words = sent[entries]
+        list.extend(self.obs_sent, zip((words >> (SENT_W - 1) & 1).tolist(),
+                                       (words >> OBS_WORD_W & (1 << CHANNEL_W) - 1).tolist(),
+                                       (words & (1 << OBS_WORD_W) - 1).tolist()))
         self._recorded = played
 
     def _process(self):
         """The PA and ADC of every channel on the next block, loaded TB_DELAY cycles after it."""
         rows = list.__getitem__(self.tx_raw, slice(self.processed, self.processed + BLOCK))
-        lanes = np.zeros((len(rows), self.channels), dtype=complex)
-        for n, word in enumerate(rows):
-            for c in range(self.channels):
-                lane = word >> (32 * c) & 0xFFFFFFFF
-                i = lane & 0xFFFF
-                q = lane >> 16
-                i -= (i >> 15) << 16
-                q -= (q >> 15) << 16
-                lanes[n, c] = (i + 1j * q) / 32768.0
-        data = 0
-        for c in range(self.channels):
-            words, y = self.paths[c].stream(lanes[:, c])
+        channels = self.channels
+        raw = b"".join(word.to_bytes(4 * channels, "little") for word in rows)
+        parts = np.frombuffer(raw, dtype="<i2").reshape(len(rows), channels, 2)
+        lanes = np.empty((len(rows), channels), dtype=complex)
+        lanes.real = parts[:, :, 0] / 32768.0
+        lanes.imag = parts[:, :, 1] / 32768.0
+        streamed = pa.stream_paths(self.paths, lanes)
+        for c, (words, y) in enumerate(streamed):
             self.pa_out[c].extend(y)
             if self._by_cycle:
                 self._obs_ready[c].extend(int(w) for w in words)
-                continue
-            self._obs_words[c] = words
-            for n, word in enumerate(words):
-                data |= int(word) << ((c * BLOCK + n) * OBS_WORD_W)
         if self._by_cycle:
             self.processed += len(rows)
             return
+        self._obs_words = [words for words, _ in streamed]
+        data = obs_load_word([words for words, _ in streamed])
         player = self._player
         block = (self.processed + TB_DELAY) // BLOCK
-        self._obs_blocks[block] = {c: [int(w) for w in self._obs_words[c]] for c in range(self.channels)}
+        self._obs_blocks[block] = {c: self._obs_words[c].tolist() for c in range(self.channels)}
         self._obs_blocks.pop(block - RING_BLOCKS, None)
         player.obs_load_block.value = block
         player.obs_load_data.value = data
