@@ -15,7 +15,9 @@ EQCHECK ?= eqcheck
 # to the slow form, which poppy reports at build time; the build then fails, because the tests of the
 # fast flavour are only sized for the fast form. The run draws every register and memory of the
 # build from SEED (+verilator+rand+reset+2), where the checked flavour draws those of DUT only.
-POPPY_FAST_FLAGS = -cc --exe --vpi --public-flat-rw --prefix Vtop -o Vtop --timescale 1ns/1ps --assert \
+# Only the signals of $(PUBLIC_CONFIG) are public, as in the Verilator build: with --public-flat-rw
+# a closed-loop test (test_verify_trace) took a third more CPU time.
+POPPY_FAST_FLAGS = -cc --exe --vpi $(PUBLIC_CONFIG) --prefix Vtop -o Vtop --timescale 1ns/1ps --assert \
   --x-assign unique --x-initial unique
 POPPY_FAST_BIN = $(BENCH_OUT)/pv/Vtop
 
