@@ -47,7 +47,7 @@ the equivalence of the routed netlist to the RTL is not proved.
 - Table adaptation by per-entry LMS on the same complex FMA pipeline, once the polynomial stage has
   converged, with the TABLE and TRACKING states.
 - An error power that leaves out the samples around the largest peaks, so that one VERIFY can tell a
-  worse bank from capture noise.
+  worse bank from capture noise, and an alignment gain fitted over the same samples.
 - A 16-entry command queue over APB4 with per-channel ordering, a completion FIFO and one interrupt.
 
 ### Build parameters
@@ -392,7 +392,12 @@ with its reason. Test cases that fail for a listed reason are also in `dv/known_
   (worst seen 1,011 cycles).
 - EP_PEAK must be set to the 0.1% CCDF amplitude of the channel's signal. Its reset value suits the
   signal of the tests (rms 0.2 of full scale). EP leaves out the samples around the largest peaks, so a
-  bank that only worsens the largest peaks is judged on the rest of the signal.
+  bank that only worsens the largest peaks is judged on the rest of the signal. The ALIGN gain leaves
+  out the same samples, so ALIGN ends with ALIGN_RANGE on a capture whose every sample lies within two
+  samples of an x_al above EP_PEAK, such as a tone louder than EP_PEAK (`test_singular_capture` and
+  `test_cover_outcomes` program EP_PEAK to their tone and spike signals for that reason). EP_PEAK is one
+  register for every channel, so firmware that runs channels with different signals must rewrite it
+  between their commands, while no ALIGN, SOLVE, LMS or VERIFY pass is running.
 - The VERIFY defaults were set from 1,024-sample captures. With 512-sample captures
   (`test_recovery.test_ten_rounds_no_fault`) three of ten steady rounds were rolled back on the design
   as it lands, without FAULT.
@@ -407,14 +412,17 @@ with its reason. Test cases that fail for a listed reason are also in `dv/known_
   uses a tone switched on within the capture.
 - `JOB_STATUS_EP` is routed to the solver by the sequencer but never issued, and the solver would refuse
   it. Its branch is waived in the coverage report as unreachable.
+- The testbench's APB master (`dv/top/tb_apb.py`) sleeps while no transfer is queued. With the loop's
+  block packing and the PA models run over all channels at once, it cut the CPU time of the 98
+  fast-build tests from 66.6 to 38.0 minutes (3 jobs on a loaded machine, same results). To keep the start edge of every transfer
+  where the library's master puts it, it reads the list of waiters of cocotb 2.1's edge trigger, which
+  is internal to cocotb. Under a cocotb without that list it wakes at every edge, with the same results
+  and the earlier cost.
 - `make test` runs 98 of its top-level tests in the fast build of their bench, without the bound
   checkers of `rtl/checkers/`, because the simulator takes the whole build down to a several times
   slower form for one force or one concurrent assertion. The checkers of every unit still run at the top
   level in the checked build (the stand-in tests and the short closed-loop tests of
   `dv/checked_tests.txt`), in every unit bench and in `make coverage`, but not on the long closed-loop
   tests of `make test` or on any `make test-long` run.
-- Stopping `make test` by hand can leave simulations running, because each runs under `timeout` in a
-  process group of its own, and such a run can still write its results into a results folder made
-  afterwards.
 - CI was measured on 8 cores only. Its CPU time (about 156 minutes in the run above) means a 2-core
   machine would take well over the half hour.
