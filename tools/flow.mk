@@ -198,30 +198,58 @@ pnr-place: flow-check lists
 .PHONY: pnr-place
 
 # EQUIVALENCE
-# The routed netlist is too large for one eqcheck job, so it is proved in two steps that meet at
-# the netlist of synthesis. eqcheck proves the RTL against that netlist, guided by the stages
-# that synthesis kept. yosys-abc's dsec then proves it against the routed netlist, on AIGER files
-# written by syn/netlist_aiger.tcl. Each step passes only on a proof: exit 0 of eqcheck, and
-# "Networks are equivalent" from dsec.
-EQ_OUT = $(PNR_OUT)/equivalence
+# The routed netlist is proved against the RTL in two eqcheck jobs that meet at the netlist of
+# synthesis. The first proves that netlist against the reference of gatesyn ref, guided by the
+# stages that synthesis kept (mode replace, registers free). The second proves the routed netlist
+# against the synthesized one register by register (mode strict). Only exit 0 passes.
+#
+# EQ_PLANT=1 runs the same jobs on a copy of the candidate with one gate changed, and then passes
+# only on exit 1, so that each step is seen to refuse a netlist that differs.
+EQ_OUT = $(PNR_OUT)/equivalence$(if $(EQ_PLANT),-planted)
 EQ_SYNTH_NETLIST ?= $(PNR_OUT)/synth/$(TOP).v
 EQ_STAGES ?= $(PNR_OUT)/synth/stages
 EQ_NETLIST ?= $(PNR_RESULTS)/6_final.v
 EQ_WALL ?= 3600
-YOSYS ?= yosys
-YOSYS_ABC ?= yosys-abc
+EQ_LAYOUT_WALL ?= 1200
+EQ_PLANT ?=
 
 equivalence: equivalence-rtl equivalence-layout
 
-# eqcheck refuses inputs in its working folder and paths through links, so the job runs in the real
-# folder with the netlists one level below.
+# $(call eq_candidate,netlist,copy,options) copies the candidate with syn/netlist_copy.py, which
+# under EQ_PLANT changes one gate of the copy.
+define eq_candidate
+	test -f $(1) || { echo "equivalence: no netlist at $(1)"; exit 1; }
+	$(PYTHON) syn/netlist_copy.py $(3) $(if $(EQ_PLANT),--plant) $(1) $(2) | sed 's/^/equivalence: /'
+endef
+
+# $(call eq_run,step) runs the job in $$out. eqcheck refuses inputs in its working folder and paths
+# through links, so the job runs in the real folder with the netlists one level below.
+define eq_run
+	start=$$(date +%s)
+	status=0
+	cd $$(realpath $$out) && $(EQCHECK) --config job.yaml > eqcheck.log 2>&1 || status=$$?
+	seconds=$$(( $$(date +%s) - start ))
+	if [ -z "$(EQ_PLANT)" ]; then
+	  test $$status = 0 && echo "equivalence: $(1) proved in $$seconds s" \
+	    || { tail -20 eqcheck.log; echo "equivalence: $(1) FAILED (exit $$status, $$seconds s)"; exit 1; }
+	else
+	  grep 'diagnosis: suspect' eqcheck.log | cut -c1-300 || true
+	  test $$status = 1 && echo "equivalence: $(1) refused the planted difference in $$seconds s" \
+	    || { tail -20 eqcheck.log; echo "equivalence: $(1) gave exit $$status on a planted difference, not 1"; exit 1; }
+	fi
+endef
+
+# eq_libraries writes the list in $$libs as a job file takes it.
+eq_libraries = [$$(echo $$libs | sed -e "s/\([^ ]*\)/'\1'/g" -e 's/ /, /g')]
+
 equivalence-rtl: flow-check
 	@out=$(EQ_OUT)/rtl
 	rm -rf $$out && mkdir -p $$out/inputs
 	libs="$(call orfs_value,$(PNR_CHANNELS),LIB_FILES)"
+	test -n "$$libs" || { echo "no libraries from syn/config.mk"; exit 1; }
 	$(GATESYN) ref --top $(TOP) -G NUM_CHANNELS=$(PNR_CHANNELS) $$(for lib in $$libs; do echo --lib $$lib; done) \
 	  -o $$out/inputs/ref.v --findings $$out/inputs/ref.found -f $(TOP_LIST) > $$out/ref.log 2>&1
-	cp $(EQ_SYNTH_NETLIST) $$out/inputs/synth.v
+	$(call eq_candidate,$(EQ_SYNTH_NETLIST),$$out/inputs/synth.v)
 	cp -r $(EQ_STAGES) $$out/inputs/stages
 	{
 	  echo "input_paths:"
@@ -229,7 +257,7 @@ equivalence-rtl: flow-check
 	  echo "  - ['inputs/synth.v', 'inputs/ref.v.boxes']"
 	  echo "verilog_design1_top: '$(TOP)'"
 	  echo "verilog_design2_top: '$(TOP)'"
-	  echo "liberty_files: [$$(echo $$libs | sed -e "s/\([^ ]*\)/'\1'/g" -e 's/ /, /g')]"
+	  echo "liberty_files: $(eq_libraries)"
 	  echo "mode: replace"
 	  echo "golden_x: free"
 	  echo "coarse_cells: true"
@@ -239,34 +267,34 @@ equivalence-rtl: flow-check
 	  echo "threads: $(JOBS)"
 	  echo "report_json: report.json"
 	} > $$out/job.yaml
-	start=$$(date +%s)
-	cd $$(realpath $$out) && $(EQCHECK) --config job.yaml > eqcheck.log 2>&1 \
-	  && echo "equivalence: synthesized netlist equals the RTL ($$(( $$(date +%s) - start )) s)" \
-	  || { status=$$?; tail -20 eqcheck.log; echo "equivalence: RTL against synthesis FAILED (exit $$status)"; exit 1; }
+	$(call eq_run,RTL against synthesis)
 
-# The routed netlist keeps the instance names of the macros, so their pins pair by name.
-equivalence-layout:
+# Layout buffers, resizes and ties off, and keeps the instance names of registers and macros, so
+# registers and macro pins pair by name. The tap, fill and decap cells have no connection and no
+# library entry, so they are left out of the copy. no_guess is not set, because layout removes
+# registers that nothing reads (141 of the one-channel build), which the job lets go.
+equivalence-layout: flow-check
 	@out=$(EQ_OUT)/layout
-	rm -rf $$out && mkdir -p $$out
+	rm -rf $$out && mkdir -p $$out/inputs
 	libs="$(call orfs_value,$(PNR_CHANNELS),LIB_FILES)"
-	export AIGER_TOP=$(TOP)
-	export AIGER_CELL_LIBS="$$(echo $$libs | tr ' ' '\n' | grep -v /fake)"
-	export AIGER_MACRO_LIBS="$$(echo $$libs | tr ' ' '\n' | grep /fake)"
-	start=$$(date +%s)
-	pids=""
-	for side in synth:$(EQ_SYNTH_NETLIST) routed:$(EQ_NETLIST); do
-	  AIGER_NETLIST=$${side#*:} AIGER_OUT=$$out/$${side%%:*}.aig \
-	    $(YOSYS) -c syn/netlist_aiger.tcl > $$out/$${side%%:*}.log 2>&1 &
-	  pids="$$pids $$!"
-	done
-	for pid in $$pids; do
-	  wait $$pid || { echo "equivalence: AIGER not written, see $$out"; exit 1; }
-	done
-	# abc can hang when TMPDIR is a long path. -r -m turn off retiming, which layout does not do.
-	TMPDIR=/tmp $(YOSYS_ABC) -c "dsec -r -m $$out/synth.aig $$out/routed.aig" > $$out/dsec.log 2>&1 || true
-	grep -q "Networks are equivalent" $$out/dsec.log \
-	  && echo "equivalence: routed netlist equals synthesis ($$(( $$(date +%s) - start )) s)" \
-	  || { tail -20 $$out/dsec.log; echo "equivalence: synthesis against layout FAILED"; exit 1; }
+	test -n "$$libs" || { echo "no libraries from syn/config.mk"; exit 1; }
+	test -f $(EQ_SYNTH_NETLIST) || { echo "equivalence: no netlist at $(EQ_SYNTH_NETLIST)"; exit 1; }
+	cp $(EQ_SYNTH_NETLIST) $$out/inputs/synth.v
+	$(call eq_candidate,$(EQ_NETLIST),$$out/inputs/routed.v,--drop-unconnected)
+	{
+	  echo "input_paths:"
+	  echo "  - ['inputs/synth.v']"
+	  echo "  - ['inputs/routed.v']"
+	  echo "verilog_design1_top: '$(TOP)'"
+	  echo "verilog_design2_top: '$(TOP)'"
+	  echo "liberty_files: $(eq_libraries)"
+	  echo "mode: strict"
+	  echo "clock: ['clk']"
+	  echo "budget_wall_s: $(EQ_LAYOUT_WALL)"
+	  echo "threads: $(JOBS)"
+	  echo "report_json: report.json"
+	} > $$out/job.yaml
+	$(call eq_run,synthesis against layout)
 
 # The simulator and the elaboration check are needed by every CI run.
 tools-check:
