@@ -259,6 +259,8 @@ equivalence-rtl: flow-check
 	  echo "verilog_design2_top: '$(TOP)'"
 	  echo "liberty_files: $(eq_libraries)"
 	  echo "mode: replace"
+	  echo "reset: {rst_n: 0}"
+	  echo "reset_cycles: 1"
 	  echo "golden_x: free"
 	  echo "coarse_cells: true"
 	  echo "clock: ['clk']"
