@@ -26,7 +26,7 @@ cross terms gain 9.0 dB of ACLR, as the float model of the same structure predic
 VERSION register (0x008) reads 0x00010001, as `HDP_VERSION_VALUE` in `sw/hdp_regs.h` does. Every
 feature below is built and tested at the top level. What the block misses is listed under known
 issues, each with its best figure; the one-channel layout still leaves 54 router DRC violations, and
-the equivalence of the routed netlist to the RTL is not proved.
+the equivalence of the routed netlist to the RTL is proved only from the synthesized netlist on.
 
 ### Features
 
@@ -179,7 +179,7 @@ the requirement.
 | Synthesis, four channels, slow corner, 2,713 ps | met, estimate with 5% of the period to spare | 518,485 cells, 112,261 um² (macros at their library area); the estimate meets the synthesis target, which carries 200 ps more uncertainty than the constraints, with 10 ps to spare, so 210 ps (7.7%) at the clock | `make synth` |
 | Timing, four channels, through the clock tree, WC and BC | no negative slack | shipped default build with the cross terms, one invocation from an empty folder: WC setup +388.2 ps, hold +23.2 ps, BC setup +702.5 ps, hold +15.0 ps after the tree and its repair, WC tree latency 468 to 522 ps (skew 54 ps) | `make pnr-place PLACE_STAGE=cts` |
 | Layout, one channel, WC and BC | routed, no DRC violation, no negative slack | die 399.0 x 399.0 um, 41.9% utilization, 323,119 cells, 53 macros, GDS written; WC setup +419.6 ps, hold +27.9 ps; BC setup +805.7 ps, hold +10.6 ps; 54 router DRC violations at the macro pins: missed, see known issues | `make pnr` |
-| Equivalence, routed one-channel netlist against the RTL | proved | now two steps, the RTL against the synthesized netlist and the synthesized against the routed netlist by sequential equivalence; the first gave no answer within its one-hour budget (exit 2) and the second was stopped after 16 minutes without one, so not proved: missed, see known issues | `make equivalence` (within `make pnr`) |
+| Equivalence, routed one-channel netlist against the RTL | proved | the routed netlist equals the synthesized one, proved register by register in 95 s on one core, and a copy with one gate changed is refused in 63 s; the RTL against the synthesized netlist gave no answer (exit 2) in any of four runs of up to 60 minutes on a machine loaded 20 to 30 deep on 8 cores, so not proved: missed, see known issues | `make equivalence` (within `make pnr`), `make equivalence EQ_PLANT=1` |
 | Routed netlist from X | control outputs known after reset, one top-level test passes | on the routed netlist of the shipped design (one channel), test_gate_reset (every control output known after reset) and test_sample_path.random_traffic_identity pass | `make gate-sim` |
 | Line and branch coverage by unit, unit and top-level benches | 90% of lines and of branches per unit, every exclusion with a reason | every unit at or above 90% after 25 waivers, each with its reason: design 95.8% of lines and 95.2% of branches (93.9% and 92.6% raw), lowest solve at 90.6% of branches; 27 min 38 s on 8 cores | `make coverage` |
 | Functional coverage | every cover point of the test plan | 223 of 223 bins and all 152 command cells that the specification allows, every excluded cell with its rule | `make coverage` |
@@ -311,12 +311,17 @@ with its reason. Test cases that fail for a listed reason are also in `dv/known_
   into a new hot spot. Neither gave a finished route, so the macro placer's arrangement
   and `syn/route_again.tcl` stay. Channels kept free of cell rows, the capture RAMs locked as well and
   the top-edge port pins moved were not tried.
-- Equivalence of the routed netlist is not proved. `make equivalence` now runs two steps: the
-  equivalence checker on the RTL against the synthesized netlist, which ran out of its one-hour budget
-  (exit 2) on the loaded machine, and a sequential equivalence of the synthesized against the routed
-  netlist on AIGER files (3,203 inputs, about 1.6 million gates), which was stopped after 16 minutes
-  without an answer. Whether the sequential step pairs the unnamed clock input correctly was not
-  checked.
+- Equivalence of the routed netlist to the RTL is proved only from the synthesized netlist on.
+  `make equivalence-layout` proves the routed one-channel netlist equal to the synthesized one,
+  register by register, in 95 s on one core, and refuses a copy of the routed netlist with one gate
+  changed (`EQ_PLANT=1`). The other step, the RTL against the synthesized netlist
+  (`make equivalence-rtl`), gave no answer: the equivalence checker reached the end of its budget
+  without finding the relation between the registers of the two, in 45 minutes on two threads
+  without the reset named and in 60 minutes on one thread with it, on a machine loaded 20 to 30 deep
+  on 8 cores. The checker had asked for the reset to be named. Proving the units one by one would
+  need a synthesis that keeps them apart, which by the synthesis estimate leaves 96 ps of margin at
+  the real clock against 249 ps for the flat netlist (`make synth-units SYNTH_CHANNELS=1`), so it was
+  not laid out.
 - The crest-factor requirement, on fully loaded NR carriers with thresholds set from each input's rms
   (`cfr_papr_nr_full_load`, listed as failing), is met on 15 of 16 seeds: seed 14 on channel 2 gives
   7.74 dB at 2.53% added EVM, equal to the model. With the thresholds firmware would program for 8.0 dB
