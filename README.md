@@ -179,7 +179,7 @@ the requirement.
 | Synthesis, four channels, slow corner, 2,713 ps | met, estimate with 5% of the period to spare | 518,485 cells, 112,261 um² (macros at their library area); the estimate meets the synthesis target, which carries 200 ps more uncertainty than the constraints, with 10 ps to spare, so 210 ps (7.7%) at the clock | `make synth` |
 | Timing, four channels, through the clock tree, WC and BC | no negative slack | shipped default build with the cross terms, one invocation from an empty folder: WC setup +388.2 ps, hold +23.2 ps, BC setup +702.5 ps, hold +15.0 ps after the tree and its repair, WC tree latency 468 to 522 ps (skew 54 ps) | `make pnr-place PLACE_STAGE=cts` |
 | Layout, one channel, WC and BC | routed, no DRC violation, no negative slack | die 399.0 x 399.0 um, 41.9% utilization, 323,119 cells, 53 macros, GDS written; WC setup +419.6 ps, hold +27.9 ps; BC setup +805.7 ps, hold +10.6 ps; 54 router DRC violations at the macro pins: missed, see known issues | `make pnr` |
-| Equivalence, routed one-channel netlist against the RTL | proved | the routed netlist equals the synthesized one, proved register by register in 95 s on one core, and a copy with one gate changed is refused in 63 s; the RTL against the synthesized netlist gave no answer (exit 2) in any of four runs of up to 60 minutes on a machine loaded 20 to 30 deep on 8 cores, so not proved: missed, see known issues | `make equivalence` (within `make pnr`), `make equivalence EQ_PLANT=1` |
+| Equivalence, routed one-channel netlist against the RTL | proved | the routed netlist equals the synthesized one, proved register by register in 95 s on one core, and a copy with one gate changed is refused in 63 s; the RTL against the synthesized netlist gave no answer (exit 2) in any of five runs of up to 65 minutes, nor on its copy with one gate changed, so not proved: missed, see known issues | `make equivalence` (within `make pnr`), `make equivalence EQ_PLANT=1` |
 | Routed netlist from X | control outputs known after reset, one top-level test passes | on the routed netlist of the shipped design (one channel), test_gate_reset (every control output known after reset) and test_sample_path.random_traffic_identity pass | `make gate-sim` |
 | Line and branch coverage by unit, unit and top-level benches | 90% of lines and of branches per unit, every exclusion with a reason | every unit at or above 90% after 25 waivers, each with its reason: design 95.8% of lines and 95.2% of branches (93.9% and 92.6% raw), lowest solve at 90.6% of branches; 27 min 38 s on 8 cores | `make coverage` |
 | Functional coverage | every cover point of the test plan | 223 of 223 bins and all 152 command cells that the specification allows, every excluded cell with its rule | `make coverage` |
@@ -317,8 +317,10 @@ with its reason. Test cases that fail for a listed reason are also in `dv/known_
   changed (`EQ_PLANT=1`). The other step, the RTL against the synthesized netlist
   (`make equivalence-rtl`), gave no answer: the equivalence checker reached the end of its budget
   without finding the relation between the registers of the two, in 45 minutes on two threads
-  without the reset named and in 60 minutes on one thread with it, on a machine loaded 20 to 30 deep
-  on 8 cores. The checker had asked for the reset to be named. Proving the units one by one would
+  without the reset named, and in 60 and 65 minutes on one thread with it (the last with 56 minutes
+  of CPU), on a machine loaded 8 to 30 deep on 8 cores. The checker had asked for the reset to be
+  named. Its control run, the same job on a copy of the synthesized netlist with one gate changed,
+  gave no answer either, so this step has not yet been seen to refuse a difference. Proving the units one by one would
   need a synthesis that keeps them apart, which by the synthesis estimate leaves 96 ps of margin at
   the real clock against 249 ps for the flat netlist (`make synth-units SYNTH_CHANNELS=1`), so it was
   not laid out.
