@@ -317,7 +317,7 @@ with its reason. Test cases that fail for a listed reason are also in `dv/known_
   changed (`EQ_PLANT=1`). The other step, the RTL against the synthesized netlist
   (`make equivalence-rtl`), gave no answer: the equivalence checker reached the end of its budget
   without finding the relation between the registers of the two, in 45 minutes on two threads
-  without the reset named, and in 60 and 65 minutes on one thread with it (the last with 56 minutes
+  without the reset named, and in 60 and 65 minutes on one thread with it (the last with 64 minutes
   of CPU), on a machine loaded 8 to 30 deep on 8 cores. The checker had asked for the reset to be
   named. Its control run, the same job on a copy of the synthesized netlist with one gate changed,
   gave no answer either, so this step has not yet been seen to refuse a difference. Proving the units one by one would
