@@ -25,8 +25,9 @@ the basis and the solver (`CROSS_TERMS`, default 2). On a PA whose envelope memo
 cross terms gain 8.8 dB of ACLR, as the float model of the same structure predicts (9.0 dB). The
 VERSION register (0x008) reads 0x00010001, as `HDP_VERSION_VALUE` in `sw/hdp_regs.h` does. Every
 feature below is built and tested at the top level. What the block misses is listed under known
-issues, each with its best figure; the one-channel layout still leaves 54 router DRC violations, and
-the equivalence of the routed netlist to the RTL is proved only from the synthesized netlist on.
+issues, each with its best figure; the one-channel layout of the design as it lands leaves 3 router
+DRC violations, and the equivalence of the routed netlist to the RTL is proved only from the
+synthesized netlist on.
 
 ### Features
 
@@ -178,10 +179,10 @@ the requirement.
 | Ready outputs at reset | no transfer accepted while in reset | a stream sample or APB access in the first cycle of reset is not taken, one in the first cycle after reset is, at every port | `make test` (test_reset_ports) |
 | Synthesis, four channels, slow corner, 2,713 ps | met, estimate with 5% of the period to spare | 518,485 cells, 112,261 um² (macros at their library area); the estimate meets the synthesis target, which carries 200 ps more uncertainty than the constraints, with 10 ps to spare, so 210 ps (7.7%) at the clock | `make synth` |
 | Timing, four channels, through the clock tree, WC and BC | no negative slack | shipped default build with the cross terms, one invocation from an empty folder: WC setup +388.2 ps, hold +23.2 ps, BC setup +702.5 ps, hold +15.0 ps after the tree and its repair, WC tree latency 468 to 522 ps (skew 54 ps) | `make pnr-place PLACE_STAGE=cts` |
-| Layout, one channel, WC and BC | routed, no DRC violation, no negative slack | die 399.0 x 399.0 um, 41.9% utilization, 323,119 cells, 53 macros, GDS written; WC setup +419.6 ps, hold +27.9 ps; BC setup +805.7 ps, hold +10.6 ps; 54 router DRC violations at the macro pins: missed, see known issues | `make pnr` |
-| Equivalence, routed one-channel netlist against the RTL | proved | the routed netlist equals the synthesized one, proved register by register in 95 s on one core, and a copy with one gate changed is refused in 63 s; the RTL against the synthesized netlist gave no answer (exit 2) in any of five runs of up to 65 minutes, nor on its copy with one gate changed, so not proved: missed, see known issues | `make equivalence` (within `make pnr`), `make equivalence EQ_PLANT=1` |
-| Routed netlist from X | control outputs known after reset, one top-level test passes | on the routed netlist of the shipped design (one channel), test_gate_reset (every control output known after reset) and test_sample_path.random_traffic_identity pass | `make gate-sim` |
-| Line and branch coverage by unit, unit and top-level benches | 90% of lines and of branches per unit, every exclusion with a reason | every unit at or above 90% after 25 waivers, each with its reason: design 95.8% of lines and 95.2% of branches (93.9% and 92.6% raw), lowest solve at 90.6% of branches; 27 min 38 s on 8 cores | `make coverage` |
+| Layout, one channel, WC and BC | routed, no DRC violation, no negative slack | design as it lands: die 399.4 x 399.4 um, 41.4% utilization, every net routed, 3 router DRC violations on M5 (two end-of-line keep-outs and one short), so extraction refuses the layout and no routed timing or GDS is written; after the clock tree WC setup +422.8 ps, hold +17.4 ps, BC setup +755.7 ps, hold +15.0 ps: missed, see known issues. The design before the ALIGN gain change, with the same settings: no router DRC violation, GDS written, 326,048 cells, 53 macros, WC setup +511.3 ps, hold +18.3 ps, BC setup +812.8 ps, hold +3.2 ps | `make pnr` |
+| Equivalence, routed one-channel netlist against the RTL | proved | the routed netlist equals the synthesized one, proved register by register (13 s on the design as it lands, 95 s on the design before the ALIGN gain change), and a copy with one gate changed is refused (7 s and 63 s); the RTL against the synthesized netlist gave no answer (exit 2) in any of five runs of up to 65 minutes, nor on its copy with one gate changed, so not proved: missed, see known issues | `make equivalence` (within `make pnr`), `make equivalence EQ_PLANT=1` |
+| Routed netlist from X | control outputs known after reset, one top-level test passes | on the clean routed netlist of the design before the ALIGN gain change (one channel), test_gate_reset (every control output known after reset) and test_sample_path.random_traffic_identity pass | `make gate-sim` |
+| Line and branch coverage by unit, unit and top-level benches | 90% of lines and of branches per unit, every exclusion with a reason | every unit at or above 90% after 25 waivers, each with its reason: design 95.8% of lines and 95.3% of branches (93.9% and 92.7% raw), lowest solve at 90.6% of branches; 223 of 223 functional bins; 66 min 20 s with 4 jobs on a loaded machine (27 min 38 s on 8 idle cores before the ALIGN gain change) | `make coverage` |
 | Functional coverage | every cover point of the test plan | 223 of 223 bins and all 152 command cells that the specification allows, every excluded cell with its rule | `make coverage` |
 | Tests | every unit and top-level test passes, failures only as listed | `.ci/run` on 8 cores in a fresh clone with an empty HOME: 294 passed and 7 failed, every one of them listed | `make test` |
 | CI time | lint, test, elaboration, formal and the CI units' mutants within half an hour on 8 cores | 27 min 0 s: lint 54 s, `make test` 15 min 59 s (the runner's estimate 15.2 min by the wall times, 15.1 by the CPU times), elaboration 2 s, formal 6 min 47 s (19 tasks, 8 at a time, all passed), mutants 2 min 27 s (52 killed, 10 proved, 2 waived), the rest installing; 156 minutes of CPU | `.ci/run` |
@@ -268,7 +269,7 @@ with its reason. Test cases that fail for a listed reason are also in `dv/known_
 `make test` reports them without failing, and mutant rows that are neither killed nor proved are in
 `dv/mutants_open.txt`.
 
-- The cross terms are in release 1.1 with the layout sign-off below still missed. Their linearization is measured: on a PA whose supply line
+- The cross terms are in release 1.1 with the layout sign-off and the RTL equivalence below still missed. Their linearization is measured: on a PA whose supply line
   gives it envelope memory around each sample (test plan, cross terms in adaptation) the block gains
   +8.8 dB of ACLR from two cross terms against the float model's +9.0 dB
   (`test_xterm_memory_long.test_xterm_memory_aclr`), and a copy whose cross products never reach the
@@ -295,23 +296,22 @@ with its reason. Test cases that fail for a listed reason are also in `dv/known_
   well-conditioned captures of the requirement) the order shifts of the cross columns cost ten times in
   coefficient accuracy against unshifted columns, with the fitted output still within 1.7e-5 of lstsq.
   A per-column scale taken from the data is not built.
-- The one-channel layout (`make pnr`) still leaves 54 router DRC violations, 53 of them on M5 in a
-  band 360 to 390 um up the 399 um die, so the layout check fails (best figure, from the last complete run of
-  these settings, with setup and hold met at both corners and a GDS written; a rerun of them was
-  stopped in its third router iteration once its markers had been read). The band is the top row of the solver's 21 working
-  store register files (128 x 64), which the macro placer stacks up to five high in the top right
-  corner with 10 um between pin columns and one column against the die edge; 1,872 of the 4,876
-  markers of the third router iteration sit on their pin columns, and 159 of the 203 port pins sit on
-  M5 along the top edge. Two placements of those register files in rows with wider channels were
-  tried. The first put M5 strap pairs over their pin columns (1,260 pins without access); the second,
-  at the strap pitch with every pin accessible, cut the global-route overflows to 2 but left more
-  markers at the pin columns (6,379 after five iterations) and moved the macro placer's other macros
-  into a new hot spot. Neither gave a finished route, so the macro placer's arrangement
-  and `syn/route_again.tcl` stay. Channels kept free of cell rows, the capture RAMs locked as well and
-  the top-edge port pins moved were not tried.
+- The one-channel layout (`make pnr`) of the design as it lands leaves 3 router DRC violations on M5
+  near y = 347 um (two end-of-line keep-outs between two nets at x = 135 um and one short at x = 189
+  um), after the three further router calls of `syn/route_again.tcl`. Two more calls from that route
+  left the same three, and a route from the same global route with another router seed left five.
+  Because of the short, extraction refuses the layout, so the final report, the routed timing and the
+  GDS are missing; after the clock tree the slack is +422.8 ps (setup) and +17.4 ps (hold) at WC and
+  +755.7 ps and +15.0 ps at BC. The port pins are kept off the die edge beside the macros
+  (`syn/port_pins.tcl`), which took the design before the ALIGN gain change from 54 violations to a
+  clean route in two runs of `make pnr`, with a GDS and setup and hold met at both corners (BC hold
+  by only 3.2 ps, on the write data of an observation RAM). The ALIGN gain change adds about 200
+  flip-flops to the alignment, and the clean route did not carry over to the changed netlist; where
+  the difference arises in placement was not traced. The shipped netlist was not routed without the
+  pin script, and the gate-level tests ran on the clean netlist only.
 - Equivalence of the routed netlist to the RTL is proved only from the synthesized netlist on.
   `make equivalence-layout` proves the routed one-channel netlist equal to the synthesized one,
-  register by register, in 95 s on one core, and refuses a copy of the routed netlist with one gate
+  register by register, in 13 s on the design as it lands and 95 s on the one before, and refuses a copy of the routed netlist with one gate
   changed (`EQ_PLANT=1`). The other step, the RTL against the synthesized netlist
   (`make equivalence-rtl`), gave no answer: the equivalence checker reached the end of its budget
   without finding the relation between the registers of the two, in 45 minutes on two threads
@@ -355,13 +355,12 @@ with its reason. Test cases that fail for a listed reason are also in `dv/known_
   as it lands `test_table_aclr` gives 57.6 to 61.5 dB over 64 window starts, 0.10 dB below to 0.03 dB
   above its aligned model on every one of them. The 1.4 dB by which it used to exceed the model came
   from a window one sample short and a model fitted at zero delay (test plan, window starts).
-- `make coverage` takes about 28 minutes on 8 cores (27 min 38 s in its first run on the design as it
-  lands, 9 min 50 s of it building the 19 instrumented benches), so with lint, formal and the mutants
-  CI would run past its half hour. CI therefore keeps `make test`, and `make coverage` runs on its own.
-  The first run failed on one bin, a reset with a commit armed, because the coverage monitor watched the
-  reset input of the testbench top, which the stream player bypasses when it plays a reset. The monitor
-  now watches the design's own reset, `test_sample_swap.reset_with_commit_armed` resets with a commit
-  armed, and the run on the tree as it lands (the builds reused, tests 15 min 45 s) passes.
+- `make coverage` took 27 min 38 s on 8 idle cores before the ALIGN gain change (9 min 50 s of it
+  building the 19 instrumented benches), so with lint, formal and the mutants CI would run past its
+  half hour. CI therefore keeps `make test`, and `make coverage` runs on its own. On the design as it
+  lands it ran with 4 jobs on a loaded machine (66 min 20 s) and hit 223 of 223 bins, but failed on
+  two waivers whose points the gain change had moved down the file. With the waivers moved, the
+  report step run again on the same data passes; the whole target was not run again.
 - Line and branch coverage can count points reached only by the random start values of datapath
   registers without reset. The 18-bit clamps were traced (test plan, saturation and clamps): the Farrow
   and basis clamps cannot be reached from 16-bit words and are waived, while the clamp of the aligned
