@@ -260,6 +260,8 @@ coverage: venv-check
 # Paths in the [files] section of a job are taken from the repository root. Every task of every job
 # runs as a call of its own, JOBS at a time, the longest of the last run first. Every task must end
 # in PASS; a task that did not run, a time-out and an unfinished proof are failures.
+# Each task gets a work folder of its own with -d. With --prefix the tasks of one job share one
+# status database beside their folders, and two of them running at once can fail on it.
 # The eight-channel sequencer proof with the pairing properties takes up to 25 minutes.
 FORMAL_TIMEOUT ?= 3600
 FORMAL_OUT = $(BUILD)/formal
@@ -286,7 +288,7 @@ formal:
 	xargs -P $(JOBS) -L 1 bash -c '
 	  job=$$0 folder=$$1 task=$${2:-}
 	  begin=$$SECONDS
-	  timeout $$FORMAL_TIMEOUT sby -f --prefix $$FORMAL_OUT/$$(basename $$job .sby) $$job $$task \
+	  timeout $$FORMAL_TIMEOUT sby -f -d $$FORMAL_OUT/$$folder $$job $$task \
 	    > $$FORMAL_OUT/$$folder.log 2>&1
 	  echo $$? > $$FORMAL_OUT/$$folder.exit
 	  echo $$(( SECONDS - begin )) > $$FORMAL_OUT/$$folder.seconds' < $(FORMAL_OUT)/order.txt
