@@ -177,8 +177,8 @@ the requirement.
 | Binary32 FMA against softfloat f32_mulAdd | bit-exact | 50,048 operations and every FMA issued in a solve or LMS job, bit-exact | `make test` (dv/unit/fma, dv/unit/solve) |
 | Every build parameter value at the top level | 1, 2, 4, 8 channels, order 3 to 7, depth 1 to 4, 16, 32, 64 nodes, 0 to 4 cross terms | builds (1,7,3,64,2), (2,6,2,16,0), (8,3,1,32,2), (1,4,4,16,1), (1,7,4,64,4) and the default (4,5,3,32,2): sample path bit-exact, swaps, reset during a swap, the last node at full scale, latency asserted, an ILA round against lstsq at every build; eight channels adapting at once each lie 3.6e-5 to 1.3e-3 from the float fit on their own captured rows (0.01 allowed) and at least 0.0168 from every other channel's | `make test` (dv/params) |
 | Ready outputs at reset | no transfer accepted while in reset | a stream sample or APB access in the first cycle of reset is not taken, one in the first cycle after reset is, at every port | `make test` (test_reset_ports) |
-| Synthesis, four channels, slow corner, 2,713 ps | met, estimate with 5% of the period to spare | 518,485 cells, 112,261 um² (macros at their library area); the estimate meets the synthesis target, which carries 200 ps more uncertainty than the constraints, with 10 ps to spare, so 210 ps (7.7%) at the clock | `make synth` |
-| Timing, four channels, through the clock tree, WC and BC | no negative slack | shipped default build with the cross terms, one invocation from an empty folder: WC setup +388.2 ps, hold +23.2 ps, BC setup +702.5 ps, hold +15.0 ps after the tree and its repair, WC tree latency 468 to 522 ps (skew 54 ps) | `make pnr-place PLACE_STAGE=cts` |
+| Synthesis, four channels, slow corner, 2,713 ps | met, estimate with 5% of the period to spare | 519,647 cells, 112,380 um² (macros at their library area) on the design as it lands; the estimate meets the synthesis target, which carries 200 ps more uncertainty than the constraints, with 18 ps to spare, so 218 ps (8.0%) at the clock | `make synth` |
+| Timing, four channels, through the clock tree, WC and BC | no negative slack | default build with the cross terms, before the ALIGN gain change (not run again since), one invocation from an empty folder: WC setup +388.2 ps, hold +23.2 ps, BC setup +702.5 ps, hold +15.0 ps after the tree and its repair, WC tree latency 468 to 522 ps (skew 54 ps) | `make pnr-place PLACE_STAGE=cts` |
 | Layout, one channel, WC and BC | routed, no DRC violation, no negative slack | design as it lands: die 399.4 x 399.4 um, 41.4% utilization, every net routed, 3 router DRC violations on M5 (two end-of-line keep-outs and one short), so extraction refuses the layout and no routed timing or GDS is written; after the clock tree WC setup +422.8 ps, hold +17.4 ps, BC setup +755.7 ps, hold +15.0 ps: missed, see known issues. The design before the ALIGN gain change, with the same settings: no router DRC violation, GDS written, 326,048 cells, 53 macros, WC setup +511.3 ps, hold +18.3 ps, BC setup +812.8 ps, hold +3.2 ps | `make pnr` |
 | Equivalence, routed one-channel netlist against the RTL | proved | the routed netlist equals the synthesized one, proved register by register (13 s on the design as it lands, 95 s on the design before the ALIGN gain change), and a copy with one gate changed is refused (7 s and 63 s); the RTL against the synthesized netlist gave no answer (exit 2) in any of five runs of up to 65 minutes, nor on its copy with one gate changed, so not proved: missed, see known issues | `make equivalence` (within `make pnr`), `make equivalence EQ_PLANT=1` |
 | Routed netlist from X | control outputs known after reset, one top-level test passes | on the clean routed netlist of the design before the ALIGN gain change (one channel), test_gate_reset (every control output known after reset) and test_sample_path.random_traffic_identity pass | `make gate-sim` |
