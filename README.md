@@ -207,7 +207,8 @@ times worse than the bring-up bank and were rolled back until one was kept.
 
 From `make synth-units` (the units kept as modules of their own). The per-channel units come from the
 one-channel build (`SYNTH_CHANNELS=1`), because synthesis builds repeated modules flat. Macros count at
-their library area, without the 2 um placement halo. The last column is release 1.0's figure from the
+their library area, without the 2 um placement halo. The figures predate the ALIGN gain change, which
+adds about 200 flip-flops to the alignment. The last column is release 1.0's figure from the
 same target, before the cross terms and the timing fixes of the CFR products and the power limiter.
 
 | Unit | Instances | Area each (um²) | Area, four channels (um²) | Each in release 1.0 (um²) |
