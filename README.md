@@ -184,8 +184,8 @@ the requirement.
 | Routed netlist from X | control outputs known after reset, one top-level test passes | on the clean routed netlist of the design before the ALIGN gain change (one channel), test_gate_reset (every control output known after reset) and test_sample_path.random_traffic_identity pass | `make gate-sim` |
 | Line and branch coverage by unit, unit and top-level benches | 90% of lines and of branches per unit, every exclusion with a reason | every unit at or above 90% after 25 waivers, each with its reason: design 95.8% of lines and 95.3% of branches (93.9% and 92.7% raw), lowest solve at 90.6% of branches; 223 of 223 functional bins; 66 min 20 s with 4 jobs on a loaded machine (27 min 38 s on 8 idle cores before the ALIGN gain change) | `make coverage` |
 | Functional coverage | every cover point of the test plan | 223 of 223 bins and all 152 command cells that the specification allows, every excluded cell with its rule | `make coverage` |
-| Tests | every unit and top-level test passes, failures only as listed | `.ci/run` on 8 cores in a fresh clone with an empty HOME: 294 passed and 7 failed, every one of them listed | `make test` |
-| CI time | lint, test, elaboration, formal and the CI units' mutants within half an hour on 8 cores | 27 min 0 s: lint 54 s, `make test` 15 min 59 s (the runner's estimate 15.2 min by the wall times, 15.1 by the CPU times), elaboration 2 s, formal 6 min 47 s (19 tasks, 8 at a time, all passed), mutants 2 min 27 s (52 killed, 10 proved, 2 waived), the rest installing; 156 minutes of CPU | `.ci/run` |
+| Tests | every unit and top-level test passes, failures only as listed | `.ci/run` on 8 cores in a fresh clone with an empty HOME and a standard PATH: 300 passed and 7 failed, every one of them listed | `make test` |
+| CI time | lint, test, elaboration, formal and the CI units' mutants within half an hour on 8 cores | 19 min 41 s (a one-channel synthesis ran beside it for its first 5 minutes): lint 48 s, `make test` 10 min 57 s (the runner's estimate 10.3 min by the wall times, 10.1 by the CPU times), elaboration 1 s, formal 5 min 50 s (24 tasks, 8 at a time, all passed), mutants 1 min 30 s (52 killed, 10 proved, 2 waived), the rest installing; 118 minutes of CPU | `.ci/run` |
 | Mutants, one-line test bugs | each killed, or proved equivalent, at most two waived | 64 rows, 14 of them drawn from the cross-term lines (two by hand for the linearization): 52 killed (M66 by the long linearization test, recorded by `make mutants-long`, failing first on the repeat rule), 10 proved equivalent by eqy or the equivalence checker with a control mutant refused (M01, M03, M06, M17, M42 and M51 again after the delay-line rewrite, M27 on this design), 2 waived; every proof and the M66 kill recorded again with a digest of what its run read | `make mutants`, `make mutants-long`, `make mutant-proofs` |
 | Formal | bank-swap atomicity, exclusive observation grant | bank_swap proved by k-induction (depth 8) on the register-file tables for the polynomial stage at depth 1 and 3, with two cross terms at depth 2 (output sample, tables and pairing together), and for the gain table; obs_grant proved (PDR) and BMC to depth 40; sequencer proved without a depth bound (k-induction) at 1, 2, 4 and 8 channels: queue order, one record per command in push order, queue and FIFO bounds, lease exclusivity and ending, commit and rollback bank state, with covers, and the PAIRING lock and the SOLVE's copy of it at one, two and four channels; progress proved without a depth bound (k-induction) at one, two, four and eight channels, at more than one for firmware that pushes buffer commands for one channel at a time: no slot holds a command for more than 53, 60, 66 and 78 cycles, and every record reaches the head of the completion FIFO within a bound of its push, with engines, sample path and reader that answer within bounds | `make formal` |
 
@@ -431,5 +431,7 @@ with its reason. Test cases that fail for a listed reason are also in `dv/known_
   level in the checked build (the stand-in tests and the short closed-loop tests of
   `dv/checked_tests.txt`), in every unit bench and in `make coverage`, but not on the long closed-loop
   tests of `make test` or on any `make test-long` run.
-- CI was measured on 8 cores only. Its CPU time (about 156 minutes in the run above) means a 2-core
-  machine would take well over the half hour.
+- CI was measured on 8 cores only. Its CPU time (about 118 minutes in the run above, 80 of them in
+  `make test`) means a 2-core machine would take about an hour; the runner estimates 40 minutes for
+  `make test` alone on 2 cores. Most of the CPU of `make test` is now in the checked builds and the
+  unit benches.
