@@ -19,11 +19,15 @@ Parameter          Values         Default  Meaning
 ``MEMORY_DEPTH``   1 to 4         3        memory taps M
 ``LUT_NODES``      16, 32, 64     32       gain-table nodes
 ``CROSS_TERMS``    0 to 4         2        cross terms C_x of the polynomial stage
+``WIDE_MODE``      0, 1           1        pairs of channels can join as one 200 MHz transmitter
 =================  =============  =======  ==========================================
 
 The polynomial stage always uses 64-node tables. A SOLVE fits n = K·M + (K−1)·E complex coefficients,
 where E is the number of cross terms that its pairing enables (15 by default with none enabled, 23 with
 two, 52 at most). A build with ``CROSS_TERMS`` = 0 behaves as release 1.0 in every cycle.
+``WIDE_MODE`` is taken as 0 in a build with one channel. A build with ``WIDE_MODE`` = 0 behaves as
+release 1.1 in every cycle, apart from the width of ``s_axis_obs_tdata`` and the ``orx_wide`` output,
+which stays low.
 
 Ports
 -----
@@ -52,12 +56,14 @@ Port                   Direction  Width     Description
 ``tdd_tx_on``          in         C         TDD transmit window, sampled with the input sample
 ``tx_out_data``        out        32·C      output sample ``{q, i}`` to the JESD204 transport
 ``tx_out_valid``       out        C         output sample valid
-``s_axis_obs_tdata``   in         28        observation sample ``{q[13:0], i[13:0]}``
+``s_axis_obs_tdata``   in         28·(1+P)  observation samples ``{q1, i1, q0, i0}``, 14 bits each,
+                                            sample 0 the earlier one (P is ``WIDE_MODE``)
 ``s_axis_obs_tdest``   in         3         channel tag of the observation sample
 ``s_axis_obs_tvalid``  in         1         observation sample present
 ``s_axis_obs_tready``  out        1         high whenever out of reset
 ``orx_sel``            out        3         observation switch position (channel)
 ``orx_en``             out        1         observation receiver enabled
+``orx_wide``           out        1         observation receiver delivers two samples per beat
 ``irq``                out        1         interrupt, level, active high
 =====================  =========  ========  =========================================================
 
@@ -204,6 +210,148 @@ were running or queued.
 * The sample index of every channel is zero. Samples that were in flight leave as invalid zero samples,
   and every channel behaves as if zero gaps had preceded the first sample after reset.
 * Every register takes its reset value from the register map.
+
+Wide mode
+---------
+
+A build with ``WIDE_MODE`` = 1 can join channels 2k and 2k+1 (pair k) into one transmitter at two
+samples per clock, 737.28 Msps, for a 200 MHz carrier. Bit k of the WIDE_MODE register selects it. The
+wide transmitter is addressed as channel 2k. Channel 2k is its even lane and channel 2k+1 its odd
+lane. In every cycle (a beat) the even lane carries sample 2t and the odd lane sample 2t+1 of the
+transmitter's sample sequence s, where t counts the beats. Each lane keeps its own units at one sample
+per clock, so a four-channel build serves four transmitters at 75 MHz, two at 200 MHz, or one of each.
+
+Combined sequence
+~~~~~~~~~~~~~~~~~
+
+The rule that a verifier checks is this. The output sequence of a wide transmitter is, bit for bit, the
+output of one narrow channel run on the combined sequence at one sample per clock, with the settings of
+channel 2k and with the exceptions listed under wide rules below. The combined sequence is the sequence
+of the pair's beats, each beat giving two entries, s(2t) from lane 2k and then s(2t+1) from lane 2k+1.
+
+* Lane 2k's ``tvalid`` qualifies both samples of a beat. A beat with it low is an upstream gap and
+  gives two gap entries. Lane 2k's ``tdd_tx_on`` is the TDD flag of both samples.
+* Lane 2k+1's ``tvalid`` and ``tdd_tx_on`` are ignored while the pair is wide. The source must drive
+  them equal to lane 2k's whenever the pair carries a wide carrier, so that a reset, which returns
+  the pair to narrow mode with identity stages and CFR and the power limit off, passes the combined
+  stream through unchanged on both lanes until firmware sets the bit again.
+* Both lanes' outputs of a beat leave in the same cycle with equal ``tx_out_valid``. Output y(2t) is on
+  lane 2k and y(2t+1) on lane 2k+1.
+* Every unit sees the combined sequence: the CFR peak windows and pulses, the gain table, the memory
+  taps and cross terms of the polynomial stage (lead included), the TDD gating and the output ramp
+  span both lanes.
+* Every stage of both lanes holds the same tables, banks, identity flags, versions and pairing. The
+  solver's table and pairing writes for channel 2k go to both lanes. The pulse written through channel
+  2k goes to both lanes' CFR stages.
+
+Latency
+~~~~~~~
+
+The latency is constant within each mode. In wide mode the CFR stages take 29 cycles each instead of
+44, because a peak's window closes after half as many beats.
+
+============================  =================  =========================
+Build                         Narrow (cycles)    Wide (cycles)
+============================  =================  =========================
+``CROSS_TERMS`` > 0           127                97
+``CROSS_TERMS`` = 0           126                96
+============================  =================  =========================
+
+A sample presented in cycle c leaves in cycle c + 97 in the default build, whichever lane it is on.
+
+Sample index and swaps
+~~~~~~~~~~~~~~~~~~~~~~
+
+The sample index of a wide transmitter counts its valid samples, two per valid beat: the even lane's
+sample of valid beat t has index 2t and the odd lane's 2t+1. The next sample index of COMMIT's LATE
+test is twice the number of valid beats so far.
+
+* ``sample:T`` tags the valid beat whose beat index is T/2 rounded down. For an even T both lanes
+  swap on that beat. For an odd T the odd lane swaps on that beat and the even lane on the next
+  cycle, valid or gap, so samples before T use the old bank and samples from T on the new one, and
+  the COMMIT completes once that next cycle has entered. WAIT_TIMEOUT applies only until the tagged
+  beat has entered, so a gap after an odd T can neither hang the COMMIT nor leave the lanes on
+  different banks.
+* ``now`` tags the next beat, and ``next_tdd`` the first beat with a high TDD flag that follows one
+  with a low flag, so both swap at an even sample.
+* A rollback and CLEAR act on a beat, at an even sample, as ``now`` does.
+* LATE, the timeouts and the 2^24 limit count samples and clocks as in narrow mode.
+
+Wide rules
+~~~~~~~~~~
+
+Where a narrow rule cannot be kept at two samples per clock, wide mode follows the rule below, stated
+in samples of the combined sequence. The reference model applies exactly these.
+
+* CFR. A peak in one lane and the other lane's sample of the same beat are never both peaks, so a stage
+  finds at most one peak per beat. Generator allocation is the narrow rule (a generator that takes
+  peak q is free again for peak q+63), and the skipped-peak count of channel 2k counts both lanes.
+  ``units/cfr.rst`` gives the implementation.
+* Power limit, meters and counters. They are kept per transmitter in channel 2k and sum both lanes.
+  The exact block, trip and ramp timing in samples is given in ``units/actuator.rst`` (wide mode).
+* Mode change. The combined sequence starts from zero history, as after a reset (below).
+
+Channel 2k+1 of a wide pair
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+While pair k is wide:
+
+* A command addressed to channel 2k+1 needs no slot and completes with BAD_CHANNEL, as a channel
+  that is not built does.
+* A write to one of channel 2k+1's writable registers (LOOP_DELAY, SETTLE, CFR_THRESHOLD,
+  CFR_WINDOW, PULSE_ADDR, PULSE_DATA, PLIM_THRESHOLD, PLIM_CONFIG) or to its PAIRING completes with
+  PSLVERR and changes nothing. Those registers read back the values they hold.
+* Its STATUS, EP, SNAP_STATUS, SNAP_EP, METER_IN, METER_OUT, SAT_COUNT and CFR_SKIPPED read zero.
+* Its coefficient window reads its own copies, which the mode change left as identity.
+
+Mode change
+~~~~~~~~~~~
+
+A write to WIDE_MODE that changes the bit of a pair is accepted only while both channels of that pair
+are IDLE and neither has a command queued or running. Otherwise the write completes with PSLVERR and
+no bit changes. A write that changes no bit completes normally. Bits of pairs that are not built read
+zero and ignore writes, and in a build with ``WIDE_MODE`` = 0 the register reads zero.
+
+Let the access phase of an accepted write that changes the bit of pair k end at the edge that ends
+cycle A. The new mode holds from cycle A+1, and the change then acts on both channels of the pair
+only:
+
+* both channels are cleared as CLEAR clears them (identity banks and copies, pairing of both banks
+  disabled, nothing staged, no EP history, round 0, versions 0, the lease ended and a capture of
+  either channel invalidated), without a completion record;
+* both lanes' CFR stages read their pulse as the unit impulse until all 63 taps of the stage are
+  written again;
+* both lanes' sample paths return to the state that reset leaves: peak detectors, generators and the
+  CFR sideband idle, every delay line read as zero history, the power-limit window empty and not
+  tripped, the output gain at one, the sample index at zero and no commit armed.
+
+Samples transferred on either lane up to and including cycle A+1 are dropped, and both lanes output
+invalid zero samples until the first sample transferred from cycle A+2 on leaves. The new sequence
+(combined or per lane) starts at index 0 from zero history. Other pairs are not disturbed.
+
+Observation in wide mode
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+``s_axis_obs_tdata`` carries two observation samples per beat, the earlier in bits [27:0]. A capture
+of a narrow channel uses the low half only. A capture of a wide transmitter takes both samples of
+every beat, tagged 2k, and ``orx_wide`` is high while such a capture's switch position is selected.
+``orx_sel`` names channel 2k.
+
+``orx_sel`` and ``orx_wide`` change only between captures. Before a capture the block switches when
+``orx_sel`` would change, when ``orx_wide`` would change, or when an accepted WIDE_MODE write has
+changed the pair that ``orx_sel`` names since the last switch. A switch drives ``orx_en`` low, sets
+the new position and waits the channel's SETTLE cycles with ``orx_en`` high before the capture can
+start, as in narrow mode.
+
+CAPTURE len, the capture margin, the ALIGN window, LOOP_DELAY and the capture-memory window count
+samples of the transmitter. In wide mode len must be even, and an odd len completes with BAD_COMMAND.
+A wide capture records W = len + 140 samples (len + 136 without cross terms) in W/2 beats, the
+reference from both lanes and the observation from both halves, and the memory holds sample i of the
+window at word i in both modes. An observation window that starts at an odd sample (odd LOOP_DELAY)
+takes its first sample from the high half of a beat. A beat with a tag other than 2k, with
+``tvalid`` low, with a low TDD flag on the reference, or a power-limit trip aborts the capture as in
+narrow mode. Alignment, correlation, the solver and LMS process a wide capture as a sequence of
+samples, one per clock, unchanged, and the replica regenerates the wide actuator's output exactly.
 
 Commands
 --------
@@ -535,7 +683,7 @@ Offset   Name                Access  Reset        Description
 =======  ==================  ======  ===========  ===============================================================
 0x000    ID                  RO      0x48445031   block identifier
 0x004    BUILD               RO      build        [3:0] NUM_CHANNELS, [7:4] POLY_ORDER, [11:8] MEMORY_DEPTH,
-                                                  [18:12] LUT_NODES, [22:20] CROSS_TERMS
+                                                  [18:12] LUT_NODES, [22:20] CROSS_TERMS, [24] WIDE_MODE
 0x008    VERSION             RO      0x00010001   release, [31:16] major and [15:0] minor (1.1)
 0x010    CMD_WORD0           RW      0            first command word
 0x014    CMD_WORD1           WO      0            second command word, a write pushes the command
@@ -557,6 +705,8 @@ Offset   Name                Access  Reset        Description
 0x04C    VERIFY_FLOOR        RW      0x33D6BF95   binary32, absolute EP allowance of the rise test, 1e-7
 0x050    EP_PEAK             RW      0x00002E00   [15:0] amplitude above which EP leaves samples out, 2^15 is
                                                   full scale
+0x054    WIDE_MODE           RW      0            [k] pair k (channels 2k and 2k+1) is one wide transmitter
+                                                  (wide mode)
 0x080    PAIRING             RW      0            cross-term pairing of channel c at 0x080 + 4c, term j in byte j:
                                                   [8j] enable, [8j+3:8j+1] d, [8j+6:8j+4] l (signed)
 =======  ==================  ======  ===========  ===============================================================

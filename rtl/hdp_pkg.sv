@@ -70,6 +70,24 @@ package hdp_pkg;
     return LAT_INGRESS + LAT_CFR + LAT_LUT + lat_mpoly(cross_terms) + LAT_PROT + LAT_EGRESS;
   endfunction
 
+  // WIDE MODE
+  // Channels 2k and 2k+1 carry the even and odd samples of one transmitter. A peak window closes
+  // after half as many beats, so each CFR stage is 15 cycles shorter.
+  localparam int unsigned LANES = 2;
+  localparam int unsigned PAIRS_MAX = CHANNELS_MAX / LANES;
+  localparam int unsigned LAT_CFR_STAGE_WIDE = 29;
+  localparam int unsigned LAT_CFR_WIDE = 2 * LAT_CFR_STAGE_WIDE;
+
+  function automatic int unsigned lat_total_wide(input int unsigned cross_terms);
+    return LAT_INGRESS + LAT_CFR_WIDE + LAT_LUT + lat_mpoly(cross_terms) + LAT_PROT + LAT_EGRESS;
+  endfunction
+
+  // Wide mode exists only where a channel has a partner
+  function automatic int unsigned wide_built(input int unsigned wide_mode,
+                                             input int unsigned num_channels);
+    return (num_channels > 1 && wide_mode != 0) ? 1 : 0;
+  endfunction
+
   // CROSS TERMS
   // Term j scales v(n-d) by the table G_j(|v(n-d-l)|), with d in 0 .. M-1 and l in -1, +1, +2, +3.
   localparam int unsigned XTERM_LEAD = 1;  // largest lead, l = -1
@@ -334,6 +352,7 @@ package hdp_pkg;
   localparam logic [PADDR_W-1:0] REG_ALIGN_MIN_PEAK = 'h0048;
   localparam logic [PADDR_W-1:0] REG_VERIFY_FLOOR = 'h004C;
   localparam logic [PADDR_W-1:0] REG_EP_PEAK = 'h0050;
+  localparam logic [PADDR_W-1:0] REG_WIDE_MODE = 'h0054;  // bit k joins channels 2k and 2k+1
   localparam logic [PADDR_W-1:0] REG_PAIRING_BASE = 'h0080;  // channel c at 0x080 + 4c
 
   localparam logic [PADDR_W-1:0] REG_CHAN_BASE = 'h0100;
@@ -367,6 +386,8 @@ package hdp_pkg;
   localparam logic [11:0] COEF_CROSS_SHADOW = 12'h700;
   localparam logic [11:0] COEF_PAIRING_ACTIVE = 12'h800;
   localparam logic [11:0] COEF_PAIRING_SHADOW = 12'h804;
+
+  localparam int unsigned BUILD_WIDE_BIT = 24;
 
   // Interrupt status bits
   localparam int unsigned IRQ_COMPLETION = 0;

@@ -66,6 +66,10 @@ module hdp_regs
   logic [IRQ_W-1:0] irq_enable;
   logic [NUM_CHANNELS-1:0] fault;
 
+  // WIDE MODE
+  assign cfg.wide  = '0;
+  assign cfg.flush = '0;
+
   hdp_regs_file #(
       .NUM_CHANNELS(NUM_CHANNELS),
       .POLY_ORDER(POLY_ORDER),

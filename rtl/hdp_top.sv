@@ -6,7 +6,8 @@ module hdp_top
     parameter int unsigned POLY_ORDER = 5,
     parameter int unsigned MEMORY_DEPTH = 3,
     parameter int unsigned LUT_NODES = 32,
-    parameter int unsigned CROSS_TERMS = 2
+    parameter int unsigned CROSS_TERMS = 2,
+    parameter int unsigned WIDE_MODE = 1
 ) (
     input logic clk,
     input logic rst_n,
@@ -33,8 +34,8 @@ module hdp_top
     output logic [NUM_CHANNELS*2*SAMPLE_W-1:0] tx_out_data,
     output logic [            NUM_CHANNELS-1:0] tx_out_valid,
 
-    // observation receiver samples, {q, i} of 14 bits each
-    input  logic [2*OBS_W-1:0] s_axis_obs_tdata,
+    // observation receiver samples, {q, i} of 14 bits each, two per beat with wide mode built
+    input  logic [(1+wide_built(WIDE_MODE, NUM_CHANNELS))*2*OBS_W-1:0] s_axis_obs_tdata,
     input  logic [CHANNEL_W-1:0] s_axis_obs_tdest,
     input  logic               s_axis_obs_tvalid,
     output logic               s_axis_obs_tready,
@@ -42,9 +43,12 @@ module hdp_top
     // observation switch
     output logic [CHANNEL_W-1:0] orx_sel,
     output logic                 orx_en,
+    output logic                 orx_wide,
 
     output logic irq
 );
+
+  localparam int unsigned WIDE = wide_built(WIDE_MODE, NUM_CHANNELS);
 
   // SHARED CONNECTIONS
   hdp_cfg_if #(.NUM_CHANNELS(NUM_CHANNELS)) cfg ();
@@ -162,7 +166,7 @@ module hdp_top
       .tap(tap.dst),
       .plim_trip(plim_trip),
       .buffer_in_use(align_job.busy | solve_job.busy),
-      .s_axis_obs_tdata(s_axis_obs_tdata),
+      .s_axis_obs_tdata(s_axis_obs_tdata[2*OBS_W-1:0]),
       .s_axis_obs_tdest(s_axis_obs_tdest),
       .s_axis_obs_tvalid(s_axis_obs_tvalid),
       .s_axis_obs_tready(s_axis_obs_tready),
@@ -171,6 +175,8 @@ module hdp_top
       .capmem(capmem.slave),
       .win(cap_win.slave)
   );
+
+  assign orx_wide = 1'b0;
 
   hdp_align #(
       .NUM_CHANNELS(NUM_CHANNELS),

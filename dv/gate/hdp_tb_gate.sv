@@ -76,6 +76,8 @@ module hdp_tb_gate
     output logic controls_known
 );
 
+  logic orx_wide;
+
   hdp_top dut (
       .clk(clk),
       .rst_n(rst_n),
@@ -101,6 +103,7 @@ module hdp_tb_gate
       .s_axis_obs_tready(s_axis_obs_tready),
       .orx_sel(orx_sel),
       .orx_en(orx_en),
+      .orx_wide(orx_wide),
       .irq(irq)
   );
 
@@ -117,7 +120,7 @@ module hdp_tb_gate
 
   // CONTROL OUTPUTS
   assign controls_known = !$isunknown(
-      {pready, pslverr, s_axis_tx_tready, tx_out_valid, s_axis_obs_tready, orx_sel, orx_en, irq}
+      {pready, pslverr, s_axis_tx_tready, tx_out_valid, s_axis_obs_tready, orx_sel, orx_en, orx_wide, irq}
   );
 
 endmodule

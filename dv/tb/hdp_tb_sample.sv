@@ -6,7 +6,8 @@ module hdp_tb_sample
     parameter int unsigned POLY_ORDER = 5,
     parameter int unsigned MEMORY_DEPTH = 3,
     parameter int unsigned LUT_NODES = 32,
-    parameter int unsigned CROSS_TERMS = 2
+    parameter int unsigned CROSS_TERMS = 2,
+    parameter int unsigned WIDE_MODE = 1
 ) (
     input logic clk,
     input logic rst_n,
@@ -32,12 +33,13 @@ module hdp_tb_sample
     output logic [           NUM_CHANNELS-1:0] tx_out_valid,
 
     // observation receiver, held idle by the sample-path tests
-    input  logic [  2*OBS_W-1:0] s_axis_obs_tdata,
+    input  logic [(1+wide_built(WIDE_MODE, NUM_CHANNELS))*2*OBS_W-1:0] s_axis_obs_tdata,
     input  logic [CHANNEL_W-1:0] s_axis_obs_tdest,
     input  logic                 s_axis_obs_tvalid,
     output logic                 s_axis_obs_tready,
     output logic [CHANNEL_W-1:0] orx_sel,
     output logic                 orx_en,
+    output logic                 orx_wide,
     output logic                 irq,
 
     // stand-ins are forced only while tb_standin holds STANDIN_KEY
@@ -140,7 +142,7 @@ module hdp_tb_sample
   logic [NUM_CHANNELS*2*SAMPLE_W-1:0] dut_tx_tdata;
   logic [           NUM_CHANNELS-1:0] dut_tx_tvalid;
   logic [           NUM_CHANNELS-1:0] dut_tdd_tx_on;
-  logic [                2*OBS_W-1:0] dut_obs_tdata;
+  logic [$bits(s_axis_obs_tdata)-1:0] dut_obs_tdata;
   logic [              CHANNEL_W-1:0] dut_obs_tdest;
   logic                               dut_obs_tvalid;
 
@@ -148,7 +150,8 @@ module hdp_tb_sample
   assign dut_tx_tdata = loop_drive ? loop_tx_tdata : s_axis_tx_tdata;
   assign dut_tx_tvalid = loop_drive ? loop_tx_tvalid : s_axis_tx_tvalid;
   assign dut_tdd_tx_on = loop_drive ? loop_tdd_tx_on : tdd_tx_on;
-  assign dut_obs_tdata = loop_drive && loop_observe ? loop_obs_tdata : s_axis_obs_tdata;
+  assign dut_obs_tdata = loop_drive && loop_observe ? $bits(dut_obs_tdata)'(loop_obs_tdata) :
+      s_axis_obs_tdata;
   assign dut_obs_tdest = loop_drive && loop_observe ? loop_obs_tdest : s_axis_obs_tdest;
   assign dut_obs_tvalid = loop_drive && loop_observe ? loop_obs_tvalid : s_axis_obs_tvalid;
 
@@ -157,7 +160,8 @@ module hdp_tb_sample
       .POLY_ORDER(POLY_ORDER),
       .MEMORY_DEPTH(MEMORY_DEPTH),
       .LUT_NODES(LUT_NODES),
-      .CROSS_TERMS(CROSS_TERMS)
+      .CROSS_TERMS(CROSS_TERMS),
+      .WIDE_MODE(WIDE_MODE)
   ) dut (
       .clk(clk),
       .rst_n(dut_rst_n),
@@ -183,6 +187,7 @@ module hdp_tb_sample
       .s_axis_obs_tready(s_axis_obs_tready),
       .orx_sel(orx_sel),
       .orx_en(orx_en),
+      .orx_wide(orx_wide),
       .irq(irq)
   );
 
