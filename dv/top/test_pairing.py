@@ -143,13 +143,12 @@ def cross_stream(ref, obs, length, win, corr_len, min_peak, ep_peak, depth):
     return obs_model.stream(ref, obs, ref, alignment, first, length + back + XTERM_LEAD), back
 
 
-def cross_problem(stream, back, length, order, depth, word_value, cross_terms, clamp=True, exact=False):
+def cross_problem(stream, back, length, order, depth, word_value, cross_terms):
     """Basis of the memory taps and of the enabled cross terms on y~, and the target r_al.
 
-    Cross term (j, d, l), order k = 2 .. K, is s(n - d) q_k(|s(n - d - l)|), rounded as the memory
-    columns are, and sits at column K M + its cross index. With clamp set it is saturated to 18 bits
-    as a memory column is. With exact set it is the product itself, neither rounded nor saturated,
-    which is the column whose sums the solver is specified to see."""
+    Cross term (j, d, l), order k = 2 .. K, is the specified column s(n - d) q_k(|s(n - d - l)|) in
+    floating point, neither rounded nor saturated, at column K M + its cross index. The solver is
+    specified to see the sums of exactly these columns."""
     terms = pairing.enabled(word_value, cross_terms)
     rows = [obs_model.basis_row(sample[2], order) for sample in stream]
     envelopes = [obs_model.envelope_q15(*sample[2]) for sample in stream]
@@ -166,22 +165,15 @@ def cross_problem(stream, back, length, order, depth, word_value, cross_terms, c
             for k in range(2, order + 1):
                 q = obs_model.horner(k, envelopes[here - d - l])
                 column = order * depth + j * (order - 1) + k - 2
-                if exact:
-                    psi[n, column] = complex(*s) * q / 65536.0 / 32768.0
-                    continue
-                part = [(value * q + (1 << 15)) >> 16 for value in s]
-                if clamp:
-                    part = [obs_model.sat(value, 18) for value in part]
-                psi[n, column] = complex(*part) / 32768.0
+                psi[n, column] = complex(*s) * q / 65536.0 / 32768.0
     used = [c for c in range(count) if np.any(psi[:, c])]
     target = np.array([complex(*sample[1]) for sample in stream[back:back + length]]) / 32768.0
     return psi[:, used], target, used
 
 
-def full_fit(stream, back, order, depth, word_value, cross_terms, clamp=True, exact=False):
+def full_fit(stream, back, order, depth, word_value, cross_terms):
     """lstsq of one pairing, placed at the memory and cross indices of the window (zero where unused)."""
-    psi, target, used = cross_problem(stream, back, CAPTURE_LEN, order, depth, word_value, cross_terms, clamp,
-                                      exact)
+    psi, target, used = cross_problem(stream, back, CAPTURE_LEN, order, depth, word_value, cross_terms)
     solution, condition = equilibrated_lstsq(psi, target, 2.0 ** -LAMBDA_EXP)
     full = np.zeros(order * depth + (order - 1) * cross_terms, dtype=complex)
     full[used] = solution
@@ -192,19 +184,12 @@ def full_fit(stream, back, order, depth, word_value, cross_terms, clamp=True, ex
 async def pairing_held_for_solve(dut):
     """A PAIRING write while a SOLVE of the channel is queued, and another while it runs, complete with
     PSLVERR and change nothing. A write to another channel completes meanwhile. The SOLVE stages the
-    pushed pairing, and its memory and cross coefficients match lstsq on the basis of that pairing.
-    COMMIT makes the pairing active and CLEAR disables both banks."""
-    await held_for_solve(dut, exact=False)
+    pushed pairing, and its memory and cross coefficients match lstsq on the specified basis of that
+    pairing. COMMIT makes the pairing active and CLEAR disables both banks."""
+    await held_for_solve(dut)
 
 
-@cocotb.test(timeout_time=3000, timeout_unit="ms")
-async def pairing_held_for_solve_spec_basis(dut):
-    """pairing_held_for_solve with lstsq on the specified float basis as the reference, whose cross
-    columns are s(n - d) q_k(|s(n - d - l)|) neither rounded nor saturated."""
-    await held_for_solve(dut, exact=True)
-
-
-async def held_for_solve(dut, exact):
+async def held_for_solve(dut):
     bench, loop = await started(dut)
     order, depth, cross_terms = bench.order, bench.depth, bench.cross_terms
     assert bench.channels >= 3 and cross_terms >= 1
@@ -271,14 +256,14 @@ async def held_for_solve(dut, exact):
     min_peak = await bench.read_reg("ALIGN_MIN_PEAK")
     ep_peak = await bench.read_reg("EP_PEAK")
     stream, back = cross_stream(ref, obs, CAPTURE_LEN, ALIGN_WIN, corr_len, min_peak, ep_peak, depth)
-    expected, used, condition = full_fit(stream, back, order, depth, pushed, cross_terms, exact=exact)
-    other_fit, _, _ = full_fit(stream, back, order, depth, later, cross_terms, exact=exact)
+    expected, used, condition = full_fit(stream, back, order, depth, pushed, cross_terms)
+    other_fit, _, _ = full_fit(stream, back, order, depth, later, cross_terms)
     memory = await read_coefficients(bench, channel, control.COEF_POLY_SHADOW, order * depth)
     cross = await read_coefficients(bench, channel, control.COEF_CROSS_SHADOW, (order - 1) * cross_terms)
     seen = np.concatenate([as_complex(memory), as_complex(cross)])
     error = relative_error(seen, expected)
     apart = relative_error(other_fit, expected)
-    memory_only, _, _ = full_fit(stream, back, order, depth, 0, cross_terms, exact=exact)
+    memory_only, _, _ = full_fit(stream, back, order, depth, 0, cross_terms)
     count = order * depth
     bench.log.info(f"memory taps against the pushed fit {relative_error(seen[:count], expected[:count]):.2e}, "
                    f"against a fit without cross terms {relative_error(seen[:count], memory_only[:count]):.2e}; "
@@ -328,7 +313,7 @@ async def held_for_solve(dut, exact):
 # DR-11: THE SAME CHECK AT EQUAL CONDITIONING
 async def staged_against_lstsq(dut, value, top=None, condition_band=None):
     """CAPTURE, ALIGN and SOLVE of channel 2 with PAIRING value, on the stimulus and PA of
-    pairing_held_for_solve, and the staged coefficients against lstsq on the floating-point basis.
+    pairing_held_for_solve, and the staged coefficients against lstsq on the specified basis.
 
     A capture whose condition number lies outside condition_band is captured again, up to
     CAPTURE_TRIES times, before the SOLVE is pushed."""
@@ -378,19 +363,13 @@ async def staged_against_lstsq(dut, value, top=None, condition_band=None):
     cross = await read_coefficients(bench, channel, control.COEF_CROSS_SHADOW, (order - 1) * cross_terms)
     seen = np.concatenate([as_complex(memory), as_complex(cross)])
     error = relative_error(seen, expected)
-    specified, _, _ = full_fit(stream, back, order, depth, value, cross_terms, exact=True)
-    specified_error = relative_error(seen, specified)
     count = order * depth
     bench.log.info(f"PAIRING {value:#010x}, n = {len(used)}: condition {condition:.1f}, relative error {error:.2e} "
-                   f"(memory taps {relative_error(seen[:count], expected[:count]):.2e}); against lstsq on the "
-                   f"specified float basis {specified_error:.2e}, which lies "
-                   f"{relative_error(expected, specified):.2e} from the checked lstsq; largest memory coefficient "
+                   f"(memory taps {relative_error(seen[:count], expected[:count]):.2e}); largest memory coefficient "
                    f"{np.abs(expected[:count]).max():.3e}, largest cross coefficient {np.abs(expected[count:]).max():.3e}")
     unused = [c for c in range(len(seen)) if c not in used and seen[c] != 0]
     loop.stop()
     assert not unused, f"cross coefficients of disabled terms are not zero: {unused}"
-    assert specified_error <= LSTSQ_TOLERANCE, (
-        f"staged coefficients differ from lstsq on the specified float basis by {specified_error:.2e}")
     assert error <= LSTSQ_TOLERANCE, f"staged coefficients differ from lstsq by {error:.2e}"
 
 
