@@ -86,6 +86,8 @@ elab: lists
 ORFS = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(abspath syn/config.mk)
 orfs_value = $(shell $(ORFS) NUM_CHANNELS=$(1) print-$(2) 2>/dev/null | sed -n 's/^$(2): //p')
 SYNTH_CHANNELS ?= 4
+# WIDE_MODE of the synthesized build; make synth SYNTH_WIDE=0 gives the build without wide mode
+SYNTH_WIDE ?= 1
 PNR_CHANNELS ?= 1
 SYNTH_THREADS ?= $(JOBS)
 # setup uncertainty of synthesis: the constraints' 50 ps and 200 ps for layout
@@ -103,7 +105,7 @@ define run_synthesis
 	test -n "$$libs" || { echo "no libraries from syn/config.mk"; exit 1; }
 	mkdir -p $(2)
 	SYNTH_TOP=$(TOP) SYNTH_OUT=$(2) SYNTH_LIBS="$$libs" SYNTH_FILE_LIST=$(TOP_LIST) \
-	  SYNTH_PARAMS="NUM_CHANNELS=$(1)" SYNTH_SDC=syn/hdp_top.sdc SYNTH_THREADS=$(SYNTH_THREADS) \
+	  SYNTH_PARAMS="NUM_CHANNELS=$(1) WIDE_MODE=$(SYNTH_WIDE)" SYNTH_SDC=syn/hdp_top.sdc SYNTH_THREADS=$(SYNTH_THREADS) \
 	  SYNTH_SETUP_UNCERTAINTY=$(SYNTH_SETUP_UNCERTAINTY) \
 	  $(GATESYN) tools/synth.tcl > $(2)/synth.log 2>&1 || { tail -20 $(2)/synth.log; exit 1; }
 	grep -E '^(Warning|ERROR|Note: \[FLOW-04[0-6]\])' $(2)/synth.log || true
