@@ -30,8 +30,9 @@ PUBLIC_CONFIG := lint/public.vlt
 MUTANT_TIMEOUT ?= 1800
 MUTANT_PROOF_TIMEOUT ?= 3600
 
-# NUM_CHANNELS,POLY_ORDER,MEMORY_DEPTH,LUT_NODES,CROSS_TERMS of every build that lint reads
-LINT_BUILDS ?= 4,5,3,32,2 4,5,3,32,0 1,3,1,16,1 2,7,4,64,4 8,5,3,32,2 4,7,1,16,4 1,3,4,64,0
+# NUM_CHANNELS,POLY_ORDER,MEMORY_DEPTH,LUT_NODES,CROSS_TERMS,WIDE_MODE of every build that lint reads
+LINT_BUILDS ?= 4,5,3,32,2,1 4,5,3,32,2,0 4,5,3,32,0,1 1,3,1,16,1,1 2,7,4,64,4,1 8,5,3,32,2,1 4,7,1,16,4,1 \
+  1,3,4,64,0,1 2,6,2,16,0,0
 
 list_files = $(shell sed -e 's,//.*,,' -e 's,\#.*,,' $(1))
 MACRO_FILES = $(call list_files,$(MACRO_LIST))
@@ -67,8 +68,8 @@ lists:
 lint: lists
 	@status=0
 	for build in $(LINT_BUILDS); do
-	  IFS=, read -r channels order depth nodes cross <<< "$$build"
-	  params="NUM_CHANNELS=$$channels POLY_ORDER=$$order MEMORY_DEPTH=$$depth LUT_NODES=$$nodes CROSS_TERMS=$$cross"
+	  IFS=, read -r channels order depth nodes cross wide <<< "$$build"
+	  params="NUM_CHANNELS=$$channels POLY_ORDER=$$order MEMORY_DEPTH=$$depth LUT_NODES=$$nodes CROSS_TERMS=$$cross WIDE_MODE=$$wide"
 	  echo "lint $(TOP) $$params"
 	  verilator --lint-only -Wall --top-module $(TOP) $(LINT_CONFIG) $$(for p in $$params; do echo -G$$p; done) \
 	    -f $(TOP_LIST) $(addprefix -v ,$(MACRO_FILES)) || status=1

@@ -1,0 +1,13 @@
+import os
+import sys
+
+sys.path.insert(0, os.path.join(os.path.dirname(os.path.abspath(__file__)), ".."))
+
+from params_tests import (  # noqa: E402,F401
+    build_latency,
+    full_scale_last_node,
+    ila_round,
+    random_traffic,
+    reset_during_stage_swap,
+    swap_at_sample,
+)
