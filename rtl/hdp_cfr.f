@@ -2,6 +2,7 @@ rtl/hdp_pkg.sv
 rtl/hdp_cfg_if.sv
 rtl/hdp_pulse_wr_if.sv
 rtl/hdp_sample_if.sv
+rtl/hdp_cfr_link_if.sv
 rtl/hdp_cfr_regfile.sv
 rtl/hdp_cfr_rsqrt_rom.sv
 rtl/hdp_cfr_normalize.sv

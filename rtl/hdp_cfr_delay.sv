@@ -2,10 +2,12 @@
 module hdp_cfr_delay
   import hdp_pkg::*;
 #(
-    parameter int unsigned DELAY = 35
+    parameter int unsigned DELAY = 35,
+    parameter int unsigned WIDE_DELAY = 0  // 0 when wide mode is not built
 ) (
     input  logic                     clk,
     input  logic                     rst_n,
+    input  logic                     wide,
     input  hdp_iq_t [CFR_STAGES-1:0] in_data,
     output hdp_iq_t [CFR_STAGES-1:0] out_data  // in_data of DELAY cycles before
 );
@@ -13,6 +15,7 @@ module hdp_cfr_delay
   localparam int unsigned ADDR_W = 6;
   localparam int unsigned WORD_W = 64;
   localparam logic [ADDR_W-1:0] READ_BEHIND = ADDR_W'(DELAY - 1);
+  localparam logic [ADDR_W-1:0] WIDE_READ_BEHIND = ADDR_W'((WIDE_DELAY > 0) ? WIDE_DELAY - 1 : DELAY - 1);
 
   logic [ADDR_W-1:0] write_addr;
   logic [ADDR_W-1:0] read_addr;
@@ -33,7 +36,7 @@ module hdp_cfr_delay
 
   // RING
   // The read is registered, so the address trails the write pointer by DELAY - 1.
-  assign read_addr = write_addr - READ_BEHIND;
+  assign read_addr = write_addr - ((WIDE_DELAY > 0 && wide) ? WIDE_READ_BEHIND : READ_BEHIND);
 
   hdp_cfr_regfile u_ring (
       .clk    (clk),

@@ -2,18 +2,32 @@
 module hdp_cfr_excess
   import hdp_pkg::*;
 #(
-    parameter int unsigned TERM_W = 19
+    parameter int unsigned TERM_W = 19,
+    parameter int unsigned WIDE_MODE = 0,
+    parameter int unsigned LANE = 0  // the stage this lane serves in wide mode
 ) (
     input  logic                                         clk,
     input  logic                                         rst_n,
-    input  logic        [CFR_STAGES-1:0][2*SAMPLE_W-1:0] power,        // sample at cycle 2
+    input  logic                                         wide,
+    input  logic        [CFR_STAGES-1:0][2*SAMPLE_W-1:0] power,           // sample at cycle 2
     input  logic        [CFR_STAGES-1:0][  SAMPLE_W-2:0] threshold,
-    input  hdp_iq_t     [CFR_STAGES-1:0]                 x_early,      // sample at cycle 6
-    input  hdp_iq_t     [CFR_STAGES-1:0]                 x_late,       // sample at cycle 7
+    input  hdp_iq_t     [CFR_STAGES-1:0]                 x_early,         // sample at cycle 6
+    input  hdp_iq_t     [CFR_STAGES-1:0]                 x_late,          // sample at cycle 7
     input  hdp_iq_t     [CFR_STAGES-1:0]                 tap0,
-    output hdp_iq_t     [CFR_STAGES-1:0]                 excess,       // sample at cycle 9
-    output logic signed [CFR_STAGES-1:0][    TERM_W-1:0] tap0_term_i,  // sample at cycle 11
-    output logic signed [CFR_STAGES-1:0][    TERM_W-1:0] tap0_term_q
+    output hdp_iq_t     [CFR_STAGES-1:0]                 excess,          // sample at cycle 9
+    output logic signed [CFR_STAGES-1:0][    TERM_W-1:0] tap0_term_i,     // sample at cycle 11
+    output logic signed [CFR_STAGES-1:0][    TERM_W-1:0] tap0_term_q,
+    input  logic        [2*SAMPLE_W-1:0]                 partner_power,   // wide, stage LANE
+    input  logic        [           3:0]                 partner_shift,
+    input  logic        [           7:0]                 partner_index,
+    input  logic        [          17:0]                 partner_mant,
+    input  hdp_iq_t                                      partner_x_late,
+    output logic        [CFR_STAGES-1:0][           3:0] own_shift,       // sample at cycle 3
+    output logic        [CFR_STAGES-1:0][           7:0] own_index,
+    output logic        [CFR_STAGES-1:0][          17:0] own_mant,
+    output hdp_iq_t                                      served_excess,   // sample at cycle 9
+    output logic signed [    TERM_W-1:0]                 served_term_i,   // sample at cycle 11
+    output logic signed [    TERM_W-1:0]                 served_term_q
 );
 
   localparam int unsigned GAIN_FRAC = SAMPLE_FRAC;
@@ -29,7 +43,8 @@ module hdp_cfr_excess
 
   typedef struct packed {
     logic stage;
-    logic waited;  // served one cycle after its request
+    logic waited;   // served one cycle after its request
+    logic partner;  // wide: the sample of the other lane
   } slot_t;
 
   logic [CFR_STAGES-1:0][SHIFT_W-1:0] fresh_shift;  // sample at cycle 2
@@ -42,6 +57,9 @@ module hdp_cfr_excess
   logic [CFR_STAGES-1:0] rising;  // that p is above the one before
   logic [CFR_STAGES-1:0] request;  // sample at cycle 3 may be a peak
   logic owner;  // stage that owns the next slot
+  logic slot_stage;
+  logic slot_waited;
+  logic pick_partner;  // wide: the partner's sample of the beat is the larger
   logic [SHIFT_W-1:0] slot_shift;
   logic [INDEX_W-1:0] slot_index;
   logic [MANT_W-1:0] slot_mant;
@@ -90,6 +108,10 @@ module hdp_cfr_excess
     assign request[s] = rising[s] && power_1[s] >= power[s];
   end
 
+  assign own_shift = held_shift;
+  assign own_index = held_index;
+  assign own_mant  = held_mant;
+
   // SLOTS
   // The stages take the slots in turn. A request that misses its slot is served in the next
   // one from the held values, and the sample after it needs no slot.
@@ -98,25 +120,50 @@ module hdp_cfr_excess
     else owner <= !owner;
   end
 
+  // In wide mode the path serves stage LANE of both lanes in every cycle, one sample a beat.
+  // Only the larger sample of a beat can be a peak, so that one is served, at the timing of a
+  // request served one cycle late.
+  if (WIDE_MODE != 0) begin : g_wide_pick
+    always_ff @(posedge clk) begin
+      if (!rst_n) pick_partner <= 1'b0;
+      else if (LANE == 0) pick_partner <= partner_power > power[LANE];
+      else pick_partner <= partner_power >= power[LANE];
+    end
+
+    assign slot_stage  = wide ? 1'(LANE) : owner;
+    assign slot_waited = wide || request[owner];
+  end else begin : g_narrow_pick
+    logic unused_partner;
+
+    assign unused_partner = ^partner_power;
+    assign pick_partner = 1'b0;
+    assign slot_stage = owner;
+    assign slot_waited = request[owner];
+  end
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       slot_line <= '{default: '0};
     end else begin
-      slot_line[0] <= '{stage: owner, waited: request[owner]};
+      slot_line[0] <= '{stage: slot_stage, waited: slot_waited, partner: wide && pick_partner};
       for (int k = 1; k <= TERM_AT; k++) slot_line[k] <= slot_line[k-1];
     end
   end
 
   always_ff @(posedge clk) begin
-    slot_threshold <= threshold[owner];
-    if (request[owner]) begin
-      slot_shift <= held_shift[owner];
-      slot_index <= held_index[owner];
-      slot_mant  <= held_mant[owner];
+    slot_threshold <= threshold[slot_stage];
+    if (wide && pick_partner) begin
+      slot_shift <= partner_shift;
+      slot_index <= partner_index;
+      slot_mant  <= partner_mant;
+    end else if (slot_waited) begin
+      slot_shift <= held_shift[slot_stage];
+      slot_index <= held_index[slot_stage];
+      slot_mant  <= held_mant[slot_stage];
     end else begin
-      slot_shift <= fresh_shift[owner];
-      slot_index <= fresh_index[owner];
-      slot_mant  <= fresh_mant[owner];
+      slot_shift <= fresh_shift[slot_stage];
+      slot_index <= fresh_index[slot_stage];
+      slot_mant  <= fresh_mant[slot_stage];
     end
   end
 
@@ -134,8 +181,9 @@ module hdp_cfr_excess
   // The sample and the tap are picked a cycle ahead so that no select sits in front of a
   // multiplier.
   always_ff @(posedge clk) begin
-    x_r <= slot_line[GAIN_AT-1].waited ? x_late[slot_line[GAIN_AT-1].stage] :
-        x_early[slot_line[GAIN_AT-1].stage];
+    if (slot_line[GAIN_AT-1].partner) x_r <= partner_x_late;
+    else if (slot_line[GAIN_AT-1].waited) x_r <= x_late[slot_line[GAIN_AT-1].stage];
+    else x_r <= x_early[slot_line[GAIN_AT-1].stage];
     tap0_r <= tap0[slot_line[GAIN_AT].stage];
   end
 
@@ -159,6 +207,10 @@ module hdp_cfr_excess
     term_i_r <= term_i;
     term_q_r <= term_q;
   end
+
+  assign served_excess = excess_r;
+  assign served_term_i = term_i_r;
+  assign served_term_q = term_q_r;
 
   // ALIGNMENT
   // A request served in its own cycle is held for one cycle, so that every stage sees its

@@ -3,36 +3,49 @@ module hdp_cfr_stage
   import hdp_pkg::*;
 #(
     parameter int unsigned LINE_DELAY = 36,
-    parameter int unsigned TERM_W = 19
+    parameter int unsigned TERM_W = 19,
+    parameter int unsigned WIDE_MODE = 0,
+    parameter int unsigned LANE = 0,
+    parameter int unsigned LINK_DEPTH = CFR_WIN_MAX / 2 + 1
 ) (
-    input  logic                         clk,
-    input  logic                         rst_n,
-    input  logic        [  SAMPLE_W-1:0] threshold,    // amplitude, 2^15 and above disables
-    input  logic        [ CFR_WIN_W-1:0] window,
-    input  logic                         pulse_write,
-    input  logic        [ CFR_TAP_W-1:0] pulse_tap,
-    input  hdp_iq_t                      pulse_data,
-    input  hdp_iq_t                      in_data,
-    input  hdp_side_t                    in_side,
-    output hdp_iq_t                      line_in,      // main path into the shared delay line
-    input  hdp_iq_t                      line_out,     // line_in of LINE_DELAY cycles before
-    output logic        [2*SAMPLE_W-1:0] power,        // to the shared excess, cycle 2
-    output logic        [  SAMPLE_W-2:0] threshold_r,
-    output hdp_iq_t                      x_early,      // cycle 6
-    output hdp_iq_t                      x_late,       // cycle 7
-    output hdp_iq_t                      tap0,
-    input  hdp_iq_t                      excess,       // from the shared excess, cycle 9
-    input  logic signed [    TERM_W-1:0] tap0_term_i,  // cycle 11
-    input  logic signed [    TERM_W-1:0] tap0_term_q,
-    output hdp_iq_t                      out_data,
-    output hdp_side_t                    out_side,
-    output logic                         skipped       // a peak found no free generator
+    input logic clk,
+    input logic rst_n,
+    input logic wide,
+    input logic [SAMPLE_W-1:0] threshold,  // amplitude, 2^15 and above disables
+    input logic [CFR_WIN_W-1:0] window,
+    input logic pulse_write,
+    input logic [CFR_TAP_W-1:0] pulse_tap,
+    input hdp_iq_t pulse_data,
+    input hdp_iq_t in_data,
+    input hdp_side_t in_side,
+    output hdp_iq_t line_in,  // main path into the shared delay line
+    input hdp_iq_t line_out,  // line_in of LINE_DELAY cycles before
+    output logic [2*SAMPLE_W-1:0] power,  // to the shared excess, cycle 2
+    output logic [SAMPLE_W-2:0] threshold_r,
+    output hdp_iq_t x_early,  // cycle 6
+    output hdp_iq_t x_late,  // cycle 7
+    output hdp_iq_t tap0,
+    input hdp_iq_t excess,  // from the shared excess, cycle 9
+    input logic signed [TERM_W-1:0] tap0_term_i,  // cycle 11
+    input logic signed [TERM_W-1:0] tap0_term_q,
+    output hdp_iq_t out_data,
+    output hdp_side_t out_side,
+    output logic skipped,  // a peak found no free generator
+    input logic [LINK_DEPTH-1:0][2*SAMPLE_W-1:0] partner_power,
+    input logic [CFR_WIN_MAX:1] partner_below,
+    input logic partner_peak,
+    input logic partner_aligned,
+    output logic [LINK_DEPTH-1:0][2*SAMPLE_W-1:0] own_power,
+    output logic [CFR_WIN_MAX:1] own_below,
+    output logic own_peak,
+    output logic own_aligned
 );
 
   localparam int unsigned POWER_W = 2 * SAMPLE_W;
   localparam int unsigned SUM_W = SAMPLE_W + 6;
   localparam int unsigned LATE_AT = 7;  // last cycle of the main path kept in flops
   localparam int unsigned SUM_AT = LAT_CFR_STAGE - 1;
+  localparam int unsigned WIDE_SUM_AT = LAT_CFR_STAGE_WIDE - 1;
   localparam logic signed [SUM_W-1:0] SAMPLE_MAX = SUM_W'((1 << (SAMPLE_W - 1)) - 1);
   localparam logic signed [SUM_W-1:0] SAMPLE_MIN = -SUM_W'(1 << (SAMPLE_W - 1));
 
@@ -49,6 +62,15 @@ module hdp_cfr_stage
   hdp_iq_t tap2;
   logic [CFR_GENERATORS-1:0] busy;
   logic [CFR_GENERATORS-1:0] busy_next;
+  logic [CFR_GENERATORS-1:0] busy_odd;  // taken for a peak at an odd sample
+  logic [CFR_GENERATORS-1:0] busy_next_odd;
+  logic [CFR_GENERATORS-1:0] read_busy;
+  logic [CFR_GENERATORS-1:0] read_odd;
+  logic [CFR_GENERATORS-1:0] free;
+  logic any_peak;  // a peak of either lane at cycle 11
+  logic next_odd;  // the peak of cycle 10 is at an odd sample
+  logic start_odd;
+  logic sum_valid;
   logic [CFR_GENERATORS-1:0] start;
   logic [CFR_GENERATORS-1:0][CFR_TAP_W-1:0] read_tap;
   hdp_iq_t [CFR_GENERATORS-1:0] read_data;
@@ -107,17 +129,29 @@ module hdp_cfr_stage
   end
 
   // DETECTION
-  hdp_cfr_peak u_peak (
-      .clk         (clk),
-      .rst_n       (rst_n),
-      .sample      (in_data),
-      .sample_valid(in_side.valid),
-      .enable      (enable),
-      .threshold_sq(threshold_sq),
-      .window      (window_r),
-      .power       (power),
-      .peak        (peak)
+  hdp_cfr_peak #(
+      .WIDE_MODE (WIDE_MODE),
+      .LANE      (LANE),
+      .LINK_DEPTH(LINK_DEPTH)
+  ) u_peak (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .wide         (wide),
+      .sample       (in_data),
+      .sample_valid (in_side.valid),
+      .enable       (enable),
+      .threshold_sq (threshold_sq),
+      .window       (window_r),
+      .power        (power),
+      .partner_power(partner_power),
+      .partner_below(partner_below),
+      .own_power    (own_power),
+      .own_below    (own_below),
+      .peak         (peak)
   );
+
+  assign own_peak = peak;
+  assign own_aligned = peak_aligned;
 
   // EXCESS
   // The shared excess path answers one cycle later than a stage of its own would, so the
@@ -136,10 +170,12 @@ module hdp_cfr_stage
   hdp_cfr_pulse_store u_store (
       .clk       (clk),
       .rst_n     (rst_n),
+      .wide      (wide),
       .write_en  (pulse_write),
       .write_tap (pulse_tap),
       .write_data(pulse_data),
-      .read_busy (busy),
+      .read_busy (read_busy),
+      .read_odd  (read_odd),
       .read_tap  (read_tap),
       .read_data (read_data),
       .tap0      (tap0),
@@ -148,12 +184,30 @@ module hdp_cfr_stage
   );
 
   // ALLOCATION
+  // In wide mode both lanes run the same allocation from both lanes' decisions, so generator g
+  // of each lane starts in the same cycle. Whether a generator is free depends on the parity of
+  // the new peak, because the busy span is counted in samples.
+  if (WIDE_MODE != 0) begin : g_wide_peaks
+    assign any_peak  = peak_aligned || (wide && partner_aligned);
+    assign next_odd  = (LANE == 0) ? partner_peak : peak;
+    assign start_odd = (LANE == 0) ? partner_aligned : peak_aligned;
+  end else begin : g_narrow_peaks
+    logic unused_partner;
+
+    assign unused_partner = partner_peak ^ partner_aligned;
+    assign any_peak = peak_aligned;
+    assign next_odd = 1'b0;
+    assign start_odd = 1'b0;
+  end
+
+  assign free = (wide && start_odd) ? ~busy_odd : ~busy;
+
   always_comb begin
     logic taken;
     taken = 1'b0;
     for (int g = 0; g < CFR_GENERATORS; g++) begin
-      start[g] = peak_aligned && !busy[g] && !taken;
-      if (!busy[g]) taken = 1'b1;
+      start[g] = any_peak && free[g] && !taken;
+      if (free[g]) taken = 1'b1;
     end
   end
 
@@ -161,29 +215,40 @@ module hdp_cfr_stage
   // ahead, which keeps the skipped count on the cycle that the unit note gives.
   always_ff @(posedge clk) begin
     if (!rst_n) skipped <= 1'b0;
+    else if (wide && LANE == 1) skipped <= peak && (&busy_next_odd);
     else skipped <= peak && (&busy_next);
   end
 
   // GENERATORS
   for (genvar g = 0; g < CFR_GENERATORS; g++) begin : g_gen
     hdp_cfr_pulse_gen #(
-        .TERM_W(TERM_W)
+        .TERM_W   (TERM_W),
+        .WIDE_MODE(WIDE_MODE),
+        .LANE     (LANE)
     ) u_gen (
-        .clk        (clk),
-        .rst_n      (rst_n),
-        .start      (start[g]),
-        .excess     (excess_line[2]),
-        .next_excess(excess_line[1]),
-        .tap0_term_i(tap0_term_i),
-        .tap0_term_q(tap0_term_q),
-        .tap1       (tap1),
-        .tap2       (tap2),
-        .read_tap   (read_tap[g]),
-        .read_data  (read_data[g]),
-        .busy       (busy[g]),
-        .busy_next  (busy_next[g]),
-        .term_i     (term_i[g]),
-        .term_q     (term_q[g])
+        .clk          (clk),
+        .rst_n        (rst_n),
+        .wide         (wide),
+        .start        (start[g]),
+        .start_odd    (start_odd),
+        .next_odd     (next_odd),
+        .excess       (excess_line[2]),
+        .next_excess  (excess_line[1]),
+        .tap0_term_i  (tap0_term_i),
+        .tap0_term_q  (tap0_term_q),
+        .tap0         (tap0),
+        .tap1         (tap1),
+        .tap2         (tap2),
+        .read_tap     (read_tap[g]),
+        .read_busy    (read_busy[g]),
+        .read_odd     (read_odd[g]),
+        .read_data    (read_data[g]),
+        .busy         (busy[g]),
+        .busy_next    (busy_next[g]),
+        .busy_odd     (busy_odd[g]),
+        .busy_next_odd(busy_next_odd[g]),
+        .term_i       (term_i[g]),
+        .term_q       (term_q[g])
     );
   end
 
@@ -193,6 +258,9 @@ module hdp_cfr_stage
     if (value < SAMPLE_MIN) return SAMPLE_W'(SAMPLE_MIN);
     return value[SAMPLE_W-1:0];
   endfunction
+
+  // In wide mode the sum is formed at cycle 28 from a shorter main-path delay.
+  assign sum_valid = wide ? side_line[WIDE_SUM_AT].valid : side_line[SUM_AT].valid;
 
   always_ff @(posedge clk) begin
     logic signed [SUM_W-1:0] acc_i;
@@ -205,7 +273,7 @@ module hdp_cfr_stage
     end
     if (!rst_n) begin
       out_data <= '0;
-    end else if (side_line[LAT_CFR_STAGE-1].valid) begin
+    end else if (sum_valid) begin
       out_data.i <= saturate(acc_i);
       out_data.q <= saturate(acc_q);
     end else begin
@@ -213,6 +281,6 @@ module hdp_cfr_stage
     end
   end
 
-  assign out_side = side_line[LAT_CFR_STAGE];
+  assign out_side = wide ? side_line[LAT_CFR_STAGE_WIDE] : side_line[LAT_CFR_STAGE];
 
 endmodule

@@ -35,15 +35,22 @@ Ports
    * - ``cfg.cfr_skipped[CHANNEL]``
      - out
      - Skipped-peak count of both stages, 32 bits
+   * - ``cfg.wide[CHANNEL]``, ``cfg.flush[CHANNEL]``
+     - in
+     - Pair joined in wide mode, and the one-cycle flush of a mode change
    * - ``pulse_wr``
      - in
-     - Pulse tap writes, taken when ``channel`` equals CHANNEL
+     - Pulse tap writes, taken when ``channel`` equals CHANNEL (channel 2k on both lanes of a
+       wide pair)
    * - ``in``
      - in
      - Sample and sideband from the ingress register
    * - ``out``
      - out
-     - Sample and sideband, 88 cycles after ``in``
+     - Sample and sideband, 88 cycles after ``in`` (58 in wide mode)
+   * - ``link_out``, ``link_in``
+     - out, in
+     - Registers handed to and taken from the partner lane (``hdp_cfr_link_if``)
 
 Formats
 -------
@@ -393,6 +400,222 @@ In the one-channel layout of hdp_top at the slow corner, taken to global routing
 these changes, the worst CFR path (a generator's tap product) had about 0.44 ns of
 slack. The layout has not been run since.
 
+Wide mode
+---------
+
+In a build with ``WIDE_MODE`` = 1 the units of channels 2k and 2k+1 can run as the even and
+odd lanes of one transmitter, lane 2k taking sample 2t and lane 2k+1 sample 2t+1 of the
+combined sequence in beat t. The output of the pair is then, bit for bit, what one narrow
+unit would give for the combined sequence: the same peaks, the same allocation (a generator
+that takes peak q is free again for peak q+63), the same excess and terms, and the same
+skipped peaks. Both lanes use the settings and the pulse of channel 2k. A beat with
+``side.valid`` low gives two gap entries, and the ingress makes the valid flags of both
+lanes equal while the pair is wide.
+
+The skipped count of channel 2k counts the peaks of both lanes. Lane 2k+1 keeps a count of
+its own, which the registers do not show. A peak of sample n in a stage is included from
+beat n/2 + 12 (rounded down), with the beat counted at that stage's input.
+
+A flush (``cfg.flush[CHANNEL]``) acts on the unit exactly as a reset does, the record of
+written taps included, so the new sequence starts from zero history and the pulse reads as
+the unit impulse until all 63 taps are written again.
+
+Latency
+~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Mode
+     - Stage (cycles)
+     - Unit (cycles)
+     - Output sum
+     - Main-path delay
+   * - Narrow
+     - 44
+     - 88
+     - cycle 43
+     - 36
+   * - Wide
+     - 29
+     - 58
+     - cycle 28
+     - 21
+
+A peak's window closes after half as many beats, and the sum of sample 2b+L is formed in
+beat b + 28. Detection and the excess path keep their narrow cycles relative to the beat of
+the peak (excess from cycle 3, decision at 10, allocation and start at 11). The shorter
+latency comes from the register-file read offset of the main path and the sideband taps
+alone.
+
+Detector
+~~~~~~~~
+
+Each lane compares its newest envelope p(2t+L) in cycle 2 with the eight samples before it
+in the combined sequence, reading both lanes' registered envelope lines:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Distance k
+     - Lane 0 (sample 2t)
+     - Lane 1 (sample 2t+1)
+   * - even
+     - own line, beat t - k/2
+     - own line, beat t - k/2
+   * - odd
+     - partner line, beat t - (k+1)/2
+     - partner line, beat t - (k-1)/2
+
+The tests at even distances and the threshold test are those that the narrow detector makes
+in cycle 1, registered, so only the four odd distances take comparators of their own. The
+eight results are registered and handed to the partner. A candidate of lane L in beat t
+takes its backward tests in cycle 2 and its forward tests over the next five beats, two per
+beat, from both lanes' registered results (distances 2j - L and 2j + 1 - L in beat t + j).
+The decision is complete in cycle 8 and is delayed to cycle 10. Because a peak at 2t needs
+p(2t) >= p(2t+1) and one at 2t+1 needs p(2t+1) > p(2t), a stage finds at most one peak per
+beat.
+
+Excess path
+~~~~~~~~~~~
+
+A lane's excess path is shared by its stages in alternate slots, which a wide stage cannot
+accept, since it can ask once per beat (peaks at samples 0, 2 and 4). While the pair is
+wide, lane 2k's path serves stage 1 of both lanes and lane 2k+1's path serves stage 2. In
+every beat the path takes the larger sample of the beat, the even one on a tie, which is
+the only one of the two that can be a peak. It is served at the cycles of a narrow request
+served one slot late, from the normalized envelope and the sample of the lane that holds
+it. The excess (cycle 9) and the tap 0 term (cycle 11) go to the generators of that stage
+in both lanes.
+
+Generator pairs
+~~~~~~~~~~~~~~~
+
+Generator g of lane 0 and generator g of lane 1 form pair g. Both lanes run the same
+allocation from both lanes' registered decisions, so they start the same pair in the same
+cycle s = t + 11 for a peak q = 2t + L. Each generator forms one product per beat, starting
+in cycle s, and its term is summed two cycles after the product:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Peak
+     - Lane 0 products
+     - Lane 1 products
+     - Term in cycle s+1
+   * - Even
+     - h1, h3, .., h61
+     - h2, h4, .., h62
+     - lane 1, tap 0 term from the excess path
+   * - Odd
+     - h0, h2, .., h62
+     - h1, h3, .., h61
+     - none
+
+Lane 0 forms h0 of an odd peak with its own multiplier, which rounds as the tap 0 product
+does. The busy span is kept in samples. A pair is busy for 31 beats after its start and
+then free, except that after an even peak it is already free in the 31st beat for an odd
+peak. This is the narrow rule (free for a peak at 2t + L when q + 63 <= 2t + L), and it lets
+a pair take its next peak in the beat after its last product:
+
+- after an even peak the last products fall in cycle s + 30, and an odd peak q + 63 starts
+  in s + 31;
+- after an odd peak lane 0 forms h62 in cycle s + 31, and an even peak q + 63 starts in
+  s + 32, whose term in cycle s + 33 is the one an even peak leaves empty on lane 0.
+
+Pulse store
+~~~~~~~~~~~
+
+A generator that steps two taps per beat cannot use the narrow words (taps 2w and 2w+1), so
+the spare rows 32 to 63 of each 64 x 64 register file hold a second layout. Row 32 + 16h + w
+holds taps 4w + h and 4w + h + 2 of parity h, so each generator still reads one word every
+other cycle and the two generators of a pair of read ports keep alternating. While the pair
+is wide, tap writes go to this layout only.
+
+A free generator reads word 1 (taps 4 and 6, or 5 and 7) of the parity of the next peak's
+first tap, so taps 0 to 3 in flops are enough in wide mode too. The one tap needed in the
+start cycle is tap 4 of an even peak in lane 1, and it comes from the free read one or two
+cycles before the start. The read two cycles before takes its parity from the decision of
+the beat before, whose odd sample lies just before the even peak and is never a peak, so the
+parity is right.
+
+Cross-lane signals
+~~~~~~~~~~~~~~~~~~
+
+Every signal that crosses to the partner leaves a register of its own lane:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Signal
+     - Cycle
+     - Use in the partner
+   * - ``power`` (newest five envelopes of each stage)
+     - 2
+     - backward tests, and the larger sample of the beat
+   * - ``not_below`` (eight tests of each stage)
+     - 3
+     - forward tests
+   * - ``peak``, ``peak_aligned``
+     - 10, 11
+     - first tap, allocation
+   * - ``shift``, ``index``, ``mant``, ``x_late``
+     - 3, 7
+     - excess of the partner's sample
+   * - ``excess``, ``tap0_term_i``, ``tap0_term_q``
+     - 9, 11
+     - results of the stage that this lane serves
+   * - ``skipped``
+     - 11
+     - count of channel 2k
+
+Area
+~~~~
+
+We synthesized two lanes of the unit joined by their links, as hdp_top joins them, with the
+synthesis script of ``make synth`` at the slow corner, the clock of ``syn/hdp_top.sdc`` and
+40 % of the period on each port. The areas include the five macros of each lane. The
+differences between the builds without wide mode are those of two syntheses of the same
+logic.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Build
+     - One lane (um²)
+     - Two lanes (um²)
+   * - Before wide mode
+     - 5,483
+     - 10,976
+   * - ``WIDE_MODE`` = 0
+     - 5,456
+     - 11,018
+   * - ``WIDE_MODE`` = 1
+     - (no partner)
+     - 11,305
+
+A one-channel build has no partner and builds without wide mode. Wide mode thus costs about
+330 um² per pair, 660 um² for the four-channel block, and needs no new macro or register-file
+row. With the parts kept as modules the pair grows by 343 um², split as follows:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Part (both lanes, both stages)
+     - Added (um²)
+   * - Peak detection (odd-distance comparators, forward chain)
+     - 114
+   * - Sixteen generators (wide tap counters, schedule, busy rule)
+     - 146
+   * - Two excess paths (sample of the beat, partner operands)
+     - 40
+   * - Pulse store (wide layout addresses)
+     - 0
+   * - Stages, allocation, links and skipped count
+     - 43
+
+No layout has been run with wide mode.
+
 Verification
 ------------
 
@@ -447,3 +670,32 @@ output. The same figures were measured on both simulators.
 
 This is the unit bench's own case (``test_cfr.test_crest_factor``). The crest-factor target of the
 block is measured at the top level on NR OFDM carriers, as the test plan describes.
+
+Wide-mode tests
+~~~~~~~~~~~~~~~
+
+The bench also holds a wide pair (two lanes built with ``WIDE_MODE`` = 1 and joined by their
+links) and compares both lanes' outputs, the sideband and channel 2k's skipped count with
+``cfr_model.py`` run on the combined sequence. While the narrow tests run, lane 1 of the pair
+is held narrow and takes the same stimulus as the narrow build, and every output bit of the two
+must agree. The wide tests (``test_cfr_wide``) cover:
+
+- isolated peaks at even and odd samples, and every half-window from 1 to 8 with equal and
+  nearly equal maxima at distances 1 to 10 across the lanes;
+- neighbours of equal envelope and different phase within a beat and across beats;
+- written pulses of both stages applied to peaks of both parities;
+- four overlapping pulses and a fifth peak at q + 61 to q + 64, from both parities of q, in
+  each stage, with the skipped count read after every case;
+- peaks on three successive even samples and on alternating lanes, in both stages at once;
+- random settings and traffic with gap beats and resets, dense peaks with skips in both lanes,
+  and a flush with peaks and pulses in flight;
+- the pulse of stage 1 written one tap at a time under a tone, with the completing write 28 to
+  45 beats after a peak, where each tap of each pulse may take its old or new value (a pulse
+  takes its taps up to 42 beats after its peak);
+- the crest-factor case of the narrow bench at two samples per beat (7.83 dB, as in narrow
+  mode).
+
+The bound checker follows the mode. In wide mode it checks the latency of 58 cycles and the
+main-path delay of 21, that a stage finds at most one peak per beat, that the excess path
+serves the lane of the peak, and the allocation and skips against a shadow of the rule in
+samples.

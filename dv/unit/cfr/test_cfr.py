@@ -150,9 +150,23 @@ def pulse_list(store):
     return [(int(h[0]), int(h[1])) for h in store.pulse()]
 
 
-async def drive(dut, schedule):
-    """Drive the schedule; returns what each falling edge saw, the data as None when unknown."""
+def narrow_pair(dut):
+    """Hold the bench's wide pair narrow, so that its lane 1 runs beside the narrow build."""
+    dut.wide.value = 0
+    dut.flush.value = 0
+    dut.wide_threshold.value = DISABLED | (DISABLED << 16)
+    dut.wide_window.value = 0
+    for name in ("even_data", "even_side", "odd_data", "odd_side"):
+        getattr(dut, name).value = 0
+
+
+async def drive(dut, schedule, mirror=None):
+    """Drive the schedule; returns what each falling edge saw, the data as None when unknown.
+
+    With a list as mirror, each cycle also adds whether lane 1 of the wide-capable pair, held
+    narrow, showed exactly what the narrow build showed."""
     cocotb.start_soon(Clock(dut.clk, 10, unit="ns").start())
+    narrow_pair(dut)
     seen = [None]
     last = None
     for index in range(len(schedule.cycles) + 1):
@@ -161,6 +175,10 @@ async def drive(dut, schedule):
             data = dut.out_data.value
             word = int(data) if data.is_resolvable else None
             seen.append((word, int(dut.out_side.value), int(dut.skipped.value)))
+            if mirror is not None:
+                mirror.append(str(dut.odd_out_data.value) == str(data)
+                              and str(dut.odd_out_side.value) == str(dut.out_side.value)
+                              and str(dut.odd_skipped.value) == str(dut.skipped.value))
         if index == len(schedule.cycles):
             break
         cycle = schedule.cycles[index]
@@ -187,7 +205,11 @@ async def drive(dut, schedule):
 async def run(dut, schedule, check=True):
     """Drive the schedule and compare every cycle; returns the captured output."""
     expected_word, expected_side, expected_skip = schedule.expected()
-    seen = await drive(dut, schedule)
+    mirror = []
+    seen = await drive(dut, schedule, mirror)
+    differ = [index for index, same in enumerate(mirror) if not same]
+    assert not differ, f"the wide-capable build in narrow mode differs in {len(differ)} cycles, " \
+        f"the first at cycle {differ[0] + 1}"
     errors = 0
     for index in range(1, len(schedule.cycles)):
         word, side, skip = seen[index]
@@ -577,7 +599,10 @@ async def test_pulse_written_under_traffic(dut):
     schedule = begin(threshold=(TONE_THRESHOLD, DISABLED), window=(TONE_WINDOW, 1))
     segments = [tone_segment(schedule, rng, offset) for offset in range(60, 82)]
     schedule.reset(3)
-    seen = await drive(dut, schedule)
+    mirror = []
+    seen = await drive(dut, schedule, mirror)
+    differ = [index for index, same in enumerate(mirror) if not same]
+    assert not differ, f"the wide-capable build in narrow mode differs in {len(differ)} cycles"
 
     unknown = [index for index in range(5, len(seen)) if seen[index][0] is None]
     assert not unknown, f"unknown output bits in {len(unknown)} cycles, the first at cycle {unknown[0]}"
