@@ -3,6 +3,7 @@ rtl/hdp_sample_if.sv
 rtl/hdp_env_if.sv
 rtl/hdp_bank_if.sv
 rtl/hdp_tbl_wr_if.sv
+rtl/hdp_cfg_if.sv
 rtl/hdp_mag.sv
 rtl/hdp_ram_1r1w.sv
 rtl/hdp_lut_table.sv

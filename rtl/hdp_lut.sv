@@ -4,10 +4,12 @@ module hdp_lut
 #(
     parameter int unsigned NUM_CHANNELS = 4,
     parameter int unsigned CHANNEL = 0,
-    parameter int unsigned LUT_NODES = 32
+    parameter int unsigned LUT_NODES = 32,
+    parameter int unsigned WIDE_MODE = 0
 ) (
     input logic clk,
     input logic rst_n,
+    hdp_cfg_if.unit cfg,
     hdp_tbl_wr_if.dst tbl_wr,
     hdp_bank_if.lut bank,
     hdp_sample_if.dst in,
@@ -28,6 +30,25 @@ module hdp_lut
     $error("hdp_lut pipeline does not match LAT_LUT");
   end
 
+  // LANE ROLE
+  // The flush of a mode change resets the lane like rst_n. While paired, the odd lane takes the
+  // writes and clears of the even channel and ignores its own.
+  logic lane_rst_n;
+  logic clear;
+  logic [CHANNEL_W-1:0] write_channel;
+
+  if (WIDE_MODE != 0) begin : g_wide_role
+    localparam int unsigned EVEN_CHANNEL = CHANNEL - CHANNEL % 2;
+
+    assign lane_rst_n = rst_n && !cfg.flush[CHANNEL];
+    assign clear = cfg.wide[CHANNEL] ? bank.clear[EVEN_CHANNEL] : bank.clear[CHANNEL];
+    assign write_channel = cfg.wide[CHANNEL] ? CHANNEL_W'(EVEN_CHANNEL) : CHANNEL_W'(CHANNEL);
+  end else begin : g_narrow_role
+    assign lane_rst_n = rst_n;
+    assign clear = bank.clear[CHANNEL];
+    assign write_channel = CHANNEL_W'(CHANNEL);
+  end
+
   // ENVELOPE
   hdp_env_if env ();
 
@@ -35,7 +56,7 @@ module hdp_lut
       .NODES(LUT_NODES)
   ) u_mag (
       .clk(clk),
-      .rst_n(rst_n),
+      .rst_n(lane_rst_n),
       .in(in),
       .out(env.src)
   );
@@ -58,7 +79,7 @@ module hdp_lut
   // A write in the swap cycle goes to the bank just left, which no sample reads again.
   assign write_bank = ~read_bank;
 
-  assign write = tbl_wr.valid && !tbl_wr.replica && 32'(tbl_wr.channel) == CHANNEL &&
+  assign write = tbl_wr.valid && !tbl_wr.replica && tbl_wr.channel == write_channel &&
       tbl_wr.stage == STAGE_LUT && 32'(tbl_wr.node) < LUT_NODES;
 
   // The table arrays are not reset, so a bank stays identity until every node has been written
@@ -69,7 +90,7 @@ module hdp_lut
   end
 
   always_ff @(posedge clk) begin
-    if (!rst_n) begin
+    if (!lane_rst_n) begin
       select_q   <= 1'b0;
       swapped_q  <= 1'b0;
       identity_q <= 2'b11;
@@ -79,7 +100,7 @@ module hdp_lut
       select_q  <= read_bank;
       swapped_q <= read_bank != select_q;
       write_q   <= write;
-      if (bank.clear[CHANNEL]) begin
+      if (clear) begin
         identity_q <= 2'b11;
         written_q  <= '{default: '0};
       end else if (write_q) begin
@@ -172,7 +193,7 @@ module hdp_lut
   logic sat_q;
 
   always_ff @(posedge clk) begin
-    if (!rst_n) begin
+    if (!lane_rst_n) begin
       for (int unsigned stage = 0; stage < LAT_AFTER_MAG; stage++) side_q[stage] <= '0;
       sat_q <= 1'b0;
     end else begin

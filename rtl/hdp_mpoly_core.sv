@@ -4,10 +4,17 @@ module hdp_mpoly_core
 #(
     parameter int unsigned MEMORY_DEPTH = 3,
     parameter int unsigned CROSS_TERMS = 0,
-    parameter int unsigned BANKS = 2
+    parameter int unsigned BANKS = 2,
+    parameter bit WIDE_MODE = 1'b0,  // taps can read the partner lane
+    parameter bit ODD_LANE = 1'b0,
+    // line lengths of the ports, derived from the above
+    parameter int unsigned DATA_LINE = MEMORY_DEPTH + 3,
+    parameter int unsigned ENVELOPE_LINE = MEMORY_DEPTH +
+        (CROSS_TERMS > 0 ? XTERM_LEAD + XTERM_LAG_MAX : 0)
 ) (
     input logic clk,
     input logic rst_n,
+    input logic wide,   // the lane is paired
 
     // table writes into the shadow bank, or the only bank
     input logic                      wr_en,
@@ -26,7 +33,26 @@ module hdp_mpoly_core
     output hdp_side_t out_side,
     output logic      out_sat,   // the sample on out_data was clipped here
     output logic      active,    // bank the sample path reads
-    output logic      swapped    // pulse, first cycle with the new active bank
+    output logic      swapped,   // pulse, first cycle with the new active bank
+
+    // lines of the partner lane, head first, and its bank
+    input hdp_iq_t partner_data[DATA_LINE],
+    input logic [NODE_W-1:0] partner_index[ENVELOPE_LINE],
+    input logic [FRAC_W:0] partner_frac[ENVELOPE_LINE],
+    input logic partner_select,
+    input logic partner_tag,
+    /* verilator lint_off UNUSEDSIGNAL */
+    input logic [1:0] partner_identity,  // read by the checker only
+    input hdp_pairing_t partner_pairing[2],
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    // own lines and bank state for the partner lane
+    output hdp_iq_t line_data[DATA_LINE],
+    output logic [NODE_W-1:0] line_index[ENVELOPE_LINE],
+    output logic [FRAC_W:0] line_frac[ENVELOPE_LINE],
+    output logic head_tag,  // swap_poly of the sample at the line head
+    output logic [1:0] identity,
+    output hdp_pairing_t pairing_state[2]
 );
 
   localparam bit HAS_CROSS = CROSS_TERMS > 0;
@@ -46,7 +72,11 @@ module hdp_mpoly_core
   localparam int unsigned TABLES = MEMORY_DEPTH + CROSS_TERMS;
   localparam int unsigned ENTRIES = TABLES * POLY_NODES;  // every node of every table
   localparam int unsigned ENTRY_W = $clog2(ENTRIES);
+  localparam int unsigned LANE = ODD_LANE ? 1 : 0;
 
+  if (DATA_DELAY + 1 != DATA_LINE || INDEX_DEPTH != ENVELOPE_LINE) begin : g_line_check
+    $error("hdp_mpoly_core data line does not match its ports");
+  end
   if (LAT_MAG + LAT_AFTER_MAG != lat_mpoly(CROSS_TERMS)) begin : g_latency_check
     $error("hdp_mpoly_core pipeline does not match lat_mpoly");
   end
@@ -88,6 +118,7 @@ module hdp_mpoly_core
   logic [ENTRY_W-1:0] write_entry;
   hdp_coef_t write_data_q;
   logic write_bank;
+  logic split;  // the odd lane already reads the other bank
 
   if (BANKS == 2) begin : g_swap
     assign read_bank = select_q ^ mag_out.side.swap_poly;
@@ -95,8 +126,26 @@ module hdp_mpoly_core
     assign read_bank = 1'b0;
   end
 
-  // A write in the swap cycle goes to the bank just left, which no sample reads again.
-  assign write_bank = BANKS == 2 ? ~read_bank : 1'b0;
+  // A write in the swap cycle goes to the bank just left, which no sample reads again. At an odd
+  // swap sample the odd lane swaps one cycle before the even lane, so a paired even lane writes
+  // the bank that the odd lane left. It reads that bank for the last time in the same cycle, and
+  // the RAM returns the old word then.
+  if (BANKS == 2 && WIDE_MODE && !ODD_LANE) begin : g_pair_write_bank
+    assign write_bank = wide ? ~(partner_select ^ partner_tag) : ~read_bank;
+    assign split = wide && (partner_select ^ partner_tag) != read_bank;
+  end else if (BANKS == 2) begin : g_write_bank
+    logic unused_partner_bank;
+
+    assign write_bank = ~read_bank;
+    assign split = 1'b0;
+    assign unused_partner_bank = ^{partner_select, partner_tag};
+  end else begin : g_one_bank
+    logic unused_partner_bank;
+
+    assign write_bank = 1'b0;
+    assign split = 1'b0;
+    assign unused_partner_bank = ^{partner_select, partner_tag};
+  end
 
   if (HAS_CROSS) begin : g_cross_entry
     assign write_in_range = write_cross_q ? 32'(write_tap_q) < CROSS_TERMS :
@@ -188,6 +237,93 @@ module hdp_mpoly_core
     assign frac_q[0]  = mag_out.frac;
   end
 
+  // PARTNER LINES
+  assign head_tag = mag_out.side.swap_poly;
+  assign identity = identity_q;
+
+  for (genvar position = 0; position <= DATA_DELAY; position++) begin : g_export_data
+    assign line_data[position] = data_q[position];
+  end
+
+  for (genvar position = 0; position < INDEX_DEPTH; position++) begin : g_export_index
+    assign line_index[position] = index_q[position];
+    assign line_frac[position]  = frac_q[position];
+  end
+
+  // TAP SOURCES
+  // A paired lane's lines hold its own samples, one per beat. The combined sample j places behind
+  // the head is on the own line at j/2 for an even j, and on the partner's line otherwise. The data
+  // taps read three beats (six samples) after the head, and the cross taps read their envelope one
+  // beat after the memory taps.
+  hdp_iq_t data_tap[DATA_DELAY+1];
+  logic [NODE_W-1:0] index_tap[MEMORY_DEPTH];
+  logic [FRAC_W:0] frac_tap[MEMORY_DEPTH];
+  /* verilator lint_off UNUSEDSIGNAL */  // read by the cross taps only
+  logic [NODE_W-1:0] index_cross[INDEX_DEPTH];
+  logic [FRAC_W:0] frac_cross[INDEX_DEPTH];
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  for (genvar position = 0; position <= DATA_DELAY; position++) begin : g_data_tap
+    localparam int unsigned BACK = position + LAT_GAIN;
+
+    if (!WIDE_MODE || position < LAT_GAIN) begin : g_own
+      assign data_tap[position] = data_q[position];
+    end else if (BACK % 2 == 0) begin : g_even
+      assign data_tap[position] = wide ? data_q[BACK/2] : data_q[position];
+    end else begin : g_odd
+      assign data_tap[position] = wide ? partner_data[(BACK+1)/2-LANE] : data_q[position];
+    end
+  end
+
+  for (genvar position = 0; position < MEMORY_DEPTH; position++) begin : g_index_tap
+    if (!WIDE_MODE || position == 0) begin : g_own
+      assign index_tap[position] = index_q[position];
+      assign frac_tap[position]  = frac_q[position];
+    end else if (position % 2 == 0) begin : g_even
+      assign index_tap[position] = wide ? index_q[position/2] : index_q[position];
+      assign frac_tap[position]  = wide ? frac_q[position/2] : frac_q[position];
+    end else begin : g_odd
+      assign index_tap[position] = wide ? partner_index[(position+1)/2-LANE] : index_q[position];
+      assign frac_tap[position]  = wide ? partner_frac[(position+1)/2-LANE] : frac_q[position];
+    end
+  end
+
+  for (genvar position = 0; position < INDEX_DEPTH; position++) begin : g_index_cross
+    localparam int unsigned BACK = position + 1;
+
+    if (!WIDE_MODE || !HAS_CROSS) begin : g_own
+      assign index_cross[position] = index_q[position];
+      assign frac_cross[position]  = frac_q[position];
+    end else if (BACK % 2 == 0) begin : g_even
+      assign index_cross[position] = wide ? index_q[BACK/2] : index_q[position];
+      assign frac_cross[position]  = wide ? frac_q[BACK/2] : frac_q[position];
+    end else begin : g_odd
+      assign index_cross[position] = wide ? partner_index[(BACK+1)/2-LANE] : index_q[position];
+      assign frac_cross[position]  = wide ? partner_frac[(BACK+1)/2-LANE] : frac_q[position];
+    end
+  end
+
+  // Positions that no tap of this lane reads from its partner.
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [DATA_DELAY:0] unused_data;
+  logic [INDEX_DEPTH-1:0] unused_index;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  for (genvar position = 0; position <= DATA_DELAY; position++) begin : g_unused_data
+    assign unused_data[position] = ^partner_data[position];
+  end
+
+  for (genvar position = 0; position < INDEX_DEPTH; position++) begin : g_unused_index
+    assign unused_index[position] = ^{partner_index[position], partner_frac[position]};
+  end
+
+  if (!WIDE_MODE) begin : g_no_partner
+    /* verilator lint_off UNUSEDSIGNAL */
+    logic unused_partner;  // no partner lane in this build
+    /* verilator lint_on UNUSEDSIGNAL */
+    assign unused_partner = ^{wide, partner_select, partner_tag};
+  end
+
   // TAP TABLES AND PRODUCTS
   logic memory_write;
   logic signed [TAP_W-1:0] tap_re[MEMORY_DEPTH];
@@ -210,14 +346,14 @@ module hdp_mpoly_core
         .wr_data(write_data_q),
         .rd_bank(read_bank),
         .rd_identity(identity_q[read_bank]),
-        .rd_index(index_q[tap]),
-        .rd_frac(frac_q[tap]),
+        .rd_index(index_tap[tap]),
+        .rd_frac(frac_tap[tap]),
         .gain(gain)
     );
 
     hdp_lut_cmul u_cmul (
         .clk(clk),
-        .sample(data_q[tap+LAT_GAIN]),
+        .sample(data_tap[tap+LAT_GAIN]),
         .gain(gain),
         .re(tap_re[tap]),
         .im(tap_im[tap])
@@ -291,11 +427,13 @@ module hdp_mpoly_core
         .wr_data(write_data_q),
         .rd_bank(read_bank),
         .rd_identity(identity_q[read_bank]),
-        .index(index_q),
-        .frac(frac_q),
-        .data(data_q),
+        .rd_split(split),
+        .index(index_cross),
+        .frac(frac_cross),
+        .data(data_tap),
         .pair_re(cross_re),
-        .pair_im(cross_im)
+        .pair_im(cross_im),
+        .pairing_state(pairing_state)
     );
 
     // The memory taps read one cycle before the cross taps of the same output, so their total
@@ -320,7 +458,8 @@ module hdp_mpoly_core
     /* verilator lint_off UNUSEDSIGNAL */
     logic unused_cross;  // cross writes and pairings have no table in this build
     /* verilator lint_on UNUSEDSIGNAL */
-    assign unused_cross = ^{write_cross_q, pairing_wr, pairing};
+    assign unused_cross = ^{write_cross_q, pairing_wr, pairing, split};
+    assign pairing_state = '{default: PAIRING_NONE};
 
     assign result_re = sum_re_q;
     assign result_im = sum_im_q;

@@ -29,13 +29,17 @@ module hdp_mpoly_cross
     // bank read by the memory taps of the same output
     input logic rd_bank,
     input logic rd_identity,
+    /* verilator lint_off UNUSEDSIGNAL */
+    input logic rd_split,  // the odd lane of the pair reads the other bank, for the checker
+    /* verilator lint_on UNUSEDSIGNAL */
 
     input logic    [NODE_W-1:0] index[INDEX_DEPTH],  // index[0] is the lead, v(n+1)
     input logic    [  FRAC_W:0] frac [INDEX_DEPTH],
     input hdp_iq_t              data [ DATA_DEPTH],
 
     output logic signed [PAIR_W-1:0] pair_re[CROSS_PAIRS],
-    output logic signed [PAIR_W-1:0] pair_im[CROSS_PAIRS]
+    output logic signed [PAIR_W-1:0] pair_im[CROSS_PAIRS],
+    output hdp_pairing_t pairing_state[2]
 );
 
   localparam int unsigned LAT_GAIN = 3;
@@ -89,7 +93,8 @@ module hdp_mpoly_cross
 
   always_ff @(posedge clk) pairing_data_q <= pairing;
 
-  assign read_pairing = pairing_q[rd_bank];
+  assign read_pairing  = pairing_q[rd_bank];
+  assign pairing_state = pairing_q;
 
   // BANK SNAPSHOT
   // Bank, identity flag and pairing are taken from the memory taps' read, so all taps of one output

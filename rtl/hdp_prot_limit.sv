@@ -1,21 +1,25 @@
 // Sliding-window power limit over 16 blocks of 2^b samples.
 module hdp_prot_limit
   import hdp_pkg::*;
-(
-    input  logic        clk,
-    input  logic        rst_n,
-    input  logic        restart,     // empty the window
-    input  logic        enable,
-    input  logic [ 3:0] block_log2,  // b
-    input  logic [31:0] threshold,   // mean power per sample over the window
-    input  logic [31:0] power,       // i*i + q*q of one sample
-    output logic        over         // pulse, the window sum exceeded the limit
+#(
+    parameter bit WIDE_MODE = 1'b0,
+    parameter int unsigned POWER_W = 32 + 32'(WIDE_MODE)
+) (
+    input  logic               clk,
+    input  logic               rst_n,
+    input  logic               restart,     // empty the window
+    input  logic               enable,
+    input  logic               wide,        // one power per beat of two samples
+    input  logic [        3:0] block_log2,  // b
+    input  logic [       31:0] threshold,   // mean power per sample over the window
+    input  logic [POWER_W-1:0] power,       // i*i + q*q of one sample, or of both samples of a beat
+    output logic               over         // pulse, the window sum exceeded the limit
 );
 
   localparam int unsigned BLOCKS = 16;
   localparam int unsigned BLOCK_PTR_W = 4;
   localparam int unsigned COUNT_W = 16;
-  localparam int unsigned BLOCK_W = 32 + 15;
+  localparam int unsigned BLOCK_W = 32 + 15;  // a wide block is at most half as many beats
   localparam int unsigned WINDOW_W = BLOCK_W + BLOCK_PTR_W;
 
   // BLOCK SUMS
@@ -24,8 +28,28 @@ module hdp_prot_limit
   logic [BLOCK_W-1:0] block_q;
   logic [BLOCK_W-1:0] finished_q;
   logic finished_valid_q;
+  logic [3:0] block_shift;  // b in narrow mode, max(b, 1) - 1 in wide mode
+  logic [4:0] limit_shift;
 
-  assign last = (COUNT_W'(1) << block_log2) - 1'b1;
+  // BLOCK LENGTH
+  // A wide block of 2^b samples is 2^(b-1) beats, and b = 0 acts as b = 1.
+  if (WIDE_MODE) begin : g_wide
+    logic [3:0] wide_log2;
+
+    assign wide_log2   = block_log2 == '0 ? 4'd1 : block_log2;
+    assign block_shift = wide ? wide_log2 - 1'b1 : block_log2;
+    assign limit_shift = 5'(wide ? wide_log2 : block_log2) + 5'(BLOCK_PTR_W);
+  end else begin : g_narrow
+    /* verilator lint_off UNUSEDSIGNAL */
+    logic unused_wide;  // narrow build
+    /* verilator lint_on UNUSEDSIGNAL */
+    assign unused_wide = wide;
+
+    assign block_shift = block_log2;
+    assign limit_shift = 5'(block_log2) + 5'(BLOCK_PTR_W);
+  end
+
+  assign last = (COUNT_W'(1) << block_shift) - 1'b1;
 
   always_ff @(posedge clk) begin
     if (!rst_n || restart) begin
@@ -122,7 +146,7 @@ module hdp_prot_limit
   end
 
   always_ff @(posedge clk) begin
-    limit_q <= WINDOW_W'(threshold) << (32'(block_log2) + BLOCK_PTR_W);
+    limit_q <= WINDOW_W'(threshold) << limit_shift;
   end
 
 endmodule

@@ -1,11 +1,15 @@
 // Mean power of a sample stream over windows of 2^(p+8) samples, latched at each window end.
 module hdp_prot_meter
   import hdp_pkg::*;
-(
-    input  logic        clk,
-    input  logic        rst_n,
-    input  logic [ 3:0] window_log2,  // p
-    input  logic [31:0] power,        // i*i + q*q of one sample
+#(
+    parameter bit WIDE_MODE = 1'b0,
+    parameter int unsigned POWER_W = 32 + 32'(WIDE_MODE)
+) (
+    input logic clk,
+    input logic rst_n,
+    input logic wide,  // one power per beat of two samples
+    input logic [3:0] window_log2,  // p
+    input logic [POWER_W-1:0] power,  // i*i + q*q of one sample, or of both samples of a beat
     output logic [31:0] mean
 );
 
@@ -19,7 +23,17 @@ module hdp_prot_meter
   logic [SUM_W-1:0] total_q;
   logic done_q;
 
-  assign last = (COUNT_W'(1) << (32'(window_log2) + WINDOW_OFFSET)) - 1'b1;
+  // A wide window of 2^(p+8) samples is 2^(p+7) beats.
+  if (WIDE_MODE) begin : g_wide
+    assign last = (COUNT_W'(1) << (32'(window_log2) + WINDOW_OFFSET - 32'(wide))) - 1'b1;
+  end else begin : g_narrow
+    /* verilator lint_off UNUSEDSIGNAL */
+    logic unused_wide;  // narrow build
+    /* verilator lint_on UNUSEDSIGNAL */
+    assign unused_wide = wide;
+
+    assign last = (COUNT_W'(1) << (32'(window_log2) + WINDOW_OFFSET)) - 1'b1;
+  end
 
   // ACCUMULATE
   always_ff @(posedge clk) begin

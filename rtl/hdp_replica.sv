@@ -36,6 +36,19 @@ module hdp_replica
 
   assign in_side = '{valid: in_valid, tdd: 1'b0, swap_lut: 1'b0, swap_poly: 1'b0};
 
+  // The replica runs a capture one sample per clock in both modes, so it has no partner lane.
+  localparam int unsigned ENVELOPE_LINE = MEMORY_DEPTH +
+      (CROSS_TERMS > 0 ? XTERM_LEAD + XTERM_LAG_MAX : 0);
+
+  /* verilator lint_off UNUSEDSIGNAL */
+  hdp_iq_t unused_line_data[MEMORY_DEPTH+3];
+  logic [NODE_W-1:0] unused_line_index[ENVELOPE_LINE];
+  logic [FRAC_W:0] unused_line_frac[ENVELOPE_LINE];
+  logic unused_head_tag;
+  logic [1:0] unused_identity;
+  hdp_pairing_t unused_pairing[2];
+  /* verilator lint_on UNUSEDSIGNAL */
+
   hdp_mpoly_core #(
       .MEMORY_DEPTH(MEMORY_DEPTH),
       .CROSS_TERMS(CROSS_TERMS),
@@ -43,6 +56,7 @@ module hdp_replica
   ) u_core (
       .clk(clk),
       .rst_n(rst_n),
+      .wide(1'b0),
       .wr_en(write),
       .wr_cross(tbl_wr.cross_term && CROSS_TERMS > 0),
       .wr_tap(tbl_wr.tap),
@@ -57,7 +71,20 @@ module hdp_replica
       .out_side(out_side),
       .out_sat(core_sat),
       .active(core_active),
-      .swapped(core_swapped)
+      .swapped(core_swapped),
+      .partner_data('{default: '0}),
+      .partner_index('{default: '0}),
+      .partner_frac('{default: '0}),
+      .partner_select(1'b0),
+      .partner_tag(1'b0),
+      .partner_identity(2'b11),
+      .partner_pairing('{default: PAIRING_NONE}),
+      .line_data(unused_line_data),
+      .line_index(unused_line_index),
+      .line_frac(unused_line_frac),
+      .head_tag(unused_head_tag),
+      .identity(unused_identity),
+      .pairing_state(unused_pairing)
   );
 
   assign out_valid = out_side.valid;

@@ -391,6 +391,131 @@ The saturation counter is 32 bits, stops at 2^32-1, and is zeroed by reset and b
 counts once even when it is clipped in both stages. The clip flag of hdp_lut rides through hdp_mpoly
 on the ports ``out_sat`` and ``in_sat`` beside the sample.
 
+Wide mode
+---------
+
+In a build with ``WIDE_MODE`` = 1 each lane of a pair keeps its own gain table, polynomial stage and
+protection stage at one sample per clock. While the pair is wide (``cfg.wide``), lane 2k carries the
+even samples and lane 2k+1 the odd samples of the transmitter, and the two lanes together compute
+exactly what one narrow lane computes on the combined sequence, with the power limit below as the only
+wide rule. The latency of every unit is the same in both modes.
+
+Tables and banks
+~~~~~~~~~~~~~~~~
+
+Both lanes hold the same tables. While the pair is wide, lane 2k+1 takes the table and pairing
+writes addressed to channel 2k and acts on ``bank.clear`` of channel 2k, and ignores those of
+channel 2k+1. Each lane swaps on the tag that arrives with its samples, so for an odd swap sample T
+the odd lane reads the new bank one cycle before the even lane.
+
+In the polynomial stage a write that lands in that cycle goes, in both lanes, to the bank that the
+odd lane has just left, because a paired even lane takes its write bank from the odd lane. The even
+lane reads that bank for the last time in the same cycle, and the RAM wrapper returns the old word
+for a read of the address being written, so both lanes keep equal banks, identity flags, records
+and pairings. The gain table has no link between its lanes and each lane writes the shadow bank it
+sees, so a gain-table write must not land in that one cycle, or the lanes would write different
+banks. No other part of the gain table changes, because it keeps no state across samples.
+
+Polynomial taps
+~~~~~~~~~~~~~~~
+
+Each lane keeps its delay lines as in narrow mode, holding the lane's samples one per beat. A tap
+that needs sample v(n-j) of the combined sequence reads a line of its lane for an even j and the
+partner's line for an odd j, through one two-way multiplexer per tap position:
+
+======================  ==================================  ==================================
+Position j (head = 0)   Even lane (n = 2t)                  Odd lane (n = 2t+1)
+======================  ==================================  ==================================
+even j                  same lane, position j/2             same lane, position j/2
+odd j                   odd lane, position (j+1)/2          even lane, position (j-1)/2
+======================  ==================================  ==================================
+
+The memory taps read positions j = m of the index line and j = m + 6 of the data line (three beats
+of gain pipeline). The cross taps read their envelope one beat after the memory taps, at position
+j = 2 + d + l of the index line, so the lead v(n+1) of the odd lane is the even lane's head of the
+next beat, and that of the even lane is the odd lane's sample of the same beat. Every tap of an
+output uses the tables, bank, identity flag and pairing of the lane that forms it, taken when its
+memory taps read. Every line position that a partner reads is a register of the partner's line.
+
+The links between the lanes are these, each driven from registers of the lane that exports it:
+
+========================  ==============================================================
+Link                      Content
+========================  ==============================================================
+``hdp_mpoly_link_if``     data line and envelope line (index and fraction), bank select
+                          and the swap tag at the line head, and for the checkers the
+                          identity flags and both pairings
+``hdp_prot_link_if``      I^2 and Q^2 of the output and of the channel input, the
+                          registered clip flag, and the odd-sample gain level
+========================  ==============================================================
+
+Protection
+~~~~~~~~~~
+
+The power limit, its window, the meters and the saturation counter of the transmitter are kept in
+lane 2k and sum both lanes. Lane 2k+1 keeps its limiter, meters and counter in reset while the
+pair is wide, so ``plim_trip[2k+1]``, ``meter_in``, ``meter_out`` and ``sat_count`` of channel 2k+1
+stay zero. TDD gating and the output registers work per sample as in narrow mode.
+
+We state the limiter on a position axis of the combined sequence that counts cycles, not valid
+samples. The sample of lane L (0 for the even lane, 1 for the odd lane) in cycle c has position
+2c + L, so a gap beat takes two positions. On this axis the wide limiter is the narrow limiter with
+the numbers below.
+
+==================================================  ==============  ==============
+Rule                                                Narrow          Wide
+==================================================  ==============  ==============
+output at position n scaled by the level of         n - 4           n - 8
+power of the output at n reaches the limiter at     n + 2           n + 4
+block length in powers                              2^b             2^max(b, 1)
+window test                                         W > T 2^(b+4)   W > T 2^(max(b,1)+4)
+``plim_trip`` rises after the last power, e, at     e + 6           e + 11
+meter window in powers                              2^(p+8)         2^(p+8)
+==================================================  ==============  ==============
+
+* Both powers of a beat reach the limiter in the same cycle, two cycles after the beat is on
+  ``tx_out``. A block of 2^b powers is 2^(b-1) beats, and b = 0 acts as b = 1, a block of one beat.
+* Blocks start at even positions, because reset, the flush of a mode change and ``clear`` each
+  restart the block count at a beat.
+* The trip is decided on the beat that carries the last power of a block, which is always the odd
+  sample of that beat (position e), and ``plim_trip[2k]`` is high from position e + 11, the even
+  sample six beats later. Lane 2k+1 gives no trip.
+* The level steps once per position. With ``plim_trip`` high at position n the level of n+1 is one
+  below that of n (not below 0), otherwise one above (not above 16). The trip flag changes only at
+  even positions, so the odd sample of a beat is scaled one step past the even sample, and the output
+  reaches zero 16 positions (8 beats) after the trip, or returns to one 16 positions after a
+  ``clear``.
+* Each meter adds the powers of both lanes over 2^(p+7) beats and latches ``sum >> (p+8)``.
+* The saturation counter of channel 2k counts the clipped valid samples of both lanes, up to two per
+  beat, and stops at 2^32-1.
+
+Cost
+~~~~
+
+We synthesized one pair of gain tables, polynomial stages and protection stages (M = 3, C = 2, 32
+gain-table nodes, with ``cfg.wide`` driven from a port so that nothing is pruned) with and without
+``WIDE_MODE``. The wide logic is multiplexers on existing registers, two four-operand power sums,
+the wide block and window lengths and a few flags, and adds no path that limits the clock.
+
+===================  ==============
+Build of one pair    Area (um²)
+===================  ==============
+``WIDE_MODE`` = 0    17,250
+``WIDE_MODE`` = 1    17,632
+===================  ==============
+
+The two pairs of the four-channel build therefore add about 760 um² in these units.
+
+Mode change
+~~~~~~~~~~~
+
+``cfg.flush`` of a lane acts as a synchronous reset of every unit of that lane: the sideband in
+flight is dropped, both selects return to bank 0, both identity flags are set, the written records
+and the pairings are emptied, and the limiter, trip, gain ramp, meters and counter start again as
+after reset. The sample registers are not cleared. They are refilled from upstream, which delivers
+zero samples until the first sample of the new stream, so the lines hold zero history by the time
+that sample reaches them.
+
 Checks
 ------
 
@@ -401,6 +526,12 @@ storage they keep their own record of the nodes written into each bank since the
 and assert that no sample reads a node outside that record from a bank that is not identity, that a
 bank is identity until its record is full, and that every array access carries the bank of its sample
 or write on the top address bit.
+
+In a build with ``WIDE_MODE`` = 1 the polynomial checker also asserts, while a pair is wide, that the
+two lanes read different banks only in the cycle of an odd swap sample with the odd lane ahead, that
+their selects differ for one cycle at most, and that their identity flags and pairings are equal. The
+protection checker asserts that the odd sample of a beat is scaled one step past the even sample and
+that the odd lane does not trip.
 
 ``hdp_mpoly_cross_chk.sv`` adds the cross taps. It asserts that they read with the bank, the identity
 flag and the decoded pairing that the memory taps of the same output read one cycle earlier, that the

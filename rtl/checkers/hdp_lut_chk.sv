@@ -108,7 +108,7 @@ bind hdp_lut hdp_lut_chk #(
     .NODES(LUT_NODES)
 ) u_lut_chk (
     .clk(clk),
-    .rst_n(rst_n),
+    .rst_n(lane_rst_n),
     .select_q(select_q),
     .read_bank(read_bank),
     .swap_tag(env.side.swap_lut),
@@ -116,7 +116,7 @@ bind hdp_lut hdp_lut_chk #(
     .write_q(write_q),
     .write_bank(write_bank),
     .write_node(write_node_q[$clog2(LUT_NODES)-1:0]),
-    .clear(bank.clear[CHANNEL]),
+    .clear(clear),
     .identity(identity_q),
     .read_index(env.index[$clog2(LUT_NODES)-1:0]),
     .in_side(in.side),

@@ -5,29 +5,38 @@ module hdp_mpoly_chk
     parameter int unsigned BANKS = 2,
     parameter int unsigned MEMORY_DEPTH = 3,
     parameter int unsigned CROSS_TERMS = 0,
-    parameter int unsigned INDEX_DEPTH = MEMORY_DEPTH
+    parameter bit WIDE_MODE = 1'b0,
+    parameter bit ODD_LANE = 1'b0
 ) (
     input logic                   clk,
     input logic                   rst_n,
     input logic                   select_q,
     /* verilator lint_off UNUSEDSIGNAL */
-    input logic                   read_bank,                  // unused by the one-bank replica
+    input logic                   read_bank,                   // unused by the one-bank replica
     input logic                   swap_tag,
     input logic                   swapped_q,
     input logic                   write_q,
     input logic                   write_bank,
-    input logic                   write_cross,                // constant low without cross terms
+    input logic                   write_cross,                 // constant low without cross terms
     /* verilator lint_on UNUSEDSIGNAL */
     input logic      [       1:0] write_tap,
     input logic      [NODE_W-1:0] write_node,
     input logic                   set_identity,
     input logic      [       1:0] identity,
-    /* verilator lint_off UNUSEDSIGNAL */
-    input logic      [NODE_W-1:0] read_index  [INDEX_DEPTH],  // the cross taps check the rest
-    /* verilator lint_on UNUSEDSIGNAL */
+    input logic      [NODE_W-1:0] read_index  [MEMORY_DEPTH],
     input hdp_side_t              in_side,
     input hdp_side_t              out_side,
-    input logic                   out_sat
+    input logic                   out_sat,
+
+    // partner lane of a wide pair
+    /* verilator lint_off UNUSEDSIGNAL */
+    input logic               wide,
+    input logic               partner_select,
+    input logic               partner_tag,
+    input logic         [1:0] partner_identity,
+    input hdp_pairing_t       pairing         [2],
+    input hdp_pairing_t       partner_pairing [2]
+    /* verilator lint_on UNUSEDSIGNAL */
 );
 
   localparam int unsigned LATENCY = lat_mpoly(CROSS_TERMS);
@@ -70,9 +79,49 @@ module hdp_mpoly_chk
     read_follows_tag :
     assert property (@(posedge clk) disable iff (!rst_n) read_bank == (select_q ^ swap_tag));
 
-    shadow_write_only :
-    assert property (@(posedge clk) disable iff (!rst_n) write_q |-> write_bank != read_bank)
-    else $error("polynomial write into the bank being read");
+    // A paired even lane writes the bank that the odd lane does not read, which at an odd swap
+    // sample is the bank it reads itself for the last time.
+    if (WIDE_MODE && !ODD_LANE) begin : g_pair_shadow
+      shadow_write_only :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          write_q |-> write_bank != (wide ? partner_select ^ partner_tag : read_bank))
+      else $error("polynomial write into the bank being read");
+    end else begin : g_shadow
+      shadow_write_only :
+      assert property (@(posedge clk) disable iff (!rst_n) write_q |-> write_bank != read_bank)
+      else $error("polynomial write into the bank being read");
+    end
+
+    // PAIRED LANES
+    if (WIDE_MODE) begin : g_pair
+      logic wide_q;
+      logic paired;
+      logic split;
+
+      always_ff @(posedge clk) wide_q <= wide;
+
+      assign paired = wide && wide_q;
+      assign split  = read_bank != (partner_select ^ partner_tag);
+
+      split_only_ahead_of_odd_swap :
+      assert property (@(posedge clk) disable iff (!rst_n) paired && split |->
+          (ODD_LANE ? swap_tag && !partner_tag : partner_tag && !swap_tag))
+      else $error("paired lanes read different banks outside an odd swap sample");
+
+      selects_meet :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          paired && select_q != partner_select |=> select_q == partner_select)
+      else $error("paired lanes kept different bank selects");
+
+      identity_equal :
+      assert property (@(posedge clk) disable iff (!rst_n) paired |-> identity == partner_identity)
+      else $error("paired lanes have different identity flags");
+
+      pairing_equal :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          paired |-> pairing[0] == partner_pairing[0] && pairing[1] == partner_pairing[1])
+      else $error("paired lanes have different cross-term pairings");
+    end
   end else begin : g_one_bank
     never_swaps :
     assert property (@(posedge clk) disable iff (!rst_n) !select_q && !swapped_q);
@@ -148,7 +197,8 @@ bind hdp_mpoly_core hdp_mpoly_chk #(
     .BANKS(BANKS),
     .MEMORY_DEPTH(MEMORY_DEPTH),
     .CROSS_TERMS(CROSS_TERMS),
-    .INDEX_DEPTH(INDEX_DEPTH)
+    .WIDE_MODE(WIDE_MODE),
+    .ODD_LANE(ODD_LANE)
 ) u_mpoly_chk (
     .clk(clk),
     .rst_n(rst_n),
@@ -163,8 +213,14 @@ bind hdp_mpoly_core hdp_mpoly_chk #(
     .write_node(write_node_q),
     .set_identity(set_identity),
     .identity(identity_q),
-    .read_index(index_q),
+    .read_index(index_tap),
     .in_side(in_side),
     .out_side(out_side),
-    .out_sat(out_sat)
+    .out_sat(out_sat),
+    .wide(wide),
+    .partner_select(partner_select),
+    .partner_tag(partner_tag),
+    .partner_identity(partner_identity),
+    .pairing(pairing_state),
+    .partner_pairing(partner_pairing)
 );

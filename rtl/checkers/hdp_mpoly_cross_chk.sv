@@ -14,6 +14,7 @@ module hdp_mpoly_cross_chk
     input logic set_identity,
     input logic rd_bank,
     input logic rd_identity,
+    input logic rd_split,
     input hdp_pairing_t pairing_0,
     input hdp_pairing_t pairing_1,
     /* verilator lint_off UNUSEDSIGNAL */
@@ -41,6 +42,9 @@ module hdp_mpoly_cross_chk
   logic past_identity_q;
   logic past_set_identity_q;
   /* verilator lint_off UNUSEDSIGNAL */
+  logic past_split_q;  // unused by the one-bank replica
+  /* verilator lint_on UNUSEDSIGNAL */
+  /* verilator lint_off UNUSEDSIGNAL */
   hdp_pairing_t past_read_pairing_q;  // terms at or above CROSS_TERMS are not built
   /* verilator lint_on UNUSEDSIGNAL */
   /* verilator lint_off UNUSEDSIGNAL */
@@ -58,6 +62,7 @@ module hdp_mpoly_cross_chk
     past_bank_q <= rd_bank;
     past_identity_q <= rd_identity;
     past_set_identity_q <= set_identity;
+    past_split_q <= rd_split;
     past_read_pairing_q <= rd_bank ? pairing_1 : pairing_0;
     past_pairing_q[0] <= pairing_0;
     past_pairing_q[1] <= pairing_1;
@@ -120,11 +125,15 @@ module hdp_mpoly_cross_chk
         (past_bank_q ? pairing_1 == past_pairing_q[1] : pairing_0 == past_pairing_q[0]))
     else $error("pairing of the bank in use changed");
 
+    // While the odd lane of a pair already reads the new bank, the even lane writes the bank it
+    // reads itself for the last time.
     pairing_write_shadow :
-    assert property (@(posedge clk) disable iff (!rst_n) pairing_write_q |-> wr_bank != rd_bank);
+    assert property (@(posedge clk) disable iff (!rst_n)
+        pairing_write_q && !rd_split |-> wr_bank != rd_bank);
 
     table_write_shadow :
-    assert property (@(posedge clk) disable iff (!rst_n) write_q |-> write_bank_q != bank_q)
+    assert property (@(posedge clk) disable iff (!rst_n)
+        write_q && !past_split_q |-> write_bank_q != bank_q)
     else $error("cross table write into the bank being read");
   end
 
@@ -165,6 +174,7 @@ bind hdp_mpoly_cross hdp_mpoly_cross_chk #(
     .set_identity(set_identity),
     .rd_bank(rd_bank),
     .rd_identity(rd_identity),
+    .rd_split(rd_split),
     .pairing_0(pairing_q[0]),
     .pairing_1(pairing_q[1]),
     .pairing_write_q(pairing_write_q),

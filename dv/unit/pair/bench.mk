@@ -1,0 +1,3 @@
+TOPLEVEL := hdp_pair_tb
+SOURCES := dv/unit/pair/hdp_pair.f
+PARAMETERS := MEMORY_DEPTH=3 CROSS_TERMS=2 LUT_NODES=32
