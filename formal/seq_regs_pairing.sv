@@ -78,7 +78,12 @@ module seq_regs_pairing_wrap
       .irq_status_write(),
       .irq_enable_write(),
       .irq_status(irq_status),
-      .irq_enable(irq_enable)
+      .irq_enable(irq_enable),
+      .chan_idle(other_status),
+      .wide_err(),
+      .mode_change(),
+      .wide(),
+      .flush()
   );
 
   logic in_reset = 1'b1;

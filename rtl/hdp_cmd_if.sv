@@ -24,6 +24,8 @@ interface hdp_cmd_if #(
   logic [NUM_CHANNELS-1:0] capture_valid;
   logic [NUM_CHANNELS-1:0] capture_aligned;
   logic [NUM_CHANNELS-1:0] solve_pending;  // a SOLVE of the channel is queued or running
+  logic [NUM_CHANNELS-1:0] chan_idle;  // IDLE with no command queued or running
+  logic [NUM_CHANNELS-1:0] mode_change;  // pulse, WIDE_MODE change of the pair, a cycle before flush
 
   modport regs(
       output push,
@@ -43,7 +45,9 @@ interface hdp_cmd_if #(
       input lease_held,
       input capture_valid,
       input capture_aligned,
-      input solve_pending
+      input solve_pending,
+      input chan_idle,
+      output mode_change
   );
   modport seq(
       input push,
@@ -63,6 +67,8 @@ interface hdp_cmd_if #(
       output lease_held,
       output capture_valid,
       output capture_aligned,
-      output solve_pending
+      output solve_pending,
+      output chan_idle,
+      input mode_change
   );
 endinterface

@@ -6,7 +6,8 @@ module hdp_regs
     parameter int unsigned POLY_ORDER = 5,
     parameter int unsigned MEMORY_DEPTH = 3,
     parameter int unsigned LUT_NODES = 32,
-    parameter int unsigned CROSS_TERMS = 2
+    parameter int unsigned CROSS_TERMS = 2,
+    parameter int unsigned WIDE_MODE = 0
 ) (
     input logic clk,
     input logic rst_n,
@@ -65,17 +66,16 @@ module hdp_regs
   logic [IRQ_W-1:0] irq_status;
   logic [IRQ_W-1:0] irq_enable;
   logic [NUM_CHANNELS-1:0] fault;
-
-  // WIDE MODE
-  assign cfg.wide  = '0;
-  assign cfg.flush = '0;
+  hdp_chan_cfg_t [NUM_CHANNELS-1:0] chan;
+  logic wide_err;
 
   hdp_regs_file #(
       .NUM_CHANNELS(NUM_CHANNELS),
       .POLY_ORDER(POLY_ORDER),
       .MEMORY_DEPTH(MEMORY_DEPTH),
       .LUT_NODES(LUT_NODES),
-      .CROSS_TERMS(CROSS_TERMS)
+      .CROSS_TERMS(CROSS_TERMS),
+      .WIDE_MODE(WIDE_MODE)
   ) u_file (
       .clk(clk),
       .rst_n(rst_n),
@@ -86,7 +86,7 @@ module hdp_regs
       .rdata(file_rdata),
       .err(file_err),
       .glob(cfg.glob),
-      .chan(cfg.chan),
+      .chan(chan),
       .meter_in(cfg.meter_in),
       .meter_out(cfg.meter_out),
       .sat_count(cfg.sat_count),
@@ -117,8 +117,24 @@ module hdp_regs
       .irq_status_write(irq_status_write),
       .irq_enable_write(irq_enable_write),
       .irq_status(irq_status),
-      .irq_enable(irq_enable)
+      .irq_enable(irq_enable),
+      .chan_idle(cmd.chan_idle),
+      .wide_err(wide_err),
+      .mode_change(cmd.mode_change),
+      .wide(cfg.wide),
+      .flush(cfg.flush)
   );
+
+  // SETTINGS OF A WIDE PAIR
+  // The odd lane runs on the settings of its even lane, so its units can keep reading their own
+  // channel's entry.
+  for (genvar c = 0; c < NUM_CHANNELS; c++) begin : g_settings
+    if (c % LANES == 1) begin : g_odd
+      assign cfg.chan[c] = cfg.wide[c] ? chan[c-1] : chan[c];
+    end else begin : g_even
+      assign cfg.chan[c] = chan[c];
+    end
+  end
 
   // MEMORY WINDOWS
   logic window_hit;
@@ -146,7 +162,7 @@ module hdp_regs
   always_comb begin
     resp_valid = access && !window_hit;
     resp_rdata = file_rdata;
-    resp_err   = file_err;
+    resp_err   = file_err || wide_err;
     if (window_valid) begin
       resp_valid = 1'b1;
       resp_rdata = window_rdata;

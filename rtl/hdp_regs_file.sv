@@ -6,7 +6,8 @@ module hdp_regs_file
     parameter int unsigned POLY_ORDER = 5,
     parameter int unsigned MEMORY_DEPTH = 3,
     parameter int unsigned LUT_NODES = 32,
-    parameter int unsigned CROSS_TERMS = 2
+    parameter int unsigned CROSS_TERMS = 2,
+    parameter int unsigned WIDE_MODE = 0
 ) (
     input logic clk,
     input logic rst_n,
@@ -58,15 +59,31 @@ module hdp_regs_file
     output logic             irq_status_write,
     output logic             irq_enable_write,
     input  logic [IRQ_W-1:0] irq_status,
-    input  logic [IRQ_W-1:0] irq_enable
+    input  logic [IRQ_W-1:0] irq_enable,
+
+    // wide mode
+    input  logic [NUM_CHANNELS-1:0] chan_idle,    // IDLE with nothing queued or running
+    output logic                    wide_err,     // refused WIDE_MODE or odd-lane write
+    output logic [NUM_CHANNELS-1:0] mode_change,  // a cycle before flush
+    output logic [NUM_CHANNELS-1:0] wide,
+    output logic [NUM_CHANNELS-1:0] flush
 );
 
   localparam logic [CFR_TAP_W-1:0] TAP_LAST = CFR_TAP_W'(CFR_TAPS - 1);
   localparam logic [CFR_WIN_W-1:0] WINDOW_MAX = CFR_WIN_W'(CFR_WIN_MAX);
   localparam logic [CAP_LEN_W-1:0] CORR_LEN_MIN = CAP_LEN_W'(CAP_LEN_MIN);
   localparam logic [CAP_LEN_W-1:0] CORR_LEN_MAX = CAP_LEN_W'(cap_len_max(CROSS_TERMS));
+  localparam int unsigned WIDE = wide_built(WIDE_MODE, NUM_CHANNELS);
   localparam logic [31:0] BUILD_VALUE = {
-    9'd0, 3'(CROSS_TERMS), 1'b0, 7'(LUT_NODES), 4'(MEMORY_DEPTH), 4'(POLY_ORDER), 4'(NUM_CHANNELS)
+    7'd0,
+    1'(WIDE),
+    1'b0,
+    3'(CROSS_TERMS),
+    1'b0,
+    7'(LUT_NODES),
+    4'(MEMORY_DEPTH),
+    4'(POLY_ORDER),
+    4'(NUM_CHANNELS)
   };
   localparam logic [15:0] SETTLE_RESET = 16'd256;
   localparam logic [15:0] CFR_THRESHOLD_RESET = 16'h8000;
@@ -109,6 +126,7 @@ module hdp_regs_file
   logic [CHANNEL_W-1:0] chan_index;
   logic [5:0] chan_reg;
   logic chan_built;
+  logic settings_reg;  // writable channel register
 
   assign reg_addr = {addr[PADDR_W-1:2], 2'b00};
   assign wr = access && write;
@@ -118,12 +136,83 @@ module hdp_regs_file
   assign chan_block = addr[9:6];
   assign chan_index = CHANNEL_W'(chan_block - 4'd4);
   assign chan_reg = {addr[5:2], 2'b00};
+  assign settings_reg = chan_reg inside {CH_LOOP_DELAY, CH_SETTLE, CH_CFR_THRESHOLD, CH_CFR_WINDOW,
+      CH_PULSE_ADDR, CH_PULSE_DATA, CH_PLIM_THRESHOLD, CH_PLIM_CONFIG};
 
   always_comb begin
     chan_built = 1'b0;
     for (int c = 0; c < NUM_CHANNELS; c++) begin
       if (chan_index == CHANNEL_W'(c)) chan_built = 1'b1;
     end
+  end
+
+  // WIDE MODE
+  logic wide_wr;
+  logic wide_refused;
+  logic [31:0] wide_rdata;
+  logic [NUM_CHANNELS-1:0] odd_locked;  // odd lane of a wide pair
+
+  assign wide_wr = wr && reg_addr == REG_WIDE_MODE;
+
+  if (WIDE != 0) begin : g_wide
+    localparam int unsigned PAIRS = NUM_CHANNELS / LANES;
+
+    logic [PAIRS-1:0] pair_wide_q;
+    logic [PAIRS-1:0] pair_change_q;
+    logic [PAIRS-1:0] pair_flush_q;
+    logic [PAIRS-1:0] pair_idle;
+    logic [PAIRS-1:0] changing;
+
+    for (genvar k = 0; k < PAIRS; k++) begin : g_pair
+      assign pair_idle[k] = chan_idle[LANES*k] && chan_idle[LANES*k+1];
+      assign wide[LANES*k] = pair_wide_q[k];
+      assign wide[LANES*k+1] = pair_wide_q[k];
+      assign flush[LANES*k] = pair_flush_q[k];
+      assign flush[LANES*k+1] = pair_flush_q[k];
+      assign mode_change[LANES*k] = pair_change_q[k];
+      assign mode_change[LANES*k+1] = pair_change_q[k];
+      assign odd_locked[LANES*k] = 1'b0;
+      assign odd_locked[LANES*k+1] = pair_wide_q[k];
+    end
+
+    // a channel without a partner stays narrow
+    for (genvar c = LANES * PAIRS; c < NUM_CHANNELS; c++) begin : g_single
+      assign wide[c] = 1'b0;
+      assign flush[c] = 1'b0;
+      assign mode_change[c] = 1'b0;
+      assign odd_locked[c] = 1'b0;
+    end
+
+    assign changing = wdata[PAIRS-1:0] ^ pair_wide_q;
+    assign wide_refused = wide_wr && |(changing & ~pair_idle);
+
+    // The change is decided in the address phase and applied at the end of the access phase, so
+    // the new mode and the flush both start in the cycle after the access phase.
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        pair_wide_q   <= '0;
+        pair_change_q <= '0;
+        pair_flush_q  <= '0;
+      end else begin
+        pair_change_q <= (wide_wr && !wide_refused) ? changing : '0;
+        pair_wide_q   <= pair_wide_q ^ pair_change_q;
+        pair_flush_q  <= pair_change_q;
+      end
+    end
+
+    assign wide_rdata = 32'(pair_wide_q);
+  end else begin : g_narrow
+    /* verilator lint_off UNUSEDSIGNAL */
+    logic unused_wide;
+    assign unused_wide = ^{chan_idle, wide_wr};
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    assign wide = '0;
+    assign flush = '0;
+    assign mode_change = '0;
+    assign odd_locked = '0;
+    assign wide_refused = 1'b0;
+    assign wide_rdata = '0;
   end
 
   // PAIRING DECODE
@@ -143,7 +232,7 @@ module hdp_regs_file
   always_comb begin
     pairing_locked = 1'b0;
     for (int c = 0; c < NUM_CHANNELS; c++) begin
-      if (pairing_index == CHANNEL_W'(c)) pairing_locked = solve_pending[c];
+      if (pairing_index == CHANNEL_W'(c)) pairing_locked = solve_pending[c] || odd_locked[c];
     end
   end
 
@@ -226,8 +315,9 @@ module hdp_regs_file
     logic chan_wr;
     logic pairing_wr;
 
-    assign chan_wr = wr && chan_region && chan_index == CHANNEL_W'(c);
-    assign pairing_wr = wr && pairing_hit && pairing_index == CHANNEL_W'(c) && !solve_pending[c];
+    assign chan_wr = wr && chan_region && chan_index == CHANNEL_W'(c) && !odd_locked[c];
+    assign pairing_wr = wr && pairing_hit && pairing_index == CHANNEL_W'(c) && !solve_pending[c] &&
+        !odd_locked[c];
     assign status_word[c] = {
       8'd0,
       capture_aligned[c],
@@ -320,14 +410,27 @@ module hdp_regs_file
         CH_CFR_SKIPPED: chan_rdata[c] = cfr_skipped[c];
         default: chan_rdata[c] = '0;
       endcase
+      if (odd_locked[c] && !settings_reg) chan_rdata[c] = '0;
     end
+  end
+
+  // WRITES REFUSED ON AN ODD LANE
+  logic settings_refused;
+
+  always_comb begin
+    settings_refused = 1'b0;
+    for (int c = 0; c < NUM_CHANNELS; c++) begin
+      if (chan_index == CHANNEL_W'(c) && odd_locked[c]) settings_refused = 1'b1;
+    end
+    settings_refused = settings_refused && wr && chan_region && settings_reg;
   end
 
   // PULSE WRITES
   logic pulse_write;
   logic [CHANNEL_W-1:0] pulse_write_channel;
 
-  assign pulse_write = wr && chan_region && chan_reg == CH_PULSE_DATA && chan_built;
+  assign pulse_write = wr && chan_region && chan_reg == CH_PULSE_DATA && chan_built &&
+      !settings_refused;
   assign pulse_write_channel = chan_index;
 
   always_ff @(posedge clk) begin
@@ -390,6 +493,7 @@ module hdp_regs_file
       REG_LEASE_TIMEOUT: global_rdata = glob.lease_timeout;
       REG_ALIGN_CORR_LEN: global_rdata = 32'(glob.align_corr_len);
       REG_ALIGN_MIN_PEAK: global_rdata = glob.align_min_peak;
+      REG_WIDE_MODE: global_rdata = wide_rdata;
       default: global_rdata = '0;
     endcase
   end
@@ -408,5 +512,6 @@ module hdp_regs_file
   // Window writes, refused pushes and refused PAIRING writes end with an error. Window reads are
   // answered elsewhere.
   assign err = (wr && addr[PADDR_W-1]) || push_refused || pairing_refused;
+  assign wide_err = wide_refused || settings_refused;
 
 endmodule

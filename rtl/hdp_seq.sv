@@ -4,7 +4,8 @@ module hdp_seq
 #(
     parameter int unsigned NUM_CHANNELS = 4,
     parameter int unsigned MEMORY_DEPTH = 3,
-    parameter int unsigned CROSS_TERMS  = 2
+    parameter int unsigned CROSS_TERMS  = 2,
+    parameter int unsigned WIDE_MODE    = 0
 ) (
     input logic clk,
     input logic rst_n,
@@ -25,14 +26,39 @@ module hdp_seq
   localparam int unsigned ENGINE_CAPTURE = 0;
   localparam int unsigned ENGINE_ALIGN = 1;
   localparam int unsigned ENGINE_SOLVE = 2;
+  localparam int unsigned WIDE = wide_built(WIDE_MODE, NUM_CHANNELS);
+
+  // WIDE PAIRS
+  logic [NUM_CHANNELS-1:0] even_wide;  // even lane of a wide pair
+  logic [NUM_CHANNELS-1:0] odd_refused;  // odd lane of a wide pair, its commands are refused
+  logic [NUM_CHANNELS-1:0] slot_tag_issued;
+  logic [NUM_CHANNELS-1:0] slot_lut_swapped;
+  logic [NUM_CHANNELS-1:0] slot_poly_swapped;
+  logic [NUM_CHANNELS-1:0] mode_change;
 
   // QUEUE AND DISPATCH
   logic [NUM_CHANNELS-1:0] slot_free;
+  logic [NUM_CHANNELS-1:0] field_free;
   logic reject_busy_q;
+  logic [CMD_CHANNEL_W-1:0] reject_field_q;
   logic dispatch;
+  logic dispatch_refused;
   hdp_cmd_t dispatch_cmd;
   logic [NUM_CHANNELS-1:0] buffer_queued;
   logic [NUM_CHANNELS-1:0] solve_queued;
+  logic [NUM_CHANNELS-1:0] queued;
+
+  // A refused channel field waits for the refusal slot instead of its channel slot.
+  for (genvar c = 0; c < NUM_CHANNELS; c++) begin : g_field_free
+    assign field_free[c] = odd_refused[c] ? !reject_busy_q : slot_free[c];
+  end
+
+  always_comb begin
+    dispatch_refused = (dispatch_cmd.channel >= CMD_CHANNEL_W'(NUM_CHANNELS));
+    for (int c = 0; c < NUM_CHANNELS; c++) begin
+      if (dispatch_cmd.channel == CMD_CHANNEL_W'(c) && odd_refused[c]) dispatch_refused = 1'b1;
+    end
+  end
 
   hdp_seq_queue #(
       .NUM_CHANNELS(NUM_CHANNELS)
@@ -41,14 +67,15 @@ module hdp_seq
       .rst_n(rst_n),
       .push(cmd.push),
       .push_cmd(cmd.cmd),
-      .slot_free(slot_free),
+      .slot_free(field_free),
       .reject_free(!reject_busy_q),
       .dispatch(dispatch),
       .dispatch_cmd(dispatch_cmd),
       .count(cmd.queue_count),
       .full(cmd.full),
       .buffer_queued(buffer_queued),
-      .solve_queued(solve_queued)
+      .solve_queued(solve_queued),
+      .queued(queued)
   );
 
   // SLOT SIGNALS
@@ -128,7 +155,9 @@ module hdp_seq
         .wait_timeout(cfg.glob.wait_timeout),
         .plim_trip(plim_trip[c]),
         .pairing(pairing[c]),
-        .load(dispatch && dispatch_cmd.channel == CMD_CHANNEL_W'(c)),
+        .wide(even_wide[c]),
+        .mode_change(mode_change[c]),
+        .load(dispatch && !dispatch_refused && dispatch_cmd.channel == CMD_CHANNEL_W'(c)),
         .load_cmd(dispatch_cmd),
         .free(slot_free[c]),
         .arm(bank.arm[c]),
@@ -138,10 +167,10 @@ module hdp_seq
         .arm_poly(bank.arm_poly[c]),
         .disarm(bank.disarm[c]),
         .clear(clear[c]),
-        .tag_issued(bank.tag_issued[c]),
+        .tag_issued(slot_tag_issued[c]),
         .sample_index(bank.sample_index[c]),
-        .lut_swapped(bank.lut_swapped[c]),
-        .poly_swapped(bank.poly_swapped[c]),
+        .lut_swapped(slot_lut_swapped[c]),
+        .poly_swapped(slot_poly_swapped[c]),
         .lease_request(lease_request[c]),
         .lease_capture(lease_capture[c]),
         .lease_release(lease_release[c]),
@@ -189,13 +218,14 @@ module hdp_seq
   assign cmd.solve_pending = solve_queued | solve_running;
 
   // REFUSED CHANNEL FIELDS
-  // A command for a channel that is not built holds this slot only until its record is written.
+  // A command for a channel that is not built, or for the odd lane of a wide pair, holds this slot
+  // only until its record is written.
   hdp_compl_t reject_record_q;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       reject_busy_q <= 1'b0;
-    end else if (dispatch && dispatch_cmd.channel >= CMD_CHANNEL_W'(NUM_CHANNELS)) begin
+    end else if (dispatch && dispatch_refused) begin
       reject_busy_q <= 1'b1;
     end else if (record_taken[NUM_CHANNELS]) begin
       reject_busy_q <= 1'b0;
@@ -203,7 +233,8 @@ module hdp_seq
   end
 
   always_ff @(posedge clk) begin
-    if (dispatch && dispatch_cmd.channel >= CMD_CHANNEL_W'(NUM_CHANNELS)) begin
+    if (dispatch && dispatch_refused) begin
+      reject_field_q <= dispatch_cmd.channel;
       reject_record_q <= '{
           tag: dispatch_cmd.tag,
           channel: dispatch_cmd.channel[CHANNEL_W-1:0],
@@ -215,6 +246,69 @@ module hdp_seq
 
   assign record_valid[NUM_CHANNELS] = reject_busy_q;
   assign record[NUM_CHANNELS] = reject_record_q;
+
+  // IDLE CHANNELS
+  // A WIDE_MODE change needs both channels of the pair here, counting a refused command whose
+  // record is not yet written.
+  for (genvar c = 0; c < NUM_CHANNELS; c++) begin : g_idle
+    assign cmd.chan_idle[c] = cmd.status[c].state == CH_IDLE && slot_free[c] && !queued[c] &&
+        !(reject_busy_q && reject_field_q == CMD_CHANNEL_W'(c));
+  end
+
+  // PAIR MERGE
+  if (WIDE != 0) begin : g_wide
+    assign mode_change = cmd.mode_change;
+
+    for (genvar c = 0; c < NUM_CHANNELS; c++) begin : g_lane
+      if (c % LANES == 0 && c + 1 < NUM_CHANNELS) begin : g_even
+        logic [LANES-1:0] lut_seen_q;
+        logic [LANES-1:0] poly_seen_q;
+        logic [LANES-1:0] lut_any;
+        logic [LANES-1:0] poly_any;
+
+        assign even_wide[c] = cfg.wide[c];
+        assign odd_refused[c] = 1'b0;
+
+        // For an odd T the even lane flips a cycle after the odd lane, so a stage counts as
+        // swapped once both lanes have reported it.
+        assign lut_any = lut_seen_q | bank.lut_swapped[c+:LANES];
+        assign poly_any = poly_seen_q | bank.poly_swapped[c+:LANES];
+
+        always_ff @(posedge clk) begin
+          if (!rst_n || !cfg.wide[c] || bank.arm[c]) begin
+            lut_seen_q  <= '0;
+            poly_seen_q <= '0;
+          end else begin
+            lut_seen_q  <= (&lut_any) ? '0 : lut_any;
+            poly_seen_q <= (&poly_any) ? '0 : poly_any;
+          end
+        end
+
+        // The first lane to tag ends the timeout, because the other lane follows within a cycle.
+        assign slot_tag_issued[c]   = cfg.wide[c] ? |bank.tag_issued[c+:LANES] : bank.tag_issued[c];
+        assign slot_lut_swapped[c]  = cfg.wide[c] ? &lut_any : bank.lut_swapped[c];
+        assign slot_poly_swapped[c] = cfg.wide[c] ? &poly_any : bank.poly_swapped[c];
+      end else begin : g_other
+        assign even_wide[c] = 1'b0;
+        assign odd_refused[c] = (c % LANES == 1) && cfg.wide[c];
+        assign slot_tag_issued[c] = bank.tag_issued[c];
+        assign slot_lut_swapped[c] = bank.lut_swapped[c];
+        assign slot_poly_swapped[c] = bank.poly_swapped[c];
+      end
+    end
+  end else begin : g_narrow
+    /* verilator lint_off UNUSEDSIGNAL */
+    logic unused_mode_change;
+    assign unused_mode_change = ^cmd.mode_change;
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    assign mode_change = '0;
+    assign even_wide = '0;
+    assign odd_refused = '0;
+    assign slot_tag_issued = bank.tag_issued;
+    assign slot_lut_swapped = bank.lut_swapped;
+    assign slot_poly_swapped = bank.poly_swapped;
+  end
 
   // CAPTURE BUFFER LEASE
   hdp_seq_lease #(

@@ -22,6 +22,7 @@ module hdp_seq_check
     input logic [CAP_LEN_W-1:0] capture_len,
     input logic align_known,
     input hdp_pairing_t pairing,  // copy taken at dispatch, terms at or above CROSS_TERMS zero
+    input logic wide,  // the channel is the even lane of a wide pair
 
     output logic        finish,     // complete with status, no further step
     output hdp_status_e status,
@@ -82,7 +83,7 @@ module hdp_seq_check
   // FIELD RANGES
   always_comb begin
     unique case (opcode)
-      OP_CAPTURE: field_bad = (arg_len < LEN_MIN) || (arg_len > LEN_MAX);
+      OP_CAPTURE: field_bad = (arg_len < LEN_MIN) || (arg_len > LEN_MAX) || (wide && arg_len[0]);
       OP_ALIGN: field_bad = (arg_win == '0) || (arg_win > WIN_MAX);
       OP_SOLVE: field_bad = (arg_stage != STAGE_POLY) || (arg_exponent == '0) || pairing_bad;
       OP_LMS:

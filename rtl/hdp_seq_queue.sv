@@ -19,7 +19,8 @@ module hdp_seq_queue
     output logic [     COUNT_W-1:0] count,
     output logic                    full,
     output logic [NUM_CHANNELS-1:0] buffer_queued,  // a buffer command of the channel waits
-    output logic [NUM_CHANNELS-1:0] solve_queued
+    output logic [NUM_CHANNELS-1:0] solve_queued,
+    output logic [NUM_CHANNELS-1:0] queued          // any command of the channel waits
 );
 
   localparam int unsigned DEPTH = CMD_QUEUE_DEPTH;
@@ -93,6 +94,16 @@ module hdp_seq_queue
     for (int c = 0; c < NUM_CHANNELS; c++) begin
       for (int k = 0; k < DEPTH; k++) begin
         if (buffer_entry[k] && entry_q[k].channel == CMD_CHANNEL_W'(c)) buffer_queued[c] = 1'b1;
+      end
+    end
+  end
+
+  // ANY COMMAND PER CHANNEL
+  always_comb begin
+    queued = '0;
+    for (int c = 0; c < NUM_CHANNELS; c++) begin
+      for (int k = 0; k < DEPTH; k++) begin
+        if (COUNT_W'(k) < count_q && entry_q[k].channel == CMD_CHANNEL_W'(c)) queued[c] = 1'b1;
       end
     end
   end

@@ -11,6 +11,8 @@ module hdp_seq_slot
     input logic         [31:0] wait_timeout,
     input logic                plim_trip,
     input hdp_pairing_t        pairing,       // the channel's PAIRING register
+    input logic                wide,          // even lane of a wide pair
+    input logic                mode_change,   // pulse, accepted WIDE_MODE change of the pair
 
     // dispatch
     input  logic     load,
@@ -180,6 +182,7 @@ module hdp_seq_slot
       .capture_len(capture_len_q),
       .align_known(align_known_q),
       .pairing(pairing_q),
+      .wide(wide),
       .finish(check_finish),
       .status(check_status),
       .lease(check_lease),
@@ -416,12 +419,14 @@ module hdp_seq_slot
   logic rollback_applied;
   logic verified;
   logic clearing;
+  logic resetting;  // CLEAR or a mode change
 
   assign commit_applied = flips_done && !rollback_q;
   assign rollback_applied = flips_done && rollback_q;
   assign verified = job_finished && measured && verify && !rose;
   assign clearing = checking && check_finish && (check_status == ST_OK) && (opcode == OP_CLEAR) &&
       !trip_rise;
+  assign resetting = clearing || mode_change;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -519,7 +524,7 @@ module hdp_seq_slot
       end
 
       // clear
-      if (clearing) begin
+      if (resetting) begin
         state_q <= CH_IDLE;
         round_q <= '0;
         converged_q <= 1'b0;
@@ -559,7 +564,7 @@ module hdp_seq_slot
   assign arm_lut = swap_lut_q;
   assign arm_poly = swap_poly_q;
   assign disarm = tag_drop;
-  assign clear = clearing;
+  assign clear = resetting;
 
   // LEASE AND JOBS
   assign lease_capture = opcode inside {OP_CAPTURE, OP_VERIFY};

@@ -22,6 +22,7 @@
 #define HDP_ALIGN_MIN_PEAK      0x048u
 #define HDP_VERIFY_FLOOR        0x04Cu
 #define HDP_EP_PEAK             0x050u
+#define HDP_WIDE_MODE           0x054u  /* builds with WIDE_MODE 1 only */
 #define HDP_PAIRING(c)          (0x080u + 4u * (c))  /* builds with cross terms only */
 
 #define HDP_ID_VALUE            0x48445031u
@@ -50,6 +51,12 @@
 #define HDP_BUILD_MEMORY_DEPTH(v)  (((v) >> 8) & 0xFu)
 #define HDP_BUILD_LUT_NODES(v)     (((v) >> 12) & 0x7Fu)
 #define HDP_BUILD_CROSS_TERMS(v)   (((v) >> 20) & 0x7u)
+#define HDP_BUILD_WIDE             (1u << 24)
+
+/* WIDE_MODE bits: pair k joins channels 2k and 2k+1 */
+#define HDP_WIDE_PAIR(k)           (1u << (k))
+#define HDP_WIDE_PAIR_OF(c)        ((c) >> 1)
+#define HDP_WIDE_EVEN(k)           (2u * (k))
 
 /* QUEUE_STATUS fields */
 #define HDP_QUEUE_COUNT(v)         ((v) & 0x1Fu)

@@ -193,6 +193,102 @@ to a built channel is refused with PSLVERR while ``solve_pending`` of that chann
 address phase, and the register keeps its value. Only the bytes of terms below ``CROSS_TERMS`` are
 stored, and bit 8j+7 is not stored at all. BUILD[22:20] reads ``CROSS_TERMS``.
 
+Wide mode
+---------
+
+In a build with ``WIDE_MODE`` = 1 the registers hold one WIDE_MODE bit per pair and drive
+``cfg.wide`` and ``cfg.flush`` for both channels of each pair. The sequencer serves a wide transmitter
+from the slot of its even lane, and each lane's ingress counts and tags the transmitter's samples. In
+a build with ``WIDE_MODE`` = 0, and in every one-channel build, the logic below is not generated and
+the units are those of release 1.1.
+
+Sample index
+~~~~~~~~~~~~
+
+While its pair is wide, a lane's ingress counts valid beats in steps of two from its own parity, so
+the even lane reports 2t and the odd lane 2t+1 for valid beat t. The even lane's ``sample_index`` is
+the transmitter's next sample index, and the slot of channel 2k makes its LATE check against it as in
+narrow mode. Both lanes take ``tvalid`` and ``tdd_tx_on`` of the even lane, and the odd lane keeps
+its own ``tdata``. These two qualifiers reach the odd lane through ``hdp_ingress_link_if`` straight
+from the even lane's inputs. They are block inputs, so the path from input to register is the one the
+even lane already has.
+
+Commit tagging
+~~~~~~~~~~~~~~
+
+Both lanes' ingress take the ``arm*`` and ``disarm`` entries of channel 2k while the pair is wide, and
+each reports its own ``armed``, ``tag_issued`` and ``sample_index``. For ``at = sample`` a lane compares
+the beat index of its count (bits [31:1]) with that of T, so every lane fires on the beat that holds
+T, whatever its parity.
+
+=========================  ===================================  ===================================
+Target                     Odd lane tags                        Even lane tags
+=========================  ===================================  ===================================
+``sample``, T even         valid beat T/2                       valid beat T/2
+``sample``, T odd          valid beat (T-1)/2                   the next cycle, valid or gap
+``now``                    the cycle after the arm              the cycle after the arm
+``next_tdd``               first beat with the even lane's      the same beat
+                           flag high after one with it low
+=========================  ===================================  ===================================
+
+For an odd T the even lane marks the beat and fires in the following cycle with nothing else to
+wait for, so the two lanes never tag more than one cycle apart. The slot of channel 2k leaves TAG on
+the first ``tag_issued`` of either lane, which stops WAIT_TIMEOUT at the tagged beat. A ``disarm`` can
+only fall before that beat, and it reaches both lanes, because the slot drives it only while neither
+lane has tagged. In FLIP the slot counts a stage as swapped once both lanes have reported its
+``*_swapped``. Each lane's report is held in ``hdp_seq`` until the other arrives, and the held reports
+are cleared by the next ``arm``. A rollback is a ``now`` arm, so both lanes act on one beat, and the
+``clear`` of CLEAR goes out on channel 2k, which the odd lane's stages take while the pair is wide.
+The equality test wraps with the 32-bit count, so T = 2^32 - 1 tags beat 2^31 - 1 in the odd lane,
+and the even lane tags the next cycle, before its sample with index 0.
+
+Mode change
+~~~~~~~~~~~
+
+The registers decode a WIDE_MODE write in its address phase (cycle A-1) and accept it when every pair
+whose bit would change has both channels idle. A channel is idle when it is IDLE, its slot is free, no
+command of its channel field is queued, and the refusal slot holds no record of it
+(``cmd.chan_idle``). An armed COMMIT holds its slot, so it counts as running. A push can only reach the
+queue in the access phase of a CMD_WORD1 write, so nothing can be queued between the decision and the
+change.
+
+=========  =========================================================================================
+Cycle      Event
+=========  =========================================================================================
+A-1        address phase, the change decided, PSLVERR registered for a refused write
+A          access phase, ``cmd.mode_change`` of both lanes: each slot clears its channel as CLEAR
+           does and pulses ``bank.clear``, which ends the lease and invalidates the capture
+A+1        new ``cfg.wide``, one-cycle ``cfg.flush`` on both lanes of each changed pair
+=========  =========================================================================================
+
+The slots clear in cycle A, a cycle ahead of the flush, so that a transfer whose address phase is
+A+1 already reads the cleared STATUS. The clear writes no completion record and keeps the CAPTURE and
+ALIGN settings remembered for VERIFY, as CLEAR does. On ``cfg.flush`` the ingress resets its count (to
+the lane's parity in wide mode, to zero in narrow mode), the arm, the TDD history and its output
+sideband, and drops the sample transferred in that cycle.
+
+Register rules
+~~~~~~~~~~~~~~
+
+``hdp_regs_file`` keeps the WIDE_MODE bits and flags the odd lane of each wide pair. For that lane:
+
+* A write to LOOP_DELAY, SETTLE, CFR_THRESHOLD, CFR_WINDOW, PULSE_ADDR, PULSE_DATA, PLIM_THRESHOLD or
+  PLIM_CONFIG, or to its PAIRING, is blocked and completes with PSLVERR. PULSE_DATA then sends no
+  pulse write. The stored values stay and read back.
+* STATUS, EP, SNAP_STATUS, SNAP_EP, METER_IN, METER_OUT, SAT_COUNT and CFR_SKIPPED read zero.
+
+Refused WIDE_MODE writes and these refusals leave the file on their own error output, which
+``hdp_regs`` adds to the response. ``hdp_regs`` also places channel 2k's settings on
+``cfg.chan[2k+1]`` while the pair is wide, so the odd lane's units keep reading their own channel's
+entry. The sequencer sees the same mux, which only matters to the PAIRING copy of a command that is
+refused anyway.
+
+A command for channel 2k+1 while the pair is wide is refused at dispatch. The queue treats its field
+as one out of range, so it waits only for the refusal slot and completes with BAD_CHANNEL. A SOLVE
+refused this way stops holding ``solve_pending`` when it leaves the queue, and its PAIRING stays
+blocked by the wide rule instead. In wide mode ``hdp_seq_check`` adds an odd len to the CAPTURE
+field checks, so it completes with BAD_COMMAND in the check order of any other field error.
+
 Decisions where the specification is silent
 -------------------------------------------
 
@@ -239,6 +335,10 @@ We made these choices and ask for them to be folded into the interface specifica
 * A SOLVE locks PAIRING from its push to its record whatever its status, so one refused with
   BAD_COMMAND, STATE or NO_CAPTURE releases the register in the cycle after its record is written.
 * Reads of PAIRING are never refused.
+* A command for the odd lane of a wide pair that is still waiting for its BAD_CHANNEL record to be
+  written keeps that channel busy for a WIDE_MODE change.
+* A write to a read-only register of the odd lane of a wide pair (STATUS, say) is ignored without
+  PSLVERR, as in narrow mode.
 
 Verification
 ------------
@@ -270,76 +370,117 @@ The bound checkers ``hdp_seq_chk`` and ``hdp_regs_chk`` run in every simulation.
 * the APB rules (ready and error only in the access phase and never in reset, stable address and data
   while waiting), the window request handshake and the interrupt level,
 * a PAIRING write completes with PSLVERR exactly when ``solve_pending`` of its channel was high in its
-  address phase, and only an accepted write changes the register.
+  address phase or the channel is the odd lane of a wide pair, and only an accepted write changes the
+  register,
+* a mode change comes only from a change accepted with both channels idle, a WIDE_MODE write that
+  would change a pair with a busy channel completes with PSLVERR, both lanes of a pair agree, and
+  ``cfg.flush`` is a single pulse in the first cycle of the new mode,
+* the odd lane of a wide pair holds no command and sees the even lane's settings,
+* the two lanes of a wide pair tag within one cycle of each other, the even lane never first.
+
+``hdp_ingress_chk`` asserts that the output valid follows the beat's ``tvalid``, that the count
+advances by one (narrow) or two (wide) per valid beat, and that a flush restarts the count and drops
+the arm, the tag and the sideband.
 
 Unit bench
 ~~~~~~~~~~
 
 ``dv/unit/control`` runs both units in ``hdp_control_tb`` against Python models of the three engines,
-the ingress (one valid sample per cycle, tags and flips a fixed delay later) and the two windows. The
+the ingress (one valid sample per cycle, tags and flips a fixed delay later, with the wide rules
+above while a pair is wide) and the two windows. The
 capture model ends its job with CAPTURE_ABORT when its channel trips, as the capture unit does. The
 solver model returns the status and EP that the test gives it and decides ``ep_rose`` and
 ``ep_close`` as the solver does, from the job's baseline and history and from VERIFY_MARGIN,
 VERIFY_FLOOR and CONV_THRESHOLD (softfloat arithmetic). A test can force either flag. The TDD flag of
 the ingress model is low for the first 64 of every 256 samples. The channel count is set with
-``CONTROL_CHANNELS`` (default 4) and the cross-term count with ``CONTROL_CROSS_TERMS`` (default 2).
-Each pair builds in its own folder. The bench keeps ``MEMORY_DEPTH`` at 3.
+``CONTROL_CHANNELS`` (default 4), the cross-term count with ``CONTROL_CROSS_TERMS`` (default 2) and
+wide mode with ``CONTROL_WIDE_MODE`` (default 1). Each build builds in its own folder. The bench keeps
+``MEMORY_DEPTH`` at 3. Beside the sequencer and registers the testbench holds a pair of real ingress
+lanes with their own flat ports, on which the ingress tests drive beats, gaps, arms and flushes.
 
 .. code-block:: sh
 
    make test BENCHES=dv/unit/control
    make test BENCHES=dv/unit/control SIM=verilator CONTROL_CHANNELS=8
    make test BENCHES=dv/unit/control CONTROL_CHANNELS=1 CONTROL_CROSS_TERMS=0
+   make test BENCHES=dv/unit/control CONTROL_WIDE_MODE=0
 
-===============================  ========================================================================
-Test                             Checks
-===============================  ========================================================================
-test_registers                   reset values, read-only and unmapped addresses, clamps, VERIFY_FLOOR,
-                                 pulse port
-test_windows                     wait states, window writes and refused accesses with PSLVERR
-test_bringup_and_rollback        lease, check order, VERIFY steps and baseline, rollback, STALE_CAPTURE
-test_convergence                 three rounds, EP of the previous kept version, LMS job fields, CLEAR
-test_solve_outcomes              SINGULAR, rollback by SOLVE to IDLE, CAPTURE_ABORT, ALIGN_RANGE
-test_errors_and_queue            BAD_CHANNEL, every BAD_COMMAND field, LATE, TIMEOUT, overflow, full FIFO
-test_fault                       trip in a capture and in a commit, FAULT refusals, CLEAR
-test_lease_interleave            every channel interleaved, lease timeout, queued command keeps the lease
-test_same_cycle_records          two commits flipping in one cycle, lower channel first (two or more
-                                 channels)
-test_reset_midway                reset with commands queued and running, nothing comes back
-test_reset_in_access             reset in the completion cycle of a read
-test_table_flow                  LMS, table commits at next_tdd, sample and now, POLY to TABLE, rollback
-                                 to POLY, table rounds to TRACKING and back, a table commit measured by
-                                 LMS, LMS rollback, SOLVE refused in TABLE, TRACKING and with a table
-                                 candidate, CLEAR in TRACKING
-test_lms_refusals                every LMS refusal in check order, STATE with a polynomial candidate,
-                                 refusals keep the lease and verify nothing, table TIMEOUT, a failed LMS
-                                 drops the table candidate
-test_lms_verifies_polynomial     LMS that measures an unverified polynomial commit: converged flag,
-                                 rollback; a trip in TABLE
-test_lms_fault                   trip during LMS, lease held until the solver's ``done``, waiting channel
-                                 served after it
-test_verify_floor                VERIFY_FLOOR in the rise test of VERIFY and SOLVE, EP exactly at the
-                                 limit kept
-test_lms_mu_range                mu exponents 0 to 3 refused ahead of NOT_CONVERGED and FAULT, 4 accepted
-test_verify_align_range          ALIGN_RANGE in VERIFY rolls back an unverified polynomial commit (to
-                                 IDLE) and table commit (to POLY and to TRACKING), and is returned as
-                                 such after the commit is verified
-test_lms_singular                SINGULAR LMS in POLY and TABLE: nothing staged, previous shadow kept,
-                                 lease ended, the commit verified with its EP but no table test, a staged
-                                 candidate dropped
-test_pairing_registers           PAIRING reset, readback of every field, missing terms and channels
-                                 read zero, BUILD[22:20], the bank pairings forwarded to the window
-test_pairing_locked_by_solve     PSLVERR in the cycle after the push, with the SOLVE queued and while it
-                                 runs, the register unchanged, writes to another channel accepted, the
-                                 job's copy, the first accepted write one cycle after the record
-test_pairing_copied_at_dispatch  three rounds with different pairings, each job carrying its own
-test_pairing_checks              every d and l of every term, enabled and disabled, equal terms and
-                                 terms beyond the build: BAD_COMMAND or the next check (NO_CAPTURE)
-===============================  ========================================================================
+===================================  ========================================================================
+Test                                 Checks
+===================================  ========================================================================
+test_registers                       reset values, read-only and unmapped addresses, clamps, VERIFY_FLOOR,
+                                     pulse port
+test_windows                         wait states, window writes and refused accesses with PSLVERR
+test_bringup_and_rollback            lease, check order, VERIFY steps and baseline, rollback, STALE_CAPTURE
+test_convergence                     three rounds, EP of the previous kept version, LMS job fields, CLEAR
+test_solve_outcomes                  SINGULAR, rollback by SOLVE to IDLE, CAPTURE_ABORT, ALIGN_RANGE
+test_errors_and_queue                BAD_CHANNEL, every BAD_COMMAND field, LATE, TIMEOUT, overflow, full FIFO
+test_fault                           trip in a capture and in a commit, FAULT refusals, CLEAR
+test_lease_interleave                every channel interleaved, lease timeout, queued command keeps the lease
+test_same_cycle_records              two commits flipping in one cycle, lower channel first (two or more
+                                     channels)
+test_reset_midway                    reset with commands queued and running, nothing comes back
+test_reset_in_access                 reset in the completion cycle of a read
+test_table_flow                      LMS, table commits at next_tdd, sample and now, POLY to TABLE, rollback
+                                     to POLY, table rounds to TRACKING and back, a table commit measured by
+                                     LMS, LMS rollback, SOLVE refused in TABLE, TRACKING and with a table
+                                     candidate, CLEAR in TRACKING
+test_lms_refusals                    every LMS refusal in check order, STATE with a polynomial candidate,
+                                     refusals keep the lease and verify nothing, table TIMEOUT, a failed LMS
+                                     drops the table candidate
+test_lms_verifies_polynomial         LMS that measures an unverified polynomial commit: converged flag,
+                                     rollback; a trip in TABLE
+test_lms_fault                       trip during LMS, lease held until the solver's ``done``, waiting channel
+                                     served after it
+test_verify_floor                    VERIFY_FLOOR in the rise test of VERIFY and SOLVE, EP exactly at the
+                                     limit kept
+test_lms_mu_range                    mu exponents 0 to 3 refused ahead of NOT_CONVERGED and FAULT, 4 accepted
+test_verify_align_range              ALIGN_RANGE in VERIFY rolls back an unverified polynomial commit (to
+                                     IDLE) and table commit (to POLY and to TRACKING), and is returned as
+                                     such after the commit is verified
+test_lms_singular                    SINGULAR LMS in POLY and TABLE: nothing staged, previous shadow kept,
+                                     lease ended, the commit verified with its EP but no table test, a staged
+                                     candidate dropped
+test_pairing_registers               PAIRING reset, readback of every field, missing terms and channels
+                                     read zero, BUILD[22:20], the bank pairings forwarded to the window
+test_pairing_locked_by_solve         PSLVERR in the cycle after the push, with the SOLVE queued and while it
+                                     runs, the register unchanged, writes to another channel accepted, the
+                                     job's copy, the first accepted write one cycle after the record
+test_pairing_copied_at_dispatch      three rounds with different pairings, each job carrying its own
+test_pairing_checks                  every d and l of every term, enabled and disabled, equal terms and
+                                     terms beyond the build: BAD_COMMAND or the next check (NO_CAPTURE)
+test_wide_mode_register              WIDE_MODE and BUILD[24] in every build, bits of missing pairs, the mode
+                                     from A+1, one flush pulse in A+1 on both lanes of each changed pair,
+                                     both slots cleared, a write that changes nothing, no record, reset
+test_wide_mode_refused_while_busy    PSLVERR and no change with either lane out of IDLE, running, queued or
+                                     with an armed COMMIT, another pair's business ignored
+test_wide_odd_lane_registers         refused writes to every writable register, PULSE_DATA and PAIRING of
+                                     the odd lane, its status and counters reading zero, the settings mux,
+                                     its own settings back in narrow mode
+test_wide_odd_lane_bad_channel       BAD_CHANNEL for every opcode with no engine job or clear, without a
+                                     slot while the even lane is busy, channel 2k and narrow pairs served
+test_wide_capture_odd_len            odd len BAD_COMMAND in wide mode only, even lengths to the longest
+test_wide_mode_change_clears         staged candidates, capture, lease, EP and state of both channels
+                                     cleared from the next transfer, both directions
+test_wide_commit_tags                LATE against twice the beats, odd and even T with the later lane's flip
+                                     awaited, T = 2^32 - 1, TIMEOUT on both lanes
+test_ingress_wide_stream             index 2t and 2t+1, valid, TDD flag and data of both lanes with gaps
+                                     and the odd lane's own qualifiers as noise
+test_ingress_narrow_lanes            independent lanes in narrow mode, the odd lane's own arm
+test_ingress_wide_commit_at_sample   odd and even T, a gap longer than 200 cycles after the tagged beat,
+                                     every output sample's bank against T
+test_ingress_wide_last_index         T = 2^32 - 1 across the wrap of the count, from counters that the
+                                     testbench presets after a reset
+test_ingress_wide_now_and_tdd        ``now`` and ``next_tdd`` on one beat in both lanes
+test_ingress_wide_disarm_and_flush   the odd lane's own arm ignored, a shared disarm, the flush of the
+                                     count, arm and sideband, narrow restart
+===================================  ========================================================================
 
 With ``CONTROL_CHANNELS=1`` test_same_cycle_records is reported as skipped, because it needs two
 channel slots, and with ``CONTROL_CROSS_TERMS=0`` so are test_pairing_locked_by_solve and
-test_pairing_copied_at_dispatch. The table shadow state and the version numbers have no register, so
+test_pairing_copied_at_dispatch. Without a pair (``CONTROL_CHANNELS=1`` or ``CONTROL_WIDE_MODE=0``)
+the wide tests other than test_wide_mode_register are reported as skipped. The ingress tests run on
+the testbench's own pair in every build. The table shadow state and the version numbers have no register, so
 test_lms_singular and test_verify_align_range read them from the slot by hierarchical reference.
 
 Proofs

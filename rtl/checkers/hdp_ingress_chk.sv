@@ -4,8 +4,11 @@ module hdp_ingress_chk
 (
     input logic                           clk,
     input logic                           rst_n,
-    input logic                           s_axis_tvalid,
     input logic                           s_axis_tready,
+    input logic                           accept,
+    input logic                           flush,
+    input logic      [SAMPLE_INDEX_W-1:0] count_step,
+    input logic      [SAMPLE_INDEX_W-1:0] count_start,
     input logic                           armed_q,
     input logic                           arm,
     input logic                           tag_issued_q,
@@ -28,17 +31,27 @@ module hdp_ingress_chk
   assert property (@(posedge clk) disable iff (!rst_n) $past(
       rst_n
   ) |-> out_side.valid == $past(
-      s_axis_tvalid && s_axis_tready
+      accept && !flush
   ));
 
   count_follows_input :
   assert property (@(posedge clk) disable iff (!rst_n) $past(
-      rst_n
+      rst_n && !flush
   ) |-> count_q == $past(
       count_q
-  ) + SAMPLE_INDEX_W'($past(
-      s_axis_tvalid && s_axis_tready
-  )));
+  ) + ($past(
+      accept
+  ) ? $past(
+      count_step
+  ) : '0));
+
+  // FLUSH
+  flush_restarts_count :
+  assert property (@(posedge clk) disable iff (!rst_n) $past(
+      rst_n && flush
+  ) |-> count_q == $past(
+      count_start
+  ) && !armed_q && out_side == '0 && !tag_issued_q);
 
   // TAGGER
   tag_needs_arm :
@@ -56,10 +69,13 @@ endmodule
 bind hdp_ingress hdp_ingress_chk u_ingress_chk (
     .clk(clk),
     .rst_n(rst_n),
-    .s_axis_tvalid(s_axis_tvalid),
     .s_axis_tready(s_axis_tready),
+    .accept(accept),
+    .flush(flush),
+    .count_step(count_step),
+    .count_start(count_start),
     .armed_q(armed_q),
-    .arm(bank.arm[CHANNEL]),
+    .arm(arm),
     .tag_issued_q(tag_issued_q),
     .count_q(count_q),
     .out_side(out.side)

@@ -3,7 +3,8 @@ module hdp_regs_chk
   import hdp_pkg::*;
 #(
     parameter int unsigned NUM_CHANNELS = 4,
-    parameter int unsigned CROSS_TERMS  = 2
+    parameter int unsigned CROSS_TERMS = 2,
+    parameter int unsigned WIDE = 0
 ) (
     input logic clk,
     input logic rst_n,
@@ -27,7 +28,15 @@ module hdp_regs_chk
     input logic full,
 
     input hdp_chan_cfg_t [NUM_CHANNELS-1:0] chan,
-    input logic          [NUM_CHANNELS-1:0] solve_pending
+    input logic          [NUM_CHANNELS-1:0] solve_pending,
+
+    /* verilator lint_off UNUSEDSIGNAL */  // the even lanes are the register file's own
+    input hdp_chan_cfg_t [NUM_CHANNELS-1:0] chan_out,    // settings as the units see them
+    /* verilator lint_on UNUSEDSIGNAL */
+    input logic          [NUM_CHANNELS-1:0] odd_locked,
+    input logic          [NUM_CHANNELS-1:0] chan_idle,
+    input logic          [NUM_CHANNELS-1:0] wide,
+    input logic          [NUM_CHANNELS-1:0] flush
 );
 
   default clocking cb @(posedge clk);
@@ -85,7 +94,7 @@ module hdp_regs_chk
     hdp_pairing_t pairing;
 
     assign hit = setup_write && paddr[4:2] == 3'(c) && CROSS_TERMS > 0;
-    assign accepted = hit && !solve_pending[c];
+    assign accepted = hit && !solve_pending[c] && !odd_locked[c];
 
     assign word = word_to_pairing(pwdata);
     assign pairing = chan[c].pairing;
@@ -104,7 +113,7 @@ module hdp_regs_chk
 
     always_ff @(posedge clk) begin
       hit_q <= hit && rst_n;
-      locked_q <= solve_pending[c];
+      locked_q <= solve_pending[c] || odd_locked[c];
       checked_q <= rst_n;
       expected_q <= accepted ? written : pairing;
     end
@@ -115,11 +124,49 @@ module hdp_regs_chk
     assert property (disable iff (!rst_n) checked_q |-> pairing == expected_q);
   end
 
+  // WIDE MODE
+  // A WIDE_MODE write that changes a pair with a busy channel is refused. Both lanes of a pair
+  // agree, the flush is a single pulse with the new mode, and the odd lane of a wide pair shows the
+  // settings of the even lane.
+  logic wide_write;
+  /* verilator lint_off UNUSEDSIGNAL */  // both lanes agree, so the even one is checked
+  logic [NUM_CHANNELS-1:0] wide_prev_q;
+  logic [NUM_CHANNELS-1:0] flush_prev_q;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign wide_write = psel && !penable && pwrite && paddr[PADDR_W-1:2] == REG_WIDE_MODE[PADDR_W-1:2];
+
+  always_ff @(posedge clk) begin
+    wide_prev_q  <= wide;
+    flush_prev_q <= flush & {NUM_CHANNELS{rst_n}};
+  end
+
+  for (genvar k = 0; k < NUM_CHANNELS / 2; k++) begin : g_pair
+    logic busy_change;
+
+    assign busy_change = WIDE != 0 && wide_write && (pwdata[k] != wide[2*k]) &&
+        !(chan_idle[2*k] && chan_idle[2*k+1]);
+
+    a_wide_busy_refused :
+    assert property (disable iff (!rst_n) busy_change |=> pready && pslverr);
+    a_lanes_agree :
+    assert property (disable iff (!rst_n) wide[2*k] == wide[2*k+1] && flush[2*k] == flush[2*k+1]);
+    a_flush_on_change :
+    assert property (disable iff (!rst_n) ##1 flush[2*k] == (wide[2*k] != wide_prev_q[2*k]));
+    a_flush_single :
+    assert property (disable iff (!rst_n) flush_prev_q[2*k] |-> !flush[2*k]);
+    a_odd_settings :
+    assert property (disable iff (!rst_n) chan_out[2*k+1] == (wide[2*k] ? chan[2*k] : chan[2*k+1]));
+    a_odd_locked :
+    assert property (disable iff (!rst_n) odd_locked[2*k+1] == wide[2*k+1] && !odd_locked[2*k]);
+  end
+
 endmodule
 
 bind hdp_regs hdp_regs_chk #(
     .NUM_CHANNELS(NUM_CHANNELS),
-    .CROSS_TERMS (CROSS_TERMS)
+    .CROSS_TERMS (CROSS_TERMS),
+    .WIDE        (hdp_pkg::wide_built(WIDE_MODE, NUM_CHANNELS))
 ) u_hdp_regs_chk (
     .clk(clk),
     .rst_n(rst_n),
@@ -140,5 +187,10 @@ bind hdp_regs hdp_regs_chk #(
     .push(cmd.push),
     .full(cmd.full),
     .chan(u_file.chan),
-    .solve_pending(cmd.solve_pending)
+    .solve_pending(cmd.solve_pending),
+    .chan_out(cfg.chan),
+    .odd_locked(u_file.odd_locked),
+    .chan_idle(cmd.chan_idle),
+    .wide(cfg.wide),
+    .flush(cfg.flush)
 );

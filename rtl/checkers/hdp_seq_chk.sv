@@ -15,6 +15,7 @@ module hdp_seq_chk
     input logic     [4:0] queue_count,
     input logic           dispatch,
     input logic     [3:0] dispatch_channel,
+    input logic           dispatch_refused,
     input hdp_cmd_t       queue_entry     [CMD_QUEUE_DEPTH],
     input logic     [3:0] dispatch_index,
 
@@ -30,20 +31,20 @@ module hdp_seq_chk
     input logic       [             4:0] compl_count,
     input logic                          compl_pushed,
 
-    input logic [NUM_CHANNELS-1:0] lease_held,
-    input logic [NUM_CHANNELS-1:0] capture_valid,
-    input logic [NUM_CHANNELS-1:0] lease_request,
-    input logic [NUM_CHANNELS-1:0] lease_capture,
-    input logic [NUM_CHANNELS-1:0] lease_release,
-    input logic [NUM_CHANNELS-1:0] fault,
-    input logic [NUM_CHANNELS-1:0] buffer_active,
-    input logic [            31:0] lease_timeout,
-    input logic [NUM_CHANNELS-1:0] commit_armed,
-    input logic [ENGINES-1:0][NUM_CHANNELS-1:0] engine_owned,
-    input logic [NUM_CHANNELS-1:0] arm,
-    input logic [NUM_CHANNELS-1:0] armed,
-    input logic [NUM_CHANNELS-1:0] clear,
-    input logic [NUM_CHANNELS-1:0] plim_trip,
+    input logic [NUM_CHANNELS-1:0]                   lease_held,
+    input logic [NUM_CHANNELS-1:0]                   capture_valid,
+    input logic [NUM_CHANNELS-1:0]                   lease_request,
+    input logic [NUM_CHANNELS-1:0]                   lease_capture,
+    input logic [NUM_CHANNELS-1:0]                   lease_release,
+    input logic [NUM_CHANNELS-1:0]                   fault,
+    input logic [NUM_CHANNELS-1:0]                   buffer_active,
+    input logic [            31:0]                   lease_timeout,
+    input logic [NUM_CHANNELS-1:0]                   commit_armed,
+    input logic [     ENGINES-1:0][NUM_CHANNELS-1:0] engine_owned,
+    input logic [NUM_CHANNELS-1:0]                   arm,
+    input logic [NUM_CHANNELS-1:0]                   armed,
+    input logic [NUM_CHANNELS-1:0]                   clear,
+    input logic [NUM_CHANNELS-1:0]                   plim_trip,
 
     input hdp_chan_status_t [NUM_CHANNELS-1:0] status,
     input logic             [NUM_CHANNELS-1:0] poly_staged,
@@ -55,8 +56,14 @@ module hdp_seq_chk
 
     input hdp_opcode_e                      push_opcode,
     input logic         [CMD_CHANNEL_W-1:0] push_channel,
-    input hdp_pairing_t [NUM_CHANNELS-1:0] pairing,
-    input logic         [NUM_CHANNELS-1:0] solve_pending
+    input hdp_pairing_t [ NUM_CHANNELS-1:0] pairing,
+    input logic         [ NUM_CHANNELS-1:0] solve_pending,
+
+    input logic [NUM_CHANNELS-1:0] wide,
+    input logic [NUM_CHANNELS-1:0] odd_refused,
+    input logic [NUM_CHANNELS-1:0] mode_change,
+    input logic [NUM_CHANNELS-1:0] chan_idle,
+    input logic [NUM_CHANNELS-1:0] tag_issued
 );
 
   localparam int unsigned ENGINE_SOLVE = 2;
@@ -108,9 +115,9 @@ module hdp_seq_chk
 
   for (genvar s = 0; s < SLOTS; s++) begin : g_record
     if (s < NUM_CHANNELS) begin : g_channel
-      assign loading[s] = dispatch && dispatch_channel == 4'(s);
+      assign loading[s] = dispatch && !dispatch_refused && dispatch_channel == 4'(s);
     end else begin : g_reject
-      assign loading[s] = dispatch && dispatch_channel >= 4'(NUM_CHANNELS);
+      assign loading[s] = dispatch && dispatch_refused;
     end
 
     always_ff @(posedge clk) begin
@@ -251,7 +258,7 @@ module hdp_seq_chk
     assign rollback_applied = hdp_seq.g_slot[c].u_slot.rollback_applied;
     assign start_rollback = hdp_seq.g_slot[c].u_slot.start_rollback;
     assign verified = hdp_seq.g_slot[c].u_slot.verified;
-    assign clearing = hdp_seq.g_slot[c].u_slot.clearing;
+    assign clearing = hdp_seq.g_slot[c].u_slot.resetting;
     assign arming = commit_armed[c];
     assign unverified_shadow = (unverified_stage == STAGE_LUT) ? shadow_lut : shadow_poly;
 
@@ -350,7 +357,11 @@ module hdp_seq_chk
 
     assign solve_pushed = push && !full && push_opcode == OP_SOLVE &&
         push_channel == CMD_CHANNEL_W'(c);
-    assign solve_written = record_taken[c] && record[c].opcode == OP_SOLVE;
+    // A SOLVE refused at dispatch (odd lane of a wide pair) is no longer pending once it leaves the
+    // queue.
+    assign solve_written = (record_taken[c] && record[c].opcode == OP_SOLVE) ||
+        (dispatch && dispatch_refused && dispatch_cmd.opcode == OP_SOLVE &&
+         dispatch_channel == 4'(c));
 
     logic pending_q;  // no $past in a generate loop, as in g_bank
     hdp_pairing_t pairing_q;
@@ -370,19 +381,52 @@ module hdp_seq_chk
 
     a_solve_pending :
     assert property (solve_pending[c] == (solves_q != '0));
+    // The odd lane of a wide pair shows the even lane's pairing and refuses its own SOLVEs.
     a_pairing_locked :
-    assert property (pending_q |-> pairing[c] == pairing_q);
+    assert property (pending_q && !odd_refused[c] |-> pairing[c] == pairing_q);
     a_solve_pairing :
     assert property (job_req[ENGINE_SOLVE] && job[ENGINE_SOLVE].kind == JOB_SOLVE &&
                      job[ENGINE_SOLVE].channel == CHANNEL_W'(c) |->
                      job[ENGINE_SOLVE].pairing == pushed_built);
   end
 
+  // WIDE PAIRS
+  // The mode of a pair changes only after a change accepted with both channels idle, and the odd
+  // lane of a wide pair never holds a command. A wide pair's lanes tag within one cycle of each
+  // other, the odd lane first.
+  logic [NUM_CHANNELS-1:0] mode_change_q;
+  logic [NUM_CHANNELS-1:0] wide_q;
+  /* verilator lint_off UNUSEDSIGNAL */  // only the odd lanes look back
+  logic [NUM_CHANNELS-1:0] tag_issued_q;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  always_ff @(posedge clk) begin
+    mode_change_q <= mode_change & {NUM_CHANNELS{rst_n}};
+    wide_q <= wide;
+    tag_issued_q <= tag_issued & {NUM_CHANNELS{rst_n}};
+  end
+
+  for (genvar c = 0; c < NUM_CHANNELS; c++) begin : g_wide
+    a_mode_change_idle :
+    assert property (mode_change[c] |-> chan_idle[c]);
+    a_mode_after_change :
+    assert property (##1 wide[c] != wide_q[c] |-> mode_change_q[c]);
+    a_odd_lane_free :
+    assert property (odd_refused[c] |-> slot_free[c] && !commit_armed[c]);
+
+    if (c % 2 == 1) begin : g_odd
+      a_even_follows_odd :
+      assert property (wide[c] && tag_issued[c] && !tag_issued[c-1] |=> tag_issued[c-1]);
+      a_even_after_odd :
+      assert property (wide[c] && tag_issued[c-1] && !tag_issued[c] |-> tag_issued_q[c]);
+    end
+  end
+
 endmodule
 
 bind hdp_seq hdp_seq_chk #(
     .NUM_CHANNELS(NUM_CHANNELS),
-    .CROSS_TERMS(CROSS_TERMS)
+    .CROSS_TERMS (CROSS_TERMS)
 ) u_hdp_seq_chk (
     .clk(clk),
     .rst_n(rst_n),
@@ -391,6 +435,7 @@ bind hdp_seq hdp_seq_chk #(
     .queue_count(cmd.queue_count),
     .dispatch(dispatch),
     .dispatch_channel(dispatch_cmd.channel),
+    .dispatch_refused(dispatch_refused),
     .queue_entry(u_queue.entry_q),
     .dispatch_index(u_queue.pick),
     .dispatch_cmd(dispatch_cmd),
@@ -426,5 +471,10 @@ bind hdp_seq hdp_seq_chk #(
     .push_opcode(cmd.cmd.opcode),
     .push_channel(cmd.cmd.channel),
     .pairing(pairing),
-    .solve_pending(cmd.solve_pending)
+    .solve_pending(cmd.solve_pending),
+    .wide(cfg.wide),
+    .odd_refused(odd_refused),
+    .mode_change(mode_change),
+    .chan_idle(cmd.chan_idle),
+    .tag_issued(bank.tag_issued)
 );

@@ -2,6 +2,8 @@ rtl/hdp_pkg.sv
 rtl/hdp_cfg_if.sv
 rtl/hdp_cmd_if.sv
 rtl/hdp_bank_if.sv
+rtl/hdp_ingress_link_if.sv
+rtl/hdp_sample_if.sv
 rtl/hdp_job_if.sv
 rtl/hdp_pulse_wr_if.sv
 rtl/hdp_win_if.sv
@@ -20,3 +22,4 @@ rtl/hdp_regs_file.sv
 rtl/hdp_regs_win.sv
 rtl/hdp_regs_irq.sv
 rtl/hdp_regs.sv
+rtl/hdp_ingress.sv

@@ -4,7 +4,8 @@ module hdp_control_tb
 #(
     parameter int unsigned NUM_CHANNELS = 4,
     parameter int unsigned MEMORY_DEPTH = 3,
-    parameter int unsigned CROSS_TERMS  = 2
+    parameter int unsigned CROSS_TERMS  = 2,
+    parameter int unsigned WIDE_MODE    = 1
 ) (
     input logic clk,
     input logic rst_n,
@@ -88,7 +89,35 @@ module hdp_control_tb
     output logic [              CAP_ADDR_W:0] glob_corr_len,
     output logic [       16*NUM_CHANNELS-1:0] chan_settle,
     output logic [CFR_WIN_W*NUM_CHANNELS-1:0] chan_cfr_window,
-    input  logic [                      31:0] counter_base
+    output logic [       32*NUM_CHANNELS-1:0] chan_plim_threshold,
+    output logic [       32*NUM_CHANNELS-1:0] chan_pairing,
+    input  logic [                      31:0] counter_base,
+
+    // wide mode
+    output logic [NUM_CHANNELS-1:0] cfg_wide,
+    output logic [NUM_CHANNELS-1:0] cfg_flush,
+
+    // a pair of ingress lanes on their own, with channel 0's commit entries and channel 1's arm
+    input  logic [           1:0] ing_tvalid,
+    input  logic [           1:0] ing_tdd,
+    input  logic [4*SAMPLE_W-1:0] ing_tdata,
+    input  logic                  ing_wide,
+    input  logic                  ing_flush,
+    input  logic                  ing_arm,
+    input  logic [           1:0] ing_arm_at,
+    input  logic [          31:0] ing_arm_sample,
+    input  logic                  ing_disarm,
+    input  logic                  ing_arm_odd,
+    input  logic                  ing_preset,
+    input  logic [          31:0] ing_preset_index,
+    output logic [           1:0] ing_tready,
+    output logic [           1:0] ing_armed,
+    output logic [           1:0] ing_tag_issued,
+    output logic [          63:0] ing_sample_index,
+    output logic [           1:0] ing_valid,
+    output logic [           1:0] ing_tdd_out,
+    output logic [           1:0] ing_swap,
+    output logic [4*SAMPLE_W-1:0] ing_data
 );
 
   localparam int unsigned ENGINES = 3;
@@ -105,7 +134,8 @@ module hdp_control_tb
   hdp_seq #(
       .NUM_CHANNELS(NUM_CHANNELS),
       .MEMORY_DEPTH(MEMORY_DEPTH),
-      .CROSS_TERMS (CROSS_TERMS)
+      .CROSS_TERMS (CROSS_TERMS),
+      .WIDE_MODE   (WIDE_MODE)
   ) u_seq (
       .clk(clk),
       .rst_n(rst_n),
@@ -121,7 +151,8 @@ module hdp_control_tb
   hdp_regs #(
       .NUM_CHANNELS(NUM_CHANNELS),
       .MEMORY_DEPTH(MEMORY_DEPTH),
-      .CROSS_TERMS (CROSS_TERMS)
+      .CROSS_TERMS (CROSS_TERMS),
+      .WIDE_MODE   (WIDE_MODE)
   ) u_regs (
       .clk(clk),
       .rst_n(rst_n),
@@ -154,6 +185,8 @@ module hdp_control_tb
     assign cfg.cfr_skipped[c] = counter_base + 32'(4 * c + 3);
     assign chan_settle[16*c+:16] = cfg.chan[c].settle;
     assign chan_cfr_window[CFR_WIN_W*c+:CFR_WIN_W] = cfg.chan[c].cfr_window[1];
+    assign chan_plim_threshold[32*c+:32] = cfg.chan[c].plim_threshold;
+    assign chan_pairing[32*c+:32] = pairing_to_word(cfg.chan[c].pairing);
   end
 
   assign bank_arm = bank.arm;
@@ -202,6 +235,65 @@ module hdp_control_tb
     end
   end
 
+  // INGRESS PAIR
+  localparam int unsigned INGRESS_LANES = 2;
+
+  hdp_cfg_if #(.NUM_CHANNELS(INGRESS_LANES)) ing_cfg ();
+  hdp_bank_if #(.NUM_CHANNELS(INGRESS_LANES)) ing_bank ();
+  hdp_ingress_link_if ing_link[INGRESS_LANES] ();
+
+  assign ing_cfg.wide = {INGRESS_LANES{ing_wide}};
+  assign ing_cfg.flush = {INGRESS_LANES{ing_flush}};
+  assign ing_bank.arm = {ing_arm_odd, ing_arm};
+  assign ing_bank.arm_at = {AT_NOW, hdp_commit_at_e'(ing_arm_at)};
+  assign ing_bank.arm_sample = {32'd0, ing_arm_sample};
+  assign ing_bank.arm_lut = 2'b00;
+  assign ing_bank.arm_poly = 2'b11;
+  assign ing_bank.disarm = {1'b0, ing_disarm};
+
+  for (genvar lane = 0; lane < INGRESS_LANES; lane++) begin : g_ingress
+    hdp_sample_if ingress_out ();
+
+    hdp_ingress #(
+        .NUM_CHANNELS(INGRESS_LANES),
+        .CHANNEL(lane),
+        .WIDE_MODE(1)
+    ) u_ingress (
+        .clk(clk),
+        .rst_n(rst_n),
+        .s_axis_tdata(ing_tdata[2*SAMPLE_W*lane+:2*SAMPLE_W]),
+        .s_axis_tvalid(ing_tvalid[lane]),
+        .s_axis_tready(ing_tready[lane]),
+        .tdd_tx_on(ing_tdd[lane]),
+        .cfg(ing_cfg.unit),
+        .bank(ing_bank.ingress),
+        .link_out(ing_link[lane].src),
+        .link_in(ing_link[lane^1].dst),
+        .out(ingress_out.src)
+    );
+
+    assign ing_valid[lane] = ingress_out.side.valid;
+    assign ing_tdd_out[lane] = ingress_out.side.tdd;
+    assign ing_swap[lane] = ingress_out.side.swap_poly;
+    assign ing_data[2*SAMPLE_W*lane+:2*SAMPLE_W] = ingress_out.data;
+    assign ing_armed[lane] = ing_bank.armed[lane];
+    assign ing_tag_issued[lane] = ing_bank.tag_issued[lane];
+    assign ing_sample_index[32*lane+:32] = ing_bank.sample_index[lane];
+  end
+
+  // COUNTER PRESET
+  // A test starts the counters near the wrap, which no test can reach by counting. The force is
+  // held from one falling edge to the next, so the counters keep the value once it is released.
+  always @(negedge clk) begin
+    if (ing_preset) begin
+      force g_ingress[0].u_ingress.count_q = ing_preset_index;
+      force g_ingress[1].u_ingress.count_q = ing_preset_index + 32'd1;
+    end else begin
+      release g_ingress[0].u_ingress.count_q;
+      release g_ingress[1].u_ingress.count_q;
+    end
+  end
+
   // WINDOWS
   assign cap_win_req = cap_win.req;
   assign cap_win_addr = cap_win.addr;
@@ -226,5 +318,7 @@ module hdp_control_tb
   assign glob_verify_margin = cfg.glob.verify_margin;
   assign glob_verify_floor = cfg.glob.verify_floor;
   assign glob_corr_len = cfg.glob.align_corr_len;
+  assign cfg_wide = cfg.wide;
+  assign cfg_flush = cfg.flush;
 
 endmodule

@@ -41,6 +41,7 @@ LMS_ARG = 1 | 9 << 8
 CROSS_TERMS = int(os.environ.get("CONTROL_CROSS_TERMS", "2"))
 MEMORY_DEPTH = 3
 CAP_LEN_MAX = 3956 if CROSS_TERMS else 3960
+WIDE_MODE = int(os.environ.get("CONTROL_WIDE_MODE", "1"))
 
 
 def chan(channel, offset):
@@ -180,7 +181,11 @@ class Engines:
 class Ingress:
     """Sample counters, commit tags and bank flips of every channel, one valid sample a cycle.
 
-    The TDD flag of sample i is low for the first TDD_LOW samples of every TDD_PERIOD.
+    The TDD flag of sample i is low for the first TDD_LOW samples of every TDD_PERIOD. While a pair
+    is wide every beat is valid, each lane counts the transmitter's samples (2t and 2t + 1) and
+    takes the arm and disarm of channel 2k, and the TDD flag of beat t is that of sample t. A tag
+    for sample T goes on beat T // 2, the even lane a cycle later when T is odd. A lane's flip
+    follows its tag after swap_delay plus its own flip_skew cycles.
     """
 
     TDD_PERIOD = 256
@@ -192,6 +197,7 @@ class Ingress:
         self.sample_index = [0] * channels
         self.tag_blocked = [False] * channels
         self.swap_delay = 20
+        self.flip_skew = [0] * channels
         self.arms = []
         self.clears = []
         self.flips = []
@@ -200,6 +206,25 @@ class Ingress:
     @classmethod
     def tdd_rise(cls, index):
         return index % cls.TDD_PERIOD == cls.TDD_LOW
+
+    def due(self, c, entry, wide):
+        if entry["at"] == 0:
+            return True
+        if not wide:
+            if entry["at"] == 1:
+                return self.sample_index[c] == entry["sample"]
+            return entry["at"] == 2 and self.tdd_rise(self.sample_index[c])
+        beat = self.sample_index[c] // 2
+        if entry["at"] == 1:
+            if entry.get("deferred"):
+                return True
+            if beat == entry["sample"] // 2:
+                if c % 2 == 0 and entry["sample"] % 2:
+                    entry["deferred"] = True
+                    return False
+                return True
+            return False
+        return entry["at"] == 2 and self.tdd_rise(beat)
 
     async def run(self):
         d = self.dut
@@ -213,31 +238,36 @@ class Ingress:
                 armed = [None] * self.channels
                 pending = []
                 self.sample_index = [-1] * self.channels
+            wide = as_int(d.cfg_wide)
+            flush = as_int(d.cfg_flush)
             arm = as_int(d.bank_arm)
             disarm = as_int(d.bank_disarm)
             clear = as_int(d.bank_clear)
             tags = 0
             for c in range(self.channels):
+                lane_wide = (wide >> c) & 1
+                source = c - 1 if lane_wide and c % 2 else c
                 if (clear >> c) & 1:
                     self.clears.append(c)
-                if (arm >> c) & 1:
+                if (flush >> c) & 1:
+                    armed[c] = None
+                    pending = [entry for entry in pending if entry[1] != c]
+                elif (arm >> source) & 1:
                     assert armed[c] is None, f"channel {c} armed twice"
-                    armed[c] = dict(at=field(d.bank_arm_at, 2 * c, 2),
-                                    sample=field(d.bank_arm_sample, 32 * c, 32),
-                                    lut=field(d.bank_arm_lut, c, 1),
-                                    poly=field(d.bank_arm_poly, c, 1))
+                    armed[c] = dict(at=field(d.bank_arm_at, 2 * source, 2),
+                                    sample=field(d.bank_arm_sample, 32 * source, 32),
+                                    lut=field(d.bank_arm_lut, source, 1),
+                                    poly=field(d.bank_arm_poly, source, 1))
                     self.arms.append((c, dict(armed[c])))
                 elif armed[c] is not None:
-                    due = armed[c]["at"] == 0 or (
-                        armed[c]["at"] == 1 and self.sample_index[c] == armed[c]["sample"]) or (
-                        armed[c]["at"] == 2 and self.tdd_rise(self.sample_index[c]))
-                    if (disarm >> c) & 1:
+                    due = self.due(c, armed[c], lane_wide)
+                    if (disarm >> source) & 1:
                         armed[c] = None
                     elif due and not self.tag_blocked[c]:
                         tags |= 1 << c
                         self.tags.append((c, self.sample_index[c], armed[c]["at"]))
-                        pending.append((cycle + self.swap_delay, c, armed[c]["lut"],
-                                        armed[c]["poly"]))
+                        pending.append((cycle + self.swap_delay + self.flip_skew[c], c,
+                                        armed[c]["lut"], armed[c]["poly"]))
                         armed[c] = None
             lut = poly = 0
             for entry in list(pending):
@@ -248,7 +278,11 @@ class Ingress:
                     pending.remove(entry)
             await RisingEdge(d.clk)
             for c in range(self.channels):
-                self.sample_index[c] = (self.sample_index[c] + 1) & 0xFFFFFFFF
+                lane_wide = (wide >> c) & 1
+                if (flush >> c) & 1:
+                    self.sample_index[c] = c % 2 if lane_wide else 0
+                else:
+                    self.sample_index[c] = (self.sample_index[c] + 1 + lane_wide) & 0xFFFFFFFF
             d.bank_sample_index.value = sum(v << (32 * c) for c, v in enumerate(self.sample_index))
             d.bank_tag_issued.value = tags
             d.bank_armed.value = sum(1 << c for c in range(self.channels) if armed[c] is not None)
@@ -302,7 +336,9 @@ class Bench:
                        d.bank_poly_swapped, d.bank_sample_index, d.eng_ready, d.eng_done,
                        d.eng_status, d.eng_busy, d.solve_ep, d.solve_ep_rose, d.solve_ep_close,
                        d.cap_win_ack, d.cap_win_rdata, d.cap_win_err, d.coef_win_ack,
-                       d.coef_win_rdata, d.coef_win_err]:
+                       d.coef_win_rdata, d.coef_win_err, d.ing_tvalid, d.ing_tdd, d.ing_tdata,
+                       d.ing_wide, d.ing_flush, d.ing_arm, d.ing_arm_at, d.ing_arm_sample,
+                       d.ing_disarm, d.ing_arm_odd, d.ing_preset, d.ing_preset_index]:
             signal.value = 0
         d.counter_base.value = COUNTER_BASE
         await self.reset(3)
@@ -414,7 +450,9 @@ async def test_registers(dut):
     env = await bench(dut)
     n = env.channels
     assert await env.read(ID) == 0x48445031
-    assert await env.read(BUILD) == n | 5 << 4 | 3 << 8 | 32 << 12 | CROSS_TERMS << 20
+    wide = int(WIDE_MODE != 0 and n > 1)
+    assert await env.read(BUILD) == (n | 5 << 4 | 3 << 8 | 32 << 12 | CROSS_TERMS << 20
+                                     | wide << 24)
     assert await env.read(VERSION) == 0x00010001
     for addr, value in [(CONV_THRESHOLD, 0x3A800000), (SINGULAR_THRESHOLD, 0x37800000),
                         (VERIFY_MARGIN, 0x3F600000), (WAIT_TIMEOUT, 0x00100000),
