@@ -2,7 +2,7 @@ Observation path
 ================
 
 The observation path is shared by all channels. ``hdp_cap`` switches the observation receiver to one
-transmitter and records its reference tap and its observation into two 4096 x 32 memories.
+transmitter and records its reference tap and its observation into two 4096-word memories.
 ``hdp_align`` finds the loop delay and gain of that capture and replays the aligned samples.
 ``hdp_corr`` builds the basis on the replayed samples and accumulates the correlations that the solver
 asks for, one pass at a time. Only one job of one channel uses the memories at any time, because the
@@ -19,8 +19,11 @@ A CAPTURE job of channel ``ch`` with length L (64 to 3956, or 3960 in a build wi
 runs in four steps.
 
 1. Switch. When ``orx_en`` is high and ``orx_sel`` equals ``ch``, nothing is switched and the capture
-   goes straight to the trigger. Otherwise ``orx_sel`` becomes ``ch`` and ``orx_en`` becomes 1 in the
-   cycle after the job is accepted, and the capture waits SETTLE cycles of that channel. ``orx_sel`` and
+   goes straight to the trigger. In a build with wide mode ``orx_wide`` must also match the mode of
+   ``ch``, and no mode change of the selected pair may have occurred since the last switch (see the
+   receiver switch below). Otherwise ``orx_sel`` becomes ``ch`` and ``orx_en`` becomes 1 in the cycle
+   after the job is accepted, and the capture waits SETTLE cycles of that channel. A switch that
+   involves wide mode adds one cycle with ``orx_en`` low ahead of this. ``orx_sel`` and
    ``orx_en`` then keep their value after the job, so a second capture of the same channel needs no
    switch. A capture that ends (abort or power-limit trip) while it waits for settling sets
    ``orx_en`` to 0, so the next capture switches and settles again. Reset clears both.
@@ -54,6 +57,107 @@ An ``abort`` from the sequencer ends the job at once with FAULT. Observation sam
 window are dropped. ``s_axis_obs_tready`` is low in every cycle with ``rst_n`` low and high from the cycle after the
 first clock edge that samples ``rst_n`` high.
 The buffer is invalid from the acceptance of any CAPTURE job until that job completes with OK.
+
+Wide mode
+~~~~~~~~~
+
+A capture of a wide transmitter (channel 2k while pair k is wide) runs the same four steps at two
+samples per beat. CAPTURE len, the margin, LOOP_DELAY D and the window all count samples of the
+transmitter, so the W = L + 140 samples of the window (L + 136 without cross terms) take W/2 beats.
+The sequencer refuses an odd L in wide mode. Beat t carries samples 2t and 2t+1 of the transmitter:
+the reference taps of lanes 2k and 2k+1, and the low half ([27:0]) and the high half ([55:28]) of
+``s_axis_obs_tdata``.
+
+We keep each capture memory as two 2048 x 39 macros behind the RAM wrapper, and in both modes one
+macro (bank 0) holds the even sample indices and the other (bank 1) the odd ones. Sample a is word
+floor(a / 2) of bank a mod 2. A narrow capture writes one bank per cycle. A wide capture writes both
+banks of both memories in every beat, so it needs no extra macro. The alignment read port and the
+register window read one sample per cycle at any index, and the window shows sample a at word a in
+both modes.
+
+The trigger works on beats. ``trig = now`` starts the window in the first beat after the switch step,
+and ``trig = tdd_on`` in the first beat whose reference carries lane 2k's TDD flag. Lane 2k+1's flag
+is not read. ``ref[0]`` is therefore always an even sample, and with c0 the first beat of the window,
+
+* ``ref[a]`` is sample 2 c0 + a of the reference,
+* ``obs[a]`` is sample 2 c0 + a + D of the observation.
+
+The beats that fill word j of each bank are these:
+
+==========================  ==================================  ==================================
+Memory                      Bank 0, word j                      Bank 1, word j
+==========================  ==================================  ==================================
+ref                         lane 2k of beat c0 + j              lane 2k+1 of beat c0 + j
+obs, D even                 low half of beat c0 + D/2 + j       high half of beat c0 + D/2 + j
+obs, D odd                  high half of beat c0 + (D-1)/2 + j  low half of beat c0 + (D+1)/2 + j
+==========================  ==================================  ==================================
+
+An odd D starts the observation window in the high half of a beat, so the unit swaps the halves
+into the banks. In one beat the high half goes to bank 0 at word j and the low half to bank 1 at
+word j - 1. The observation then spans W/2 + 1 beats. The first of them contributes only its high
+half (``obs[0]``) and the last only its low half (``obs[W-1]``). The job ends with OK in the cycle
+after that last beat.
+
+The aborts are those of narrow mode, taken per beat:
+
+* a beat that holds a sample of the observation window, the two partial beats of an odd D included,
+  with ``tvalid`` low or a ``tdest`` other than 2k,
+* a reference beat of the window whose lane 2k TDD flag is low,
+* ``plim_trip`` of channel 2k in any cycle.
+
+The second write port costs registers only: the write data of bank 1 of both memories, the word
+address of bank 1 of the observation memory and the mode, swap and mode-change flags. Synthesis of
+hdp_cap alone (four channels, slow corner, through its unit harness) gave these figures.
+
+=========================  ===========  ===========  ==============
+Build                      Cells        Registers    Area (um²)
+=========================  ===========  ===========  ==============
+``WIDE_MODE`` = 0          1,213        258          13,572
+``WIDE_MODE`` = 1          1,562        334          13,616
+=========================  ===========  ===========  ==============
+
+Both builds hold the same four 2048 x 39 macros (13,415 um²).
+
+Receiver switch
+~~~~~~~~~~~~~~~
+
+``orx_sel`` names channel 2k for a wide capture, and ``orx_wide`` is high while the switch position
+of a wide capture is selected. Both change only at the edge that accepts a job. A capture switches
+when any of the following holds at its acceptance:
+
+* ``orx_en`` is low,
+* ``orx_sel`` differs from ``ch``,
+* ``orx_wide`` differs from the mode of ``ch``,
+* an accepted WIDE_MODE change of the pair that ``orx_sel`` names has occurred since the last switch.
+
+The unit sees the mode change as the pair's flush pulse in the cycle after the accepted write, and a
+pulse in the cycle of the acceptance counts. A second capture of the same transmitter in the same mode
+does not switch, and a change of the other pair's mode does not cause a switch.
+
+A switch between two narrow positions (``orx_wide`` low before and after, and no mode change of the
+selected pair) keeps the release timing of step 1, so a narrow-only system sees exactly the narrow
+sequence. Every other switch takes the receiver through one cycle with ``orx_en`` low, so that it
+changes rate while it is off. With the job accepted in cycle A and S the SETTLE of the captured
+channel:
+
+===============================  ==================  ==================  ====================
+Switch                           orx_en low          orx_en high from    First window cycle
+===============================  ==================  ==================  ====================
+between narrow positions         none                A+1                 A+1+S
+involving wide mode              A+1                 A+2                 A+2+S
+===============================  ==================  ==================  ====================
+
+``orx_sel`` and ``orx_wide`` take their new value in cycle A+1 in both cases. A capture that ends
+while the receiver is off or settling (a trip or an abort) leaves ``orx_en`` low, as in narrow mode.
+Reset clears ``orx_wide`` with ``orx_sel`` and ``orx_en``.
+
+=================  =========  ============================================================
+Port               Width      Use
+=================  =========  ============================================================
+s_axis_obs_tdata   56         two samples per beat, earlier sample in [27:0], 28 bits in a
+                              build without wide mode
+orx_wide           1          the observation receiver delivers two samples per beat
+=================  =========  ============================================================
 
 Memory layout
 ~~~~~~~~~~~~~
@@ -589,7 +693,12 @@ The bound checkers hold these properties in simulation:
 
 * at most one channel holds the observation grant,
 * an observation word is written only under the grant, with a valid sample whose tag equals the
-  granted channel,
+  granted channel, and so is the second word of a wide beat,
+* ``orx_sel`` and ``orx_wide`` hold while a capture runs, ``orx_sel`` names the captured channel
+  throughout, and every capture write falls in a cycle with ``orx_en`` high and ``orx_wide`` equal
+  to the mode of the capture,
+* a wide capture writes only for an even channel, and only a wide capture writes a second
+  observation word or swaps the halves,
 * an alignment job reads only a valid buffer of its own channel,
 * every read of the capture memories falls in a cycle with the alignment engine ``busy``,
 * ``last`` comes exactly with the c-th sample of a pass, and no stream sample arrives outside a pass,
@@ -611,8 +720,10 @@ The bound checkers hold these properties in simulation:
   recomputed from x_al and EP_PEAK, and a left-out sample adds nothing to C and E.
 
 The grant and write properties are also proved by SymbiYosys (``formal/obs_grant.sby``) on the capture
-controller with two channels and captures shorter than eight words. The ``prove`` task (PDR) proves
-them for every depth and the ``bmc`` task checks them to depth 40.
+controller with two channels and captures shorter than eight words. The two channels form one pair
+whose mode and flush are free inputs, so the proof covers narrow and wide captures and mode changes
+at any time. The ``prove`` task (PDR) proves them for every depth and the ``bmc`` task checks them to
+depth 40.
 
 Unit bench
 ----------
@@ -680,3 +791,32 @@ test_gain_every_sample_left_out    EP_PEAK 0 and 1 give ALIGN_RANGE, a level tha
 ``dv/unit/obs_lms_16`` (16 nodes) and ``dv/unit/obs_lms_64`` (order 7, depth 4, 64 nodes) repeat the
 block, full-scale and back-to-back LMS tests.
 
+``dv/unit/cap`` runs hdp_cap alone in a four-channel build with wide mode, with the mode and flush of
+each pair driven from Python. Its model (``cap_model.py``) follows the capture section of this note in
+samples. It takes the switch decision, the first beat of the window, the completion cycle and status,
+and every word of both memories from the inputs that the bench logged in each cycle. Each test checks
+the outcome, the receiver position in every cycle and every captured word through the read port,
+with some words also through the window.
+
+=================================  ===============================================================
+Test                               Checks
+=================================  ===============================================================
+test_narrow_capture                narrow captures of channels 1 and 3 (tdd and now), low half
+                                   only, ``orx_wide`` low throughout
+test_wide_even_delay               pair 0 wide, loop delays 0, 2, 6 and 40, and a tdd trigger
+test_wide_odd_delay                pairs 0 and 1 wide, loop delays 1, 3, 9 and 41 (halves swapped)
+test_wide_longest_capture          3956 samples, all 4096 words, loop delays 3 and 4
+test_wide_aborts                   foreign tag on the first partial beat, gap on the last partial
+                                   beat, TDD low on the last reference beat, power-limit trip of
+                                   channel 0, and the beats just outside the window, which must
+                                   not abort, with the TDD flag of lane 1 ignored
+test_trip_while_settling           a trip during the settling of a wide switch gives CAPTURE_ABORT
+                                   and ``orx_en`` low with ``orx_wide`` kept, and the next capture
+                                   switches and settles again
+test_switch_rule                   ten captures across both pairs: change of channel, of rate and
+                                   of the selected pair's mode (also a change and its undo), no
+                                   switch on the other pair's change or on a repeated capture, the
+                                   low cycle of every wide switch and none between narrow ones
+test_read_any_index                300 random reads of the read port and 80 window reads of a wide
+                                   capture with an odd loop delay
+=================================  ===============================================================

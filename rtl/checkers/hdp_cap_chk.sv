@@ -10,6 +10,12 @@ module hdp_cap_chk
     input logic                    capturing,
     input logic                    obs_write,
     input logic                    ref_write,
+    input logic                    obs_write_odd,
+    input logic                    wide,
+    input logic                    obs_swap,
+    input logic [   CHANNEL_W-1:0] orx_sel,
+    input logic                    orx_en,
+    input logic                    orx_wide,
     input logic                    obs_tvalid,
     input logic [   CHANNEL_W-1:0] obs_tdest,
     input logic [   CHANNEL_W-1:0] buf_channel,
@@ -23,6 +29,15 @@ module hdp_cap_chk
 );
 
   logic tag_granted;
+  logic capturing_q;
+  logic [CHANNEL_W-1:0] orx_sel_q;
+  logic orx_wide_q;
+
+  always_ff @(posedge clk) begin
+    capturing_q <= capturing;
+    orx_sel_q   <= orx_sel;
+    orx_wide_q  <= orx_wide;
+  end
 
   always_comb begin
     tag_granted = 1'b0;
@@ -41,6 +56,33 @@ module hdp_cap_chk
 
   ref_write_granted :
   assert property (@(posedge clk) disable iff (!rst_n) ref_write |-> |grant);
+
+  obs_odd_write_granted :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      obs_write_odd |-> obs_tvalid && obs_tdest == buf_channel && tag_granted);
+
+  // RECEIVER SWITCH
+  switch_held_while_capturing :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      capturing && capturing_q |-> orx_sel == orx_sel_q && orx_wide == orx_wide_q);
+
+  switch_on_captured_channel :
+  assert property (@(posedge clk) disable iff (!rst_n) capturing |-> orx_sel == buf_channel);
+
+  switch_matches_window :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ref_write || obs_write || obs_write_odd |->
+      orx_en && orx_sel == buf_channel && orx_wide == wide);
+
+  // WIDE BEATS
+  wide_capture_on_even_lane :
+  assert property (@(posedge clk) disable iff (!rst_n) ref_write && wide |-> !buf_channel[0]);
+
+  odd_write_only_wide :
+  assert property (@(posedge clk) disable iff (!rst_n) obs_write_odd |-> wide);
+
+  swap_only_wide :
+  assert property (@(posedge clk) disable iff (!rst_n) obs_swap |-> wide);
 
   buffer_invalid_while_capturing :
   assert property (@(posedge clk) disable iff (!rst_n) capturing |-> !buf_valid);
@@ -74,6 +116,12 @@ bind hdp_cap hdp_cap_chk #(
     .capturing(capturing),
     .obs_write(obs_write),
     .ref_write(ref_write),
+    .obs_write_odd(obs_write_odd),
+    .wide(capture_wide),
+    .obs_swap(obs_swap),
+    .orx_sel(orx_sel),
+    .orx_en(orx_en),
+    .orx_wide(orx_wide),
     .obs_tvalid(s_axis_obs_tvalid),
     .obs_tdest(s_axis_obs_tdest),
     .buf_channel(capmem.buf_channel),
