@@ -13,6 +13,10 @@ rtl/hdp_stream_if.sv
 rtl/hdp_tap_if.sv
 rtl/hdp_tbl_wr_if.sv
 rtl/hdp_win_if.sv
+rtl/hdp_mpoly_link_if.sv
+rtl/hdp_prot_link_if.sv
+rtl/hdp_ingress_link_if.sv
+rtl/hdp_cfr_link_if.sv
 rtl/hdp_ram_sp.sv
 rtl/hdp_ram_1r1w.sv
 rtl/hdp_mag.sv

@@ -68,6 +68,14 @@ module hdp_top
 
   logic [NUM_CHANNELS-1:0] plim_trip;
 
+  hdp_mpoly_link_if #(
+      .MEMORY_DEPTH(MEMORY_DEPTH),
+      .CROSS_TERMS (CROSS_TERMS)
+  ) mpoly_link[NUM_CHANNELS] ();
+  hdp_prot_link_if prot_link[NUM_CHANNELS] ();
+  hdp_ingress_link_if ingress_link[NUM_CHANNELS] ();
+  hdp_cfr_link_if cfr_link[NUM_CHANNELS] ();
+
   // SAMPLE PATH PER CHANNEL
   for (genvar ch = 0; ch < NUM_CHANNELS; ch++) begin : g_channel
     hdp_sample_if ingress_out ();
@@ -79,7 +87,8 @@ module hdp_top
 
     hdp_ingress #(
         .NUM_CHANNELS(NUM_CHANNELS),
-        .CHANNEL(ch)
+        .CHANNEL(ch),
+        .WIDE_MODE(WIDE)
     ) u_ingress (
         .clk(clk),
         .rst_n(rst_n),
@@ -87,20 +96,26 @@ module hdp_top
         .s_axis_tvalid(s_axis_tx_tvalid[ch]),
         .s_axis_tready(s_axis_tx_tready[ch]),
         .tdd_tx_on(tdd_tx_on[ch]),
+        .cfg(cfg.unit),
         .bank(bank.ingress),
+        .link_out(ingress_link[ch].src),
+        .link_in(ingress_link[(ch ^ 1) < NUM_CHANNELS ? ch ^ 1 : ch].dst),
         .out(ingress_out.src)
     );
 
     hdp_cfr #(
         .NUM_CHANNELS(NUM_CHANNELS),
-        .CHANNEL(ch)
+        .CHANNEL(ch),
+        .WIDE_MODE(WIDE)
     ) u_cfr (
         .clk(clk),
         .rst_n(rst_n),
         .cfg(cfg.cfr),
         .pulse_wr(pulse_wr.dst),
         .in(ingress_out.dst),
-        .out(cfr_out.src)
+        .out(cfr_out.src),
+        .link_out(cfr_link[ch].src),
+        .link_in(cfr_link[(ch ^ 1) < NUM_CHANNELS ? ch ^ 1 : ch].dst)
     );
 
     assign tap.data[ch] = cfr_out.data;
@@ -109,10 +124,12 @@ module hdp_top
     hdp_lut #(
         .NUM_CHANNELS(NUM_CHANNELS),
         .CHANNEL(ch),
-        .LUT_NODES(LUT_NODES)
+        .LUT_NODES(LUT_NODES),
+        .WIDE_MODE(WIDE)
     ) u_lut (
         .clk(clk),
         .rst_n(rst_n),
+        .cfg(cfg.unit),
         .tbl_wr(tbl_wr.dst),
         .bank(bank.lut),
         .in(cfr_out.dst),
@@ -124,21 +141,26 @@ module hdp_top
         .NUM_CHANNELS(NUM_CHANNELS),
         .CHANNEL(ch),
         .MEMORY_DEPTH(MEMORY_DEPTH),
-        .CROSS_TERMS(CROSS_TERMS)
+        .CROSS_TERMS(CROSS_TERMS),
+        .WIDE_MODE(WIDE)
     ) u_mpoly (
         .clk(clk),
         .rst_n(rst_n),
+        .cfg(cfg.unit),
         .tbl_wr(tbl_wr.dst),
         .bank(bank.poly),
         .in(lut_out.dst),
         .in_sat(lut_sat),
         .out(mpoly_out.src),
-        .out_sat(mpoly_sat)
+        .out_sat(mpoly_sat),
+        .link_out(mpoly_link[ch].src),
+        .link_in(mpoly_link[(ch ^ 1) < NUM_CHANNELS ? ch ^ 1 : ch].dst)
     );
 
     hdp_prot #(
         .NUM_CHANNELS(NUM_CHANNELS),
-        .CHANNEL(ch)
+        .CHANNEL(ch),
+        .WIDE_MODE(WIDE)
     ) u_prot (
         .clk(clk),
         .rst_n(rst_n),
@@ -147,6 +169,8 @@ module hdp_top
         .in(mpoly_out.dst),
         .in_sat(mpoly_sat),
         .source(ingress_out.dst),
+        .link_out(prot_link[ch].src),
+        .link_in(prot_link[(ch ^ 1) < NUM_CHANNELS ? ch ^ 1 : ch].dst),
         .plim_trip(plim_trip[ch]),
         .tx_out_data(tx_out_data[ch*2*SAMPLE_W+:2*SAMPLE_W]),
         .tx_out_valid(tx_out_valid[ch])
@@ -157,7 +181,8 @@ module hdp_top
   hdp_cap #(
       .NUM_CHANNELS(NUM_CHANNELS),
       .MEMORY_DEPTH(MEMORY_DEPTH),
-      .CROSS_TERMS (CROSS_TERMS)
+      .CROSS_TERMS (CROSS_TERMS),
+      .WIDE_MODE   (WIDE)
   ) u_cap (
       .clk(clk),
       .rst_n(rst_n),
@@ -166,17 +191,16 @@ module hdp_top
       .tap(tap.dst),
       .plim_trip(plim_trip),
       .buffer_in_use(align_job.busy | solve_job.busy),
-      .s_axis_obs_tdata(s_axis_obs_tdata[2*OBS_W-1:0]),
+      .s_axis_obs_tdata(s_axis_obs_tdata),
       .s_axis_obs_tdest(s_axis_obs_tdest),
       .s_axis_obs_tvalid(s_axis_obs_tvalid),
       .s_axis_obs_tready(s_axis_obs_tready),
       .orx_sel(orx_sel),
       .orx_en(orx_en),
+      .orx_wide(orx_wide),
       .capmem(capmem.slave),
       .win(cap_win.slave)
   );
-
-  assign orx_wide = 1'b0;
 
   hdp_align #(
       .NUM_CHANNELS(NUM_CHANNELS),
@@ -225,7 +249,8 @@ module hdp_top
   hdp_seq #(
       .NUM_CHANNELS(NUM_CHANNELS),
       .MEMORY_DEPTH(MEMORY_DEPTH),
-      .CROSS_TERMS(CROSS_TERMS)
+      .CROSS_TERMS(CROSS_TERMS),
+      .WIDE_MODE(WIDE)
   ) u_seq (
       .clk(clk),
       .rst_n(rst_n),
@@ -243,7 +268,8 @@ module hdp_top
       .POLY_ORDER(POLY_ORDER),
       .MEMORY_DEPTH(MEMORY_DEPTH),
       .LUT_NODES(LUT_NODES),
-      .CROSS_TERMS(CROSS_TERMS)
+      .CROSS_TERMS(CROSS_TERMS),
+      .WIDE_MODE(WIDE)
   ) u_regs (
       .clk(clk),
       .rst_n(rst_n),
