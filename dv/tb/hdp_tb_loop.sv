@@ -6,7 +6,8 @@ module hdp_tb_loop
     parameter int unsigned WATCH_W = 1,
     parameter int unsigned BLOCK = 32,
     parameter int unsigned RING_BLOCKS = 8,
-    parameter int unsigned NOISE_WORDS = 64
+    parameter int unsigned NOISE_WORDS = 128,
+    parameter int unsigned WIDE = 0
 ) (
     input logic clk,
 
@@ -14,6 +15,7 @@ module hdp_tb_loop
     input logic [NUM_CHANNELS*2*SAMPLE_W-1:0] tx_out_data,
     input logic [              CHANNEL_W-1:0] orx_sel,
     input logic                               orx_en,
+    input logic                               orx_wide,
     input logic [                WATCH_W-1:0] watch,
 
     // streams into the design
@@ -24,14 +26,17 @@ module hdp_tb_loop
     output logic [NUM_CHANNELS*2*SAMPLE_W-1:0] tx_tdata,
     output logic [           NUM_CHANNELS-1:0] tx_tvalid,
     output logic [           NUM_CHANNELS-1:0] tdd_tx_on,
-    output logic [                2*OBS_W-1:0] obs_tdata,
+    output logic [       (1+WIDE)*2*OBS_W-1:0] obs_tdata,
     output logic [              CHANNEL_W-1:0] obs_tdest,
     output logic                               obs_tvalid
 );
 
   localparam int unsigned LANES_W = NUM_CHANNELS * 2 * SAMPLE_W;
   localparam int unsigned OBS_WORD_W = 2 * OBS_W;
-  localparam int unsigned SENT_W = 1 + CHANNEL_W + OBS_WORD_W;
+  localparam int unsigned OBS_PORT_W = (1 + WIDE) * OBS_WORD_W;
+  localparam int unsigned PAIR_WORD_W = 2 * OBS_WORD_W;
+  localparam int unsigned PAIRS = NUM_CHANNELS > 1 ? NUM_CHANNELS / 2 : 1;
+  localparam int unsigned SENT_STRIDE = WIDE != 0 ? 64 : 32;  // {valid, tdest, data} in whole words
   // per cycle: {rst_n, tag, tag_on, gap, tdd, valid}
   localparam int unsigned CONTROL_W = 2 * NUM_CHANNELS + 3 + CHANNEL_W;
   localparam int unsigned RING = BLOCK * RING_BLOCKS;
@@ -50,6 +55,7 @@ module hdp_tb_loop
   logic [31:0] start_quiet = '0;
   logic [CHANNEL_W-1:0] start_position = '0;
   logic start_enabled = 1'b0;
+  logic start_wide = 1'b0;
   logic [31:0] start_noise = '0;
   logic [31:0] settle = '0;
   logic [BLOCK*LANES_W-1:0] data_even = '0;
@@ -57,6 +63,7 @@ module hdp_tb_loop
   logic [BLOCK*CONTROL_W-1:0] control_even = '0;
   logic [BLOCK*CONTROL_W-1:0] control_odd = '0;
   logic [NUM_CHANNELS*BLOCK*OBS_WORD_W-1:0] obs_load_data = '0;
+  logic [PAIRS*BLOCK*PAIR_WORD_W-1:0] wide_load_data = '0;
   logic [31:0] obs_load_block = '0;
   logic [31:0] obs_load = '0;  // a new value stores obs_load_data
   logic [NOISE_WORDS*OBS_WORD_W-1:0] noise = '0;
@@ -72,15 +79,18 @@ module hdp_tb_loop
   logic [31:0] quiet;
   logic [CHANNEL_W-1:0] position;
   logic enabled;
+  logic wide_position;
   logic [BLOCK*LANES_W-1:0] tx_record;
-  logic [BLOCK*SENT_W-1:0] sent_record;
+  logic [BLOCK*SENT_STRIDE-1:0] sent_record;
   logic [BLOCK*WATCH_W-1:0] watch_even;
   logic [BLOCK*WATCH_W-1:0] watch_odd;
 
   // The ring holds the observation words of RING_BLOCKS blocks. A slot whose tag is not the block
-  // being played gives zero, as the ADC does before the first transmit sample reaches it.
+  // being played gives zero, as the ADC does before the first transmit sample reaches it. The wide
+  // ring holds two words per cycle for each pair, from the PA of the pair run as one transmitter.
   logic [31:0] obs_stored = '0;
   logic [OBS_WORD_W-1:0] obs_ring[2**CHANNEL_W][RING];
+  logic [PAIR_WORD_W-1:0] wide_ring[2**(CHANNEL_W-1)][RING];
   logic [31:0] ring_block[RING_BLOCKS] = '{default: '1};
 
   assign drive = run && running && playing == generation;
@@ -95,11 +105,14 @@ module hdp_tb_loop
   logic [          31:0] now_quiet;
   logic [ CHANNEL_W-1:0] now_position;
   logic                  now_enabled;
+  logic                  now_wide;
   logic [          31:0] now_noise;
   logic [   ENTRY_W-1:0] entry;
   logic [ CONTROL_W-1:0] control_word;
   logic [ CHANNEL_W-1:0] sel;
   logic                  en;
+  logic                  wide;
+  logic                  deliver_wide;
   logic [          31:0] quiet_next;
   logic                  settling;
   logic [          31:0] noise_next;
@@ -108,7 +121,7 @@ module hdp_tb_loop
   logic [   LANES_W-1:0] tx_word;
   logic                  obs_valid_word;
   logic [ CHANNEL_W-1:0] obs_dest_word;
-  logic [OBS_WORD_W-1:0] obs_data_word;
+  logic [OBS_PORT_W-1:0] obs_data_word;
 
   always_comb begin
     starting = !running || playing != generation;
@@ -116,6 +129,7 @@ module hdp_tb_loop
     now_quiet = starting ? start_quiet : quiet;
     now_position = starting ? start_position : position;
     now_enabled = starting ? start_enabled : enabled;
+    now_wide = starting ? start_wide : wide_position;
     now_noise = starting ? start_noise : noise_read;
 
     entry = now_cycle[ENTRY_W-1:0];
@@ -131,10 +145,12 @@ module hdp_tb_loop
       sel[b] = orx_sel[b] === 1'b1;
     end
     en = orx_en === 1'b1;
+    wide = WIDE != 0 && orx_wide === 1'b1;
+    deliver_wide = wide && 32'(sel) < 2 * PAIRS;
 
     // switch settling
     quiet_next = now_quiet;
-    if (en && (!now_enabled || sel != now_position)) begin
+    if (en && (!now_enabled || sel != now_position || wide != now_wide)) begin
       quiet_next = settle;
     end
     settling = quiet_next != 0;
@@ -152,11 +168,19 @@ module hdp_tb_loop
       obs_dest_word = control_word[2*NUM_CHANNELS+2+:CHANNEL_W];
     end
     obs_data_word = '0;
-    if (en && settling) begin
-      obs_data_word = noise[now_noise[NOISE_W-1:0]*OBS_WORD_W+:OBS_WORD_W];
+    if (en && settling && wide) begin
+      // two noise words per beat, the earlier one in the low half
+      obs_data_word[0+:OBS_WORD_W] = noise[now_noise[NOISE_W-1:0]*OBS_WORD_W+:OBS_WORD_W];
+      obs_data_word[OBS_PORT_W-OBS_WORD_W+:OBS_WORD_W] =
+          noise[NOISE_W'(now_noise[NOISE_W-1:0] + 1)*OBS_WORD_W+:OBS_WORD_W];
+      noise_next = now_noise + 2;
+    end else if (en && settling) begin
+      obs_data_word[0+:OBS_WORD_W] = noise[now_noise[NOISE_W-1:0]*OBS_WORD_W+:OBS_WORD_W];
       noise_next = now_noise + 1;
-    end else if (en && 32'(sel) < NUM_CHANNELS && ring_block[ring_slot] == block_index) begin
-      obs_data_word = obs_ring[sel][{ring_slot, entry}];
+    end else if (en && deliver_wide && ring_block[ring_slot] == block_index) begin
+      obs_data_word = OBS_PORT_W'(wide_ring[sel[CHANNEL_W-1:1]][{ring_slot, entry}]);
+    end else if (en && !wide && 32'(sel) < NUM_CHANNELS && ring_block[ring_slot] == block_index) begin
+      obs_data_word[0+:OBS_WORD_W] = obs_ring[sel][{ring_slot, entry}];
     end
   end
 
@@ -180,10 +204,13 @@ module hdp_tb_loop
       quiet <= quiet_next;
       position <= sel;
       enabled <= en;
+      wide_position <= wide;
       noise_read <= noise_next;
 
       tx_record[entry*LANES_W+:LANES_W] <= tx_out_data;
-      sent_record[entry*SENT_W+:SENT_W] <= {obs_valid_word, obs_dest_word, obs_data_word};
+      sent_record[entry*SENT_STRIDE+:SENT_STRIDE] <= SENT_STRIDE'({
+        obs_valid_word, obs_dest_word, obs_data_word
+      });
       cycle <= now_cycle + 1;
       if (entry == ENTRY_W'(BLOCK - 1)) begin
         blocks <= blocks + 1;
@@ -210,6 +237,13 @@ module hdp_tb_loop
           obs_ring[ch][{
             obs_load_block[SLOT_W-1:0], ENTRY_W'(n)
           }] <= obs_load_data[(ch*BLOCK+n)*OBS_WORD_W+:OBS_WORD_W];
+        end
+      end
+      for (int pair = 0; pair < PAIRS; pair++) begin
+        for (int n = 0; n < BLOCK; n++) begin
+          wide_ring[pair][{
+            obs_load_block[SLOT_W-1:0], ENTRY_W'(n)
+          }] <= wide_load_data[(pair*BLOCK+n)*PAIR_WORD_W+:PAIR_WORD_W];
         end
       end
     end

@@ -92,6 +92,7 @@ module hdp_tb_sample
   // While the player drives, the stream ports of this top are not connected to the design. The
   // reset and the observation input are taken from the player only in the modes that play them.
   localparam int unsigned WATCH_W = NUM_CHANNELS * (2 + 2 * SAMPLE_W + 5);
+  localparam int unsigned WIDE = wide_built(WIDE_MODE, NUM_CHANNELS);
 
   logic                               loop_drive;
   logic                               loop_reset_drive;
@@ -101,7 +102,7 @@ module hdp_tb_sample
   logic [NUM_CHANNELS*2*SAMPLE_W-1:0] loop_tx_tdata;
   logic [           NUM_CHANNELS-1:0] loop_tx_tvalid;
   logic [           NUM_CHANNELS-1:0] loop_tdd_tx_on;
-  logic [                2*OBS_W-1:0] loop_obs_tdata;
+  logic [       (1+WIDE)*2*OBS_W-1:0] loop_obs_tdata;
   logic [              CHANNEL_W-1:0] loop_obs_tdest;
   logic                               loop_obs_tvalid;
 
@@ -119,12 +120,14 @@ module hdp_tb_sample
 
   hdp_tb_loop #(
       .NUM_CHANNELS(NUM_CHANNELS),
-      .WATCH_W(WATCH_W)
+      .WATCH_W(WATCH_W),
+      .WIDE(WIDE)
   ) loop (
       .clk(clk),
       .tx_out_data(tx_out_data),
       .orx_sel(orx_sel),
       .orx_en(orx_en),
+      .orx_wide(orx_wide),
       .watch(loop_watch),
       .drive(loop_drive),
       .reset_drive(loop_reset_drive),
@@ -150,8 +153,7 @@ module hdp_tb_sample
   assign dut_tx_tdata = loop_drive ? loop_tx_tdata : s_axis_tx_tdata;
   assign dut_tx_tvalid = loop_drive ? loop_tx_tvalid : s_axis_tx_tvalid;
   assign dut_tdd_tx_on = loop_drive ? loop_tdd_tx_on : tdd_tx_on;
-  assign dut_obs_tdata = loop_drive && loop_observe ? $bits(dut_obs_tdata)'(loop_obs_tdata) :
-      s_axis_obs_tdata;
+  assign dut_obs_tdata = loop_drive && loop_observe ? loop_obs_tdata : s_axis_obs_tdata;
   assign dut_obs_tdest = loop_drive && loop_observe ? loop_obs_tdest : s_axis_obs_tdest;
   assign dut_obs_tvalid = loop_drive && loop_observe ? loop_obs_tvalid : s_axis_obs_tvalid;
 

@@ -19,8 +19,8 @@ LAT_PORT = LAT_TAP + LAT_TAP_TO_OUT  # s_axis_tx to tx_out
 # Sizes of the loop player in the testbench top
 CHANNEL_W = 3
 OBS_WORD_W = 2 * pa.OBS_W
-SENT_W = 1 + CHANNEL_W + OBS_WORD_W  # valid, tdest and data of one cycle
-NOISE_WORDS = 64
+OBS_MASK = (1 << OBS_WORD_W) - 1
+NOISE_WORDS = 128
 RING_BLOCKS = 8
 
 
@@ -200,6 +200,27 @@ def obs_load_word(words):
     return int.from_bytes(pairs.astype("<u8").view(np.uint8).reshape(-1, 8)[:, :7].tobytes(), "little")
 
 
+def wide_built(dut):
+    """True when the observation input carries two samples per beat."""
+    try:
+        return len(dut.s_axis_obs_tdata) > OBS_WORD_W
+    except (AttributeError, TypeError):
+        return False
+
+
+def pair_words(words):
+    """ADC words of a combined sequence as one word per beat, the earlier sample in the low half."""
+    words = np.asarray(words, dtype=np.uint64)
+    return words[0::2] | words[1::2] << np.uint64(OBS_WORD_W)
+
+
+def interleave(even, odd):
+    combined = np.empty(2 * len(even), dtype=complex)
+    combined[0::2] = even
+    combined[1::2] = odd
+    return combined
+
+
 def known_bits(value):
     """Integer value of a simulator value, with unknown bits read as zero."""
     text = str(value)
@@ -232,6 +253,11 @@ class Loop:
         self._words, self._valid_words, self._tdd_words = source.words()
         self.paths = [pa.ObservationPath(drive, fraction, adc_scale, taps, gain) for _ in range(self.channels)]
         self.switch = pa.Switch(settle)
+        self.wide = wide_built(self.dut)
+        self.pairs = max(1, self.channels // 2)
+        self.obs_port_w = (2 if self.wide else 1) * OBS_WORD_W
+        self.wide_paths = {}  # pair -> path of the pair run as one transmitter on its combined sequence
+        self.wide_out = {}
         self.tx_raw = CycleRecord(self._sync)
         self.pa_out = [[] for _ in range(self.channels)]
         self.processed = 0
@@ -251,7 +277,7 @@ class Loop:
         self._loaded_block = None
         self._obs_loads = 0
         self._noise = []  # switch noise words from the player's noise_read count on
-        self._switch_state = (0, 0, 0)  # quiet, position, enabled
+        self._switch_state = (0, 0, 0, 0)  # quiet, position, enabled, wide
 
         # Cycle-by-cycle state, without the player
         self._by_cycle = False
@@ -260,7 +286,19 @@ class Loop:
         self._handovers = []  # (start or stop, simulation time, loop cycle)
         self._obs_words = [[] for _ in range(self.channels)]
         self._obs_blocks = {}  # observation words by block, as the player's ring holds them
+        self._wide_ready = [deque() for _ in range(self.pairs)]
+        self._wide_base = [0] * self.pairs
+        self._wide_blocks = {}
         keep_source(self)
+
+    def add_wide_pair(self, pair, drive, fraction=0.0, gain=1.0, taps=pa.MEMORY_TAPS, adc_scale=0.7):
+        """Gives pair k a PA of its own, fed with lane 2k's and lane 2k+1's tx_out interleaved, whose ADC
+        words the receiver delivers two per beat while orx_wide is high. The lanes' own PAs keep running
+        for the narrow captures."""
+        assert self.wide and 0 <= pair < self.pairs and self.task is None
+        self.wide_paths[pair] = pa.ObservationPath(drive, fraction, adc_scale, taps, gain)
+        self.wide_out[pair] = []
+        return self.wide_paths[pair]
 
     # STIMULUS
     # Whatever the player has already loaded is loaded again when the stimulus changes.
@@ -354,7 +392,10 @@ class Loop:
         player.play_observe.value = 1
         player.play_reset.value = 0
         player.start_cycle.value = self._start_cycle
-        player.start_quiet.value, player.start_position.value, player.start_enabled.value = self._switch_state
+        quiet, position, enabled, wide = self._switch_state
+        player.start_quiet.value, player.start_position.value, player.start_enabled.value = quiet, position, enabled
+        if self.wide:
+            player.start_wide.value = wide
         player.start_noise.value = 0
         player.settle.value = self.switch.settle
         self._fill_noise(0, force=True)
@@ -392,7 +433,7 @@ class Loop:
                          known_bits(player.tdd_tx_on.value), known_bits(player.obs_tdata.value),
                          known_bits(player.obs_tdest.value), known_bits(player.obs_tvalid.value))
                 self._switch_state = (int(player.quiet.value), int(player.position.value),
-                                      int(player.enabled.value))
+                                      int(player.enabled.value), int(player.wide_position.value) if self.wide else 0)
                 self._noise = self._noise[int(player.noise_read.value):]
             else:
                 raise RuntimeError(f"loop player at cycle {self._recorded} when stopped in cycle {target}")
@@ -422,8 +463,10 @@ class Loop:
         sel = known_bits(self.dut.orx_sel.value) & (1 << CHANNEL_W) - 1
         enabled = known_bits(self.dut.orx_en.value) == 1
         quiet, position, was_enabled = int(player.quiet.value), int(player.position.value), int(player.enabled.value)
+        wide = self.wide and known_bits(self.dut.orx_wide.value) == 1
+        was_wide = self.wide and int(player.wide_position.value) == 1
         noise_read = int(player.noise_read.value)
-        if enabled and (not was_enabled or sel != position):
+        if enabled and (not was_enabled or sel != position or wide != was_wide):
             quiet = self.switch.settle
         settling = quiet != 0
         if settling:
@@ -432,16 +475,21 @@ class Loop:
         tag = self._wrong_tags.get(cycle)
         tdest = sel if tag is None else tag & (1 << CHANNEL_W) - 1
         data = 0
-        if enabled and settling:
+        if enabled and settling and wide:
+            data = self._noise[noise_read] | self._noise[noise_read + 1] << OBS_WORD_W
+            noise_read += 2
+        elif enabled and settling:
             data = self._noise[noise_read]
             noise_read += 1
-        elif enabled and sel < channels:
+        elif enabled and wide and sel < 2 * self.pairs:
+            data = self._wide_blocks.get(cycle // BLOCK, {}).get(sel >> 1, [0] * BLOCK)[cycle % BLOCK]
+        elif enabled and not wide and sel < channels:
             data = self._obs_blocks.get(cycle // BLOCK, {}).get(sel, [0] * BLOCK)[cycle % BLOCK]
 
         list.append(self.tx_raw, known_bits(self.dut.tx_out_data.value))
         list.append(self.obs_sent, (obs_valid, tdest, data))
         self._recorded = cycle + 1
-        self._switch_state = (quiet, sel, int(enabled))
+        self._switch_state = (quiet, sel, int(enabled), int(wide))
         self._noise = self._noise[noise_read:]
         return tx, valid, tdd, data, tdest, obs_valid
 
@@ -487,18 +535,27 @@ class Loop:
             list.append(self.tx_raw, as_int(dut.tx_out_data))
             sel = as_int(dut.orx_sel)
             enabled = bool(as_int(dut.orx_en))
+            wide = self.wide and as_int(dut.orx_wide) == 1
             if list.__len__(self.tx_raw) - self.processed >= BLOCK:
                 self._process()
 
-            settling = self.switch.step(sel, enabled)
+            # A change of rate is a switch as a change of position is
+            settling = self.switch.step((sel, wide), enabled)
             valid = int(enabled and k not in self._gaps)
             tdest = self._wrong_tags.get(k, sel)
             if not enabled:
                 data = 0
+            elif settling and wide:
+                data = self.switch.noise()
+                data |= self.switch.noise() << OBS_WORD_W
             elif settling:
                 data = self.switch.noise()
-            else:
+            elif wide:
+                data = self._wide_word(sel >> 1, k) if sel < 2 * self.pairs else 0
+            elif sel < self.channels:
                 data = self._obs_word(sel, k)
+            else:
+                data = 0
             dut.s_axis_obs_tvalid.value = valid
             dut.s_axis_obs_tdest.value = tdest
             dut.s_axis_obs_tdata.value = data
@@ -512,6 +569,18 @@ class Loop:
         while index > 0 and len(queue) > 1:
             queue.popleft()
             self._obs_base[channel] += 1
+            index -= 1
+        if index < 0 or not queue:
+            return 0
+        return queue[0]
+
+    def _wide_word(self, pair, cycle):
+        """Two ADC words of a pair that reach the observation input in a loop cycle, without the player."""
+        index = cycle - TB_DELAY - self._wide_base[pair]
+        queue = self._wide_ready[pair]
+        while index > 0 and len(queue) > 1:
+            queue.popleft()
+            self._wide_base[pair] += 1
             index -= 1
         if index < 0 or not queue:
             return 0
@@ -581,16 +650,20 @@ class Loop:
             return
         if played - self._recorded > BLOCK:
             raise RuntimeError(f"loop records lost: {played - self._recorded} cycles since the last block")
-        # The transmit record holds whole bytes per cycle and the sent record one 32-bit word
+        # The transmit record holds whole bytes per cycle and the sent record one 32-bit word, or one
+        # 64-bit word where the observation input is two samples wide
         lanes_bytes = 4 * self.channels
         tx = known_bits(player.tx_record.value).to_bytes(BLOCK * lanes_bytes, "little")
-        sent = np.frombuffer(known_bits(player.sent_record.value).to_bytes(4 * BLOCK, "little"), dtype="<u4")
+        sent_bytes = 8 if self.wide else 4
+        sent = np.frombuffer(known_bits(player.sent_record.value).to_bytes(sent_bytes * BLOCK, "little"),
+                             dtype=f"<u{sent_bytes}")
         entries = [k % BLOCK for k in range(self._recorded, played)]
         list.extend(self.tx_raw, [int.from_bytes(tx[e * lanes_bytes:(e + 1) * lanes_bytes], "little") for e in entries])
-        words = sent[entries]
-        list.extend(self.obs_sent, zip((words >> (SENT_W - 1) & 1).tolist(),
-                                       (words >> OBS_WORD_W & (1 << CHANNEL_W) - 1).tolist(),
-                                       (words & (1 << OBS_WORD_W) - 1).tolist()))
+        words = sent[entries].astype(np.uint64)
+        port = np.uint64(self.obs_port_w)
+        list.extend(self.obs_sent, zip((words >> (port + np.uint64(CHANNEL_W)) & np.uint64(1)).tolist(),
+                                       (words >> port & np.uint64((1 << CHANNEL_W) - 1)).tolist(),
+                                       (words & np.uint64((1 << self.obs_port_w) - 1)).tolist()))
         self._recorded = played
 
     def _process(self):
@@ -607,6 +680,13 @@ class Loop:
             self.pa_out[c].extend(y)
             if self._by_cycle:
                 self._obs_ready[c].extend(int(w) for w in words)
+        beats = {}
+        for pair, path in self.wide_paths.items():
+            words, y = path.stream(interleave(lanes[:, 2 * pair], lanes[:, 2 * pair + 1]))
+            self.wide_out[pair].extend(y)
+            beats[pair] = pair_words(words)
+            if self._by_cycle:
+                self._wide_ready[pair].extend(int(w) for w in beats[pair])
         if self._by_cycle:
             self.processed += len(rows)
             return
@@ -616,6 +696,14 @@ class Loop:
         block = (self.processed + TB_DELAY) // BLOCK
         self._obs_blocks[block] = {c: self._obs_words[c].tolist() for c in range(self.channels)}
         self._obs_blocks.pop(block - RING_BLOCKS, None)
+        if beats:
+            self._wide_blocks[block] = {pair: words.tolist() for pair, words in beats.items()}
+            self._wide_blocks.pop(block - RING_BLOCKS, None)
+            packed = np.zeros(self.pairs * BLOCK, dtype="<u8")
+            for pair, words in beats.items():
+                packed[pair * BLOCK:(pair + 1) * BLOCK] = words
+            player.wide_load_data.value = int.from_bytes(packed.view(np.uint8).reshape(-1, 8)[:, :7].tobytes(),
+                                                         "little")
         player.obs_load_block.value = block
         player.obs_load_data.value = data
         self._obs_loads += 1
@@ -874,12 +962,15 @@ class AdaptingChannel:
         else:
             raise AssertionError(f"ch{self.ch}: COMMIT next_tdd never armed")
         gap = self.loop.cycle + 32
-        tdd_off(self.loop, self.ch, gap, tdd_gap)
+        self.hold_tdd_low(gap, tdd_gap)
         self.last_tdd_gap = (gap, gap + tdd_gap)
         record = (await self.bench.collect(1, 20000, poll=16))[0]
         assert record.tag == cmd.tag, f"ch{self.ch} COMMIT record {record}"
         self._expect(cmd, record, self.model.execute(cmd))
         return record
+
+    def hold_tdd_low(self, first, count):
+        tdd_off(self.loop, self.ch, first, count)
 
     async def table_words(self, offset):
         base = control.WIN_COEF + control.WIN_COEF_STRIDE * self.ch + offset
