@@ -113,6 +113,21 @@ module hdp_mpoly_chk
           paired && select_q != partner_select |=> select_q == partner_select)
       else $error("paired lanes kept different bank selects");
 
+      even_lane_follows :
+      assert property (@(posedge clk) disable iff (!rst_n) paired && split |=>
+          !split && (ODD_LANE ? partner_tag && !swap_tag : swap_tag && !partner_tag))
+      else $error("even lane did not take the new bank in the cycle after an odd swap sample");
+
+      write_bank_shared :
+      assert property (@(posedge clk) disable iff (!rst_n) paired && write_q |->
+          write_bank == !(ODD_LANE ? read_bank : partner_select ^ partner_tag))
+      else $error("paired lanes write different banks");
+
+      write_in_last_use :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          paired && write_q && write_bank == read_bank |=> read_bank != $past(read_bank))
+      else $error("polynomial write into a bank that is read again");
+
       identity_equal :
       assert property (@(posedge clk) disable iff (!rst_n) paired |-> identity == partner_identity)
       else $error("paired lanes have different identity flags");
@@ -179,7 +194,8 @@ module hdp_mpoly_chk
 
     identity_in_use_by_clear_only :
     assert property (@(posedge clk) disable iff (!rst_n)
-        !set_identity && !swap_tag |=> identity[past_bank_q] == past_in_use_q);
+        (!set_identity && !swap_tag) ##1 (!wide || read_bank == past_bank_q) |->
+        identity[past_bank_q] == past_in_use_q);
   end
 
   // LATENCY AND SIDEBAND

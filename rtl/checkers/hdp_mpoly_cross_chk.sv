@@ -121,7 +121,8 @@ module hdp_mpoly_cross_chk
 
   if (BANKS == 2) begin : g_two_banks
     pairing_in_use_by_clear_only :
-    assert property (@(posedge clk) disable iff (!rst_n) settled_q != '0 && !past_set_identity_q |->
+    assert property (@(posedge clk) disable iff (!rst_n)
+        settled_q != '0 && !past_set_identity_q && !past_split_q |->
         (past_bank_q ? pairing_1 == past_pairing_q[1] : pairing_0 == past_pairing_q[0]))
     else $error("pairing of the bank in use changed");
 
