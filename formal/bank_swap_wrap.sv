@@ -34,6 +34,7 @@ module bank_swap_wrap
   ) u_core (
       .clk(clk),
       .rst_n(rst_n),
+      .wide(1'b0),
       .wr_en(wr_en),
       .wr_cross(wr_cross),
       .wr_tap(wr_tap),
@@ -48,7 +49,20 @@ module bank_swap_wrap
       .out_side(out_side),
       .out_sat(out_sat),
       .active(active),
-      .swapped(swapped)
+      .swapped(swapped),
+      .partner_data('{default: '0}),
+      .partner_index('{default: '0}),
+      .partner_frac('{default: '0}),
+      .partner_select(1'b0),
+      .partner_tag(1'b0),
+      .partner_identity(2'b11),
+      .partner_pairing('{default: PAIRING_NONE}),
+      .line_data(),
+      .line_index(),
+      .line_frac(),
+      .head_tag(),
+      .identity(),
+      .pairing_state()
   );
 
 endmodule
@@ -71,6 +85,7 @@ module bank_swap_lut_wrap
   logic out_sat;
   hdp_tbl_wr_if tbl_wr ();
   hdp_bank_if #(.NUM_CHANNELS(1)) bank ();
+  hdp_cfg_if #(.NUM_CHANNELS(1)) cfg ();
   hdp_sample_if in ();
   hdp_sample_if out ();
 
@@ -85,6 +100,8 @@ module bank_swap_lut_wrap
   assign tbl_wr.pairing_wr = 1'b0;
   assign tbl_wr.pairing = PAIRING_NONE;
   assign bank.clear = clear;
+  assign cfg.wide = '0;
+  assign cfg.flush = '0;
   assign in.data = in_data;
   assign in.side = in_side;
 
@@ -95,6 +112,7 @@ module bank_swap_lut_wrap
   ) u_lut (
       .clk(clk),
       .rst_n(rst_n),
+      .cfg(cfg.unit),
       .tbl_wr(tbl_wr.dst),
       .bank(bank.lut),
       .in(in.dst),
