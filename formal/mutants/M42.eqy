@@ -7,7 +7,7 @@
 
 [gold]
 !python3 formal/mutants/apply.py M42 gold build/formal/mutants/M42/gold
-read_slang --keep-hierarchy --allow-toplevel-iface-ports --top mpoly_depths_top rtl/hdp_pkg.sv rtl/hdp_sample_if.sv rtl/hdp_env_if.sv rtl/hdp_bank_if.sv rtl/hdp_tbl_wr_if.sv rtl/hdp_mag.sv rtl/hdp_ram_1r1w.sv rtl/hdp_lut_table.sv rtl/hdp_lut_cmul.sv rtl/hdp_lut_saturate.sv build/formal/mutants/M42/gold/hdp_mpoly_core.sv rtl/hdp_mpoly_cross.sv rtl/hdp_mpoly.sv rtl/hdp_replica.sv rtl/macros/fakeregfile_32x46.sv rtl/macros/fakeregfile_64x64.sv formal/mutants/mpoly_depths_top.sv
+read_slang --keep-hierarchy --allow-toplevel-iface-ports --top mpoly_depths_top rtl/hdp_pkg.sv rtl/hdp_cfg_if.sv rtl/hdp_mpoly_link_if.sv rtl/hdp_sample_if.sv rtl/hdp_env_if.sv rtl/hdp_bank_if.sv rtl/hdp_tbl_wr_if.sv rtl/hdp_mag.sv rtl/hdp_ram_1r1w.sv rtl/hdp_lut_table.sv rtl/hdp_lut_cmul.sv rtl/hdp_lut_saturate.sv build/formal/mutants/M42/gold/hdp_mpoly_core.sv rtl/hdp_mpoly_cross.sv rtl/hdp_mpoly.sv rtl/hdp_replica.sv rtl/macros/fakeregfile_32x46.sv rtl/macros/fakeregfile_64x64.sv formal/mutants/mpoly_depths_top.sv
 blackbox =* =mpoly_depths_top =hdp_mpoly$* =hdp_mpoly_core$* =hdp_replica$* %u %u %u %d
 prep -flatten -top mpoly_depths_top
 memory_map
@@ -15,7 +15,7 @@ opt_clean -purge
 
 [gate]
 !python3 formal/mutants/apply.py M42 gate build/formal/mutants/M42/gate
-read_slang --keep-hierarchy --allow-toplevel-iface-ports --top mpoly_depths_top rtl/hdp_pkg.sv rtl/hdp_sample_if.sv rtl/hdp_env_if.sv rtl/hdp_bank_if.sv rtl/hdp_tbl_wr_if.sv rtl/hdp_mag.sv rtl/hdp_ram_1r1w.sv rtl/hdp_lut_table.sv rtl/hdp_lut_cmul.sv rtl/hdp_lut_saturate.sv build/formal/mutants/M42/gate/hdp_mpoly_core.sv rtl/hdp_mpoly_cross.sv rtl/hdp_mpoly.sv rtl/hdp_replica.sv rtl/macros/fakeregfile_32x46.sv rtl/macros/fakeregfile_64x64.sv formal/mutants/mpoly_depths_top.sv
+read_slang --keep-hierarchy --allow-toplevel-iface-ports --top mpoly_depths_top rtl/hdp_pkg.sv rtl/hdp_cfg_if.sv rtl/hdp_mpoly_link_if.sv rtl/hdp_sample_if.sv rtl/hdp_env_if.sv rtl/hdp_bank_if.sv rtl/hdp_tbl_wr_if.sv rtl/hdp_mag.sv rtl/hdp_ram_1r1w.sv rtl/hdp_lut_table.sv rtl/hdp_lut_cmul.sv rtl/hdp_lut_saturate.sv build/formal/mutants/M42/gate/hdp_mpoly_core.sv rtl/hdp_mpoly_cross.sv rtl/hdp_mpoly.sv rtl/hdp_replica.sv rtl/macros/fakeregfile_32x46.sv rtl/macros/fakeregfile_64x64.sv formal/mutants/mpoly_depths_top.sv
 blackbox =* =mpoly_depths_top =hdp_mpoly$* =hdp_mpoly_core$* =hdp_replica$* %u %u %u %d
 prep -flatten -top mpoly_depths_top
 memory_map

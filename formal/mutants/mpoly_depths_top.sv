@@ -26,8 +26,12 @@ module mpoly_depths_top
   for (genvar depth = 1; depth <= DEPTHS; depth++) begin : g_depth
     hdp_sample_if stage_out ();
     hdp_bank_if #(.NUM_CHANNELS(1)) bank ();
+    hdp_cfg_if #(.NUM_CHANNELS(1)) cfg ();
+    hdp_mpoly_link_if #(.MEMORY_DEPTH(depth)) link ();
 
     assign bank.clear = clear[depth-1];
+    assign cfg.wide = '0;
+    assign cfg.flush = '0;
 
     hdp_mpoly #(
         .NUM_CHANNELS(1),
@@ -36,12 +40,15 @@ module mpoly_depths_top
     ) u_mpoly (
         .clk(clk),
         .rst_n(rst_n),
+        .cfg(cfg.unit),
         .tbl_wr(tbl_wr),
         .bank(bank.poly),
         .in(in),
         .in_sat(in_sat),
         .out(stage_out.src),
-        .out_sat(out_sat[depth-1])
+        .out_sat(out_sat[depth-1]),
+        .link_out(link.src),
+        .link_in(link.dst)
     );
 
     assign out_data[depth-1] = stage_out.data;
