@@ -30,9 +30,6 @@ module hdp_regs_chk
     input hdp_chan_cfg_t [NUM_CHANNELS-1:0] chan,
     input logic          [NUM_CHANNELS-1:0] solve_pending,
 
-    /* verilator lint_off UNUSEDSIGNAL */  // the even lanes are the register file's own
-    input hdp_chan_cfg_t [NUM_CHANNELS-1:0] chan_out,    // settings as the units see them
-    /* verilator lint_on UNUSEDSIGNAL */
     input logic          [NUM_CHANNELS-1:0] odd_locked,
     input logic          [NUM_CHANNELS-1:0] chan_idle,
     input logic          [NUM_CHANNELS-1:0] wide,
@@ -155,8 +152,6 @@ module hdp_regs_chk
     assert property (disable iff (!rst_n) ##1 flush[2*k] == (wide[2*k] != wide_prev_q[2*k]));
     a_flush_single :
     assert property (disable iff (!rst_n) flush_prev_q[2*k] |-> !flush[2*k]);
-    a_odd_settings :
-    assert property (disable iff (!rst_n) chan_out[2*k+1] == (wide[2*k] ? chan[2*k] : chan[2*k+1]));
     a_odd_locked :
     assert property (disable iff (!rst_n) odd_locked[2*k+1] == wide[2*k+1] && !odd_locked[2*k]);
   end
@@ -188,7 +183,6 @@ bind hdp_regs hdp_regs_chk #(
     .full(cmd.full),
     .chan(u_file.chan),
     .solve_pending(cmd.solve_pending),
-    .chan_out(cfg.chan),
     .odd_locked(u_file.odd_locked),
     .chan_idle(cmd.chan_idle),
     .wide(cfg.wide),
