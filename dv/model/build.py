@@ -47,6 +47,12 @@ class Build:
     memory_depth: int = 3
     lut_nodes: int = 32
     cross_terms: int = 2
+    wide_mode: int = 1
+
+    @property
+    def wide(self):
+        """Wide mode is built only where a channel has a partner."""
+        return int(self.wide_mode != 0 and self.num_channels > 1)
 
     @property
     def mpoly_latency(self):
@@ -67,6 +73,7 @@ PARAMETER_NAMES = {
     "MEMORY_DEPTH": "memory_depth",
     "LUT_NODES": "lut_nodes",
     "CROSS_TERMS": "cross_terms",
+    "WIDE_MODE": "wide_mode",
 }
 
 

@@ -271,11 +271,20 @@ def chan_addr(channel, name):
     return CHAN_BASE + CHAN_STRIDE * channel + CHANNEL[name].offset
 
 
-def build_word(channels=4, order=5, depth=3, nodes=32, cross_terms=None):
+REG_WIDE_MODE = 0x054
+
+
+def wide_built(channels, wide_mode=None):
+    if wide_mode is None:
+        wide_mode = simulated_build().wide_mode
+    return int(wide_mode != 0 and channels > 1)
+
+
+def build_word(channels=4, order=5, depth=3, nodes=32, cross_terms=None, wide_mode=None):
     if cross_terms is None:
         cross_terms = simulated_build().cross_terms
     word = channels & 0xF | (order & 0xF) << 4 | (depth & 0xF) << 8 | (nodes & 0x7F) << 12
-    return word | (cross_terms & 0x7) << 20
+    return word | (cross_terms & 0x7) << 20 | wide_built(channels, wide_mode) << 24
 
 
 def pairing_addr(channel):
@@ -287,6 +296,9 @@ def mapped_addresses(channels, cross_terms=None):
     if cross_terms is None:
         cross_terms = simulated_build().cross_terms
     addrs = {r.offset for r in GLOBAL_REGS}
+    # WIDE_MODE is left out of the generic register tests, because its writes change the mode
+    if wide_built(channels):
+        addrs.add(REG_WIDE_MODE)
     for ch in range(channels):
         addrs |= {chan_addr(ch, r.name) for r in CHANNEL_REGS}
         if cross_terms:

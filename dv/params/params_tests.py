@@ -32,6 +32,8 @@ from test_cross_terms import every_pairing_swaps, reset_during_cross_swap  # noq
 from test_sample_path import full_scale_last_node, random_traffic  # noqa: E402,F401
 from test_sample_swap import swap_at_sample  # noqa: E402,F401
 from test_table_storage import last_node_gaps_and_swaps, reset_during_stage_swap  # noqa: E402,F401
+from test_wide_sample import wide_latency_per_mode, wide_random_traffic  # noqa: E402,F401
+from test_wide_swap import wide_swap_even_odd  # noqa: E402,F401
 
 CAPTURE_LEN = 512
 ALIGN_WIN = 8

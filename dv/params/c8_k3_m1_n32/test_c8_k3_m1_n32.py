@@ -15,4 +15,7 @@ from params_tests import (  # noqa: E402,F401
     reset_during_cross_swap,
     reset_during_stage_swap,
     swap_at_sample,
+    wide_latency_per_mode,
+    wide_random_traffic,
+    wide_swap_even_odd,
 )
