@@ -41,13 +41,9 @@ def figures(offsets_db, inputs, pulse):
     return np.array(result)
 
 
-def main():
-    pulse = band_pulse()
-    inputs = [to_fixed(nr_downlink(np.random.default_rng(seed), SAMPLES, NOMINAL_RMS, coreset_prbs=None))
-              for seed in TRAINING_SEEDS]
-
-    # Of the settings whose worst training PAPR keeps the margin, the one with the lowest worst EVM, then
-    # the lowest mean EVM
+def choose(pulse, inputs):
+    """Of the settings whose worst training PAPR keeps the margin, the one with the lowest worst EVM,
+    then the lowest mean EVM."""
     candidates = []
     for stage1 in STAGE1_DB:
         for stage2 in STAGE2_DB:
@@ -64,6 +60,12 @@ def main():
           f"{thresholds((stage1, stage2))}; on {len(inputs)} training seeds PAPR out {result[:, 0].min():.2f} to "
           f"{result[:, 0].max():.2f} dB, added EVM {100 * result[:, 1].min():.2f} to {100 * result[:, 1].max():.2f} %, "
           f"{over} above 2.5 %")
+
+
+def main():
+    inputs = [to_fixed(nr_downlink(np.random.default_rng(seed), SAMPLES, NOMINAL_RMS, coreset_prbs=None))
+              for seed in TRAINING_SEEDS]
+    choose(band_pulse(), inputs)
 
 
 if __name__ == "__main__":
