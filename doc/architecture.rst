@@ -50,21 +50,22 @@ Sample-path latency
 
 The latency is a fixed number of register stages, the same for every sample, gap pattern and swap.
 
-=====================  ======
-Stage                  Cycles
-=====================  ======
-ingress register       1
-hdp_cfr stage 1        44
-hdp_cfr stage 2        44
-hdp_lut                15
-hdp_mpoly              18 (17 without cross terms)
-hdp_prot               4
-egress register        1
-total, port to port    127 (126 without cross terms)
-=====================  ======
+=====================  ==============================  ==============================
+Stage                  Narrow (cycles)                 Wide (cycles)
+=====================  ==============================  ==============================
+ingress register       1                               1
+hdp_cfr stage 1        44                              29
+hdp_cfr stage 2        44                              29
+hdp_lut                15                              15
+hdp_mpoly              18 (17 without cross terms)     18 (17 without cross terms)
+hdp_prot               4                               4
+egress register        1                               1
+total, port to port    127 (126 without cross terms)   97 (96 without cross terms)
+=====================  ==============================  ==============================
 
 The requirement is at most 128 cycles, so one cycle remains in a build with cross terms. The extra
-cycle is the look-ahead of the leading cross term.
+cycle is the look-ahead of the leading cross term. A CFR stage is shorter in wide mode because its
+peak window closes after half as many cycles (wide mode below).
 
 Memories
 --------
@@ -145,3 +146,31 @@ total, CAPTURE to commit-ready               56,600
 The requirement is under 60,000 cycles. With two cross terms enabled (n = 23) the round needs about 75
 correlation passes and is budgeted at under 120,000 cycles. The measured figures are reported in the
 README with the make target that measured each.
+
+Wide mode
+---------
+
+The 200 MHz mode joins the sample paths of channels 2k and 2k+1 into one transmitter at two samples
+per clock (737.28 Msps) instead of widening every channel. Lane 2k carries the even samples and lane
+2k+1 the odd samples of the transmitter, which is addressed as channel 2k. No unit gets a second
+datapath. Each lane keeps its units at one sample per clock, and wide mode changes where the taps of
+the cross-sample delay lines come from (the partner lane, in the same beat or one beat earlier) and
+whose writes and settings a lane takes. Every cross-lane path starts at a register of its source lane,
+so a lane-source multiplexer is the only logic that a delay-line tap gains.
+
+* The CFR peak window reads the interleaved envelope of both lanes. Generator g of each lane forms its
+  lane's half of one pulse, two taps per beat, and the pulse store of each lane keeps a second layout of
+  one parity per word for it. The pair's two excess paths are assigned by stage in wide mode, because a
+  stage can then ask once per beat. The main-path delay is shorter in wide mode, so a generator pair is
+  held for the 63 samples of its pulse, as a narrow generator is (``units/cfr.rst``).
+* The gain table has no cross-sample state. The polynomial stage gets a two-way source on each position
+  of its data and envelope-index lines, and every lane holds all tables (``units/actuator.rst``).
+* The protection unit keeps the power window, the meters and the counters per transmitter.
+* The ingress counts the transmitter's sample index on both lanes and places a commit tag on the beat of
+  the target sample. For an odd target the even lane swaps one cycle later (``units/control.rst``).
+* Each capture buffer macro holds one parity of the buffer index in both modes, so a wide capture writes
+  both macros of both buffers in every beat. Alignment, correlation, the solver and LMS are unchanged
+  and process a wide capture as a sequence of samples (``units/observation.rst``).
+
+The interface specification states the rule that makes the mode verifiable (the combined sequence),
+the wide rules, the mode change and the observation at two samples per beat.

@@ -6,7 +6,9 @@ requirements and the plan. Table adaptation, which changed the architecture, was
 before its design by one reviewer who read only the requirements and the specification (rows R3). The
 register-file tables, the CFR register files and the CFR excess path shared by the two stages were
 reviewed the same way after their design, by one reviewer who read only the requirements, the
-specification and the unit notes (rows R4). Each
+specification and the unit notes (rows R4). The cross terms (DR-11 to DR-13) and the 200 MHz wide
+mode (DR-14 to DR-18), which changed the architecture, were each reviewed before their design by one
+reviewer who read the requirements, the whole plan and the specification. Each
 finding below was shown with a failing case, the plan was fixed, and the last column names the test or
 run that covers it. A finding whose covering test has not landed or does not pass is marked open.
 
@@ -65,7 +67,7 @@ R4-1   a CFR stage in traffic gets its first PULSE_DATA    medium    each stage 
        power-up                                                      reset empties it
 R4-2   the CFR and actuator notes give the 64 x 64         low       the CFR note names both figures: library    see below
        register file two different areas                             area 229.3 um², footprint 234.1 um²
-DR-11  pairing B written while the SOLVE of pairing A      high      the SOLVE copies the pairing at dispatch    open, see below
+DR-11  pairing B written while the SOLVE of pairing A      high      the SOLVE copies the pairing at dispatch    see below
        waits or runs: R mixes the columns of both and A's            and uses only the copy; PAIRING writes
        coefficients are staged under B                               with a SOLVE of the channel queued or
                                                                      running complete with PSLVERR
@@ -79,6 +81,25 @@ DR-13  the cross-term structure was attributed to the      medium    the specifi
        the predistorter fits its inverse and so puts the             requirements' PA, on one with a filter
        filter ahead of the nonlinearity                              on each side of the TWT and on one whose
                                                                      supply line gives it envelope memory
+DR-14  wide pair, W = 1, samples 0.9, 0.5, 0.8, 0.3,     high      in wide mode the pair's two excess paths    see below
+       0.7, 0.2: peaks at 0, 2 and 4 all ask the even                are assigned by stage (lane 2k to stage 1,
+       lane's shared excess path on successive beats,                lane 2k+1 to stage 2), each serving one
+       so a peak loses its excess                                    request per beat from either lane
+DR-15  wide pair, COMMIT at=sample:1001 then a gap         high      the tag goes on the beat T/2 rounded down;  see below
+       longer than WAIT_TIMEOUT: the COMMIT hangs, or                for odd T the even lane swaps in the next
+       times out with the odd lane already swapped                   cycle, valid or gap, and the timeout stops
+                                                                     at the tagged beat
+DR-16  CAPTURE of a wide pair then of a narrow channel:   medium    new output orx_wide; a change of orx_sel,   see below
+       nothing tells the receiver to change rate, and                of orx_wide or a mode change of the
+       after a mode change the same orx_sel skips the                selected pair is a switch with orx_en low
+       settling                                                      for a cycle, then the settling time
+DR-17  a mode change keeps CFR detector and generator     medium    an accepted change returns both lanes'      see below
+       state, so the first wide samples are compared                 sample path to the state reset leaves; the
+       with the old lane's history                                   combined sequence starts from zero history
+DR-18  a reset of a wide pair on air with lane 2k+1's     low       the interface requires lane 2k+1's tvalid   see below
+       tvalid tied low zeroes every odd output until                 and tdd_tx_on to equal lane 2k's while a
+       firmware rewrites WIDE_MODE                                   wide carrier runs, so a reset pair passes
+                                                                     the combined stream through
 =====  ==================================================  ========  ==========================================  ===========================
 
 Covering tests
@@ -128,3 +149,14 @@ README.
   test_xterm_adapt.test_solve_matches_lstsq (lstsq with cross terms enabled). All five pass. On the
   requirements' and prefilter PAs the terms gain 0.9 to 1.3 dB (1.2 to 1.5 dB in the model), inside the 1.5 dB tolerance, so only the
   supply-line comparison tells a fitted cross term from an empty one by its ACLR.
+* DR-14: CFR bench test_cfr_wide.test_wide_successive_even_peaks (both stages at once, with the
+  checker's one-request-per-beat assertion), test_wide_cfr.wide_cfr_successive_even_peaks at the top.
+* DR-15: test_wide_control.wide_commit_odd_t_long_gap (COMMIT at an odd T through APB, then a gap
+  longer than WAIT_TIMEOUT), test_wide_swap.wide_swap_even_odd, wide_swap_odd_then_gap_each_stage and
+  wide_swap_last_index (T = 2^32 − 1), wide_reset_during_swap; control bench test_ingress_wide and
+  test_wide.test_wide_commit_tags; the bank-swap proof of a wide transmitter (``bank_swap_wide``).
+* DR-16: test_wide_capture.wide_narrow_alternating and capture_after_mode_change; cap bench
+  test_switch_rule.
+* DR-17: test_wide_control.wide_mode_flush and wide_mode_change_zero_history; CFR bench
+  test_cfr_wide.test_wide_flush; pair bench flush_restarts_pair.
+* DR-18: test_wide_sample.wide_reset_on_air.

@@ -339,9 +339,12 @@ every beat, tagged 2k, and ``orx_wide`` is high while such a capture's switch po
 
 ``orx_sel`` and ``orx_wide`` change only between captures. Before a capture the block switches when
 ``orx_sel`` would change, when ``orx_wide`` would change, or when an accepted WIDE_MODE write has
-changed the pair that ``orx_sel`` names since the last switch. A switch drives ``orx_en`` low, sets
-the new position and waits the channel's SETTLE cycles with ``orx_en`` high before the capture can
-start, as in narrow mode.
+changed the pair that ``orx_sel`` names since the last switch. Every switch waits the channel's SETTLE
+cycles with ``orx_en`` high at the new position before the capture can start. A switch between two
+narrow positions keeps the timing of narrow mode. Every other switch (into or out of a wide position,
+between two wide positions, or after a mode change of the selected pair) first drives ``orx_en`` low
+for one cycle, so the receiver sees every change of rate while it is off. The cycle-by-cycle timing
+is given in ``units/observation.rst``.
 
 CAPTURE len, the capture margin, the ALIGN window, LOOP_DELAY and the capture-memory window count
 samples of the transmitter. In wide mode len must be even, and an odd len completes with BAD_COMMAND.
@@ -431,7 +434,7 @@ Code  Name             Returned when
 0     OK               the command did what it asks
 1     ROLLED_BACK      VERIFY, SOLVE or LMS found that the unverified commit raised EP and swapped it back
 2     BAD_COMMAND      unknown opcode or a field out of range
-3     BAD_CHANNEL      channel field at or above ``NUM_CHANNELS``
+3     BAD_CHANNEL      channel field at or above ``NUM_CHANNELS``, or the odd lane of a wide pair
 4     STATE            the command is not allowed in the channel's state, or SOLVE while a table
                        candidate is staged, or LMS while a polynomial candidate is staged
 5     NOT_CONVERGED    LMS before the polynomial stage of the channel has converged

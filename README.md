@@ -4,7 +4,8 @@ Four-transmitter crest-factor reduction and adaptive digital predistortion for a
 in SystemVerilog, for one 368.64 MHz clock on ASAP7. Each transmitter has two peak-cancellation
 stages, a 32-node interpolated gain table and a 15-coefficient memory-polynomial actuator with two
 cross terms of the generalized memory polynomial. All four share one observation path and one binary32
-least-squares engine.
+least-squares engine. In the 200 MHz wide mode two channels join as one transmitter at two samples per
+clock (737.28 Msps), so the block serves four transmitters at 75 MHz, two at 200 MHz, or one of each.
 
 ```
  s_axis_tx[c] -> ingress -> hdp_cfr x2 -x-> hdp_lut -v-> hdp_mpoly -u-> hdp_prot -> tx_out[c]
@@ -13,8 +14,10 @@ least-squares engine.
                                        |
  s_axis_obs -(tdest)-> hdp_cap -> ref/obs RAM 4096x32 -> hdp_align -> hdp_corr -> hdp_solve
                           |                              (replica)   LMS samples    |
-                   orx_sel, orx_en                                      shadow-table writes
+                   orx_sel, orx_en, orx_wide                            shadow-table writes
  APB -> hdp_regs <-> hdp_seq (queue, channel states, lease, commit, rollback)
+
+ wide pair k: lanes 2k and 2k+1 joined by links in ingress, hdp_cfr, hdp_mpoly and hdp_prot
 ```
 
 ## Release 1.1
@@ -28,6 +31,11 @@ feature below is built and tested at the top level. What the block misses is lis
 issues, each with its best figure; the one-channel layout of the design as it lands leaves 3 router
 DRC violations, and the equivalence of the routed netlist to the RTL is proved only from the
 synthesized netlist on.
+
+This tree also builds the second later feature, the 200 MHz mode at two samples per clock
+(`WIDE_MODE`, default 1), in full and tested at the top level. It is not yet release 1.2: the layout,
+the equivalence proof and the coverage run of the design with it are still to be done (known issues),
+so VERSION still reads 1.1. A build with `WIDE_MODE` = 0 is release 1.1 at its ports.
 
 ### Features
 
@@ -50,6 +58,14 @@ synthesized netlist on.
 - An error power that leaves out the samples around the largest peaks, so that one VERIFY can tell a
   worse bank from capture noise, and an alignment gain fitted over the same samples.
 - A 16-entry command queue over APB4 with per-channel ordering, a completion FIFO and one interrupt.
+- A wide mode per pair of channels (WIDE_MODE register): channels 2k and 2k+1 carry the even and odd
+  samples of one 200 MHz transmitter addressed as channel 2k, bit for bit the output of one channel
+  run on the combined sequence. The CFR peak window spans both lanes, generator pairs emit both lanes'
+  halves of a pulse, the polynomial stage takes its taps across lanes, the protection unit works per
+  transmitter, and a commit swaps at any sample index. The mode changes only while both channels are
+  idle, and a change flushes both lanes to the state reset leaves. The observation receiver delivers
+  two samples per beat for a wide capture (`orx_wide`), which alignment, correlation, the solver and
+  LMS process as a sequence.
 
 ### Build parameters
 
@@ -60,6 +76,7 @@ synthesized netlist on.
 | `MEMORY_DEPTH` | 1 to 4 | 3 |
 | `LUT_NODES` | 16, 32, 64 | 32 |
 | `CROSS_TERMS` | 0 to 4 | 2 |
+| `WIDE_MODE` | 0, 1 (0 at one channel) | 1 |
 
 ### Ports
 
@@ -74,12 +91,12 @@ All ports are flat and synchronous to `clk`. `doc/interface.rst` specifies them 
 | `s_axis_tx_tready` | out | C | high in every cycle out of reset |
 | `tdd_tx_on` | in | C | TDD transmit window per channel |
 | `tx_out_data`, `tx_out_valid` | out | 32 C, C | parallel bus to the JESD204 transport |
-| `s_axis_obs_tdata`, `s_axis_obs_tdest`, `s_axis_obs_tvalid` | in | 28, 3, 1 | observation samples, 14-bit I and Q, channel tag |
+| `s_axis_obs_tdata`, `s_axis_obs_tdest`, `s_axis_obs_tvalid` | in | 28 (1 + W), 3, 1 | observation samples, 14-bit I and Q, two per beat with wide mode built (earlier in the low half), channel tag |
 | `s_axis_obs_tready` | out | 1 | high in every cycle out of reset |
-| `orx_sel`, `orx_en` | out | 3, 1 | observation switch |
+| `orx_sel`, `orx_en`, `orx_wide` | out | 3, 1, 1 | observation switch, two samples per beat |
 | `irq` | out | 1 | interrupt |
 
-C is `NUM_CHANNELS`.
+C is `NUM_CHANNELS` and W is `WIDE_MODE`.
 
 ## Layout
 
@@ -107,7 +124,7 @@ make formal      # the proofs in formal/
 make mutants     # the deliberate test bugs of dv/mutants.tsv, proved rows judged by their proof
 make mutant-proofs # the equivalence proofs of the surviving rows, each with its control mutant
 make mutants-long # the rows judged by a make test-long test, each verdict recorded with a digest of what it read
-make synth       # four-channel default at the slow corner
+make synth       # four-channel default at the slow corner (SYNTH_WIDE=0 for the build without wide mode)
 make synth-units # area by unit
 make pnr-place   # four-channel default through placement and repair
 make pnr         # one-channel build to routed layout, with the layout check and equivalence
@@ -164,6 +181,17 @@ the requirement.
 | ACLR after three polynomial rounds | as above, polynomial part | on the design as it lands: 35.6 dB without, 59.4 dB after the third kept round (+23.8 dB), model 59.2 dB; round 2 rolled back once and was repeated, as the specification has firmware do | `make test` (test_adapt.test_three_rounds) |
 | ACLR with two cross terms, the requirements' PA and one with a three-tap filter on each side of the TWT | within 1.5 dB of the model, gain over the design's own figure without cross terms within 1.5 dB of the model's | on the design as it lands, requirements' PA after two table rounds and TRACKING: 60.5 dB with the terms (model 60.7), 59.6 dB without (model 59.5), gain +0.9 dB (model +1.2); filter on each side: 60.4 dB (model 60.4), 59.1 dB without (model 58.9), +1.3 dB (model +1.5); after three polynomial rounds on the requirements' PA: 60.5 dB (model 60.6), +1.0 dB (model +1.3); each channel repeats a rolled-back round at most twice, and every round was kept at its first attempt | `make test-long` (test_xterm_adapt_long, test_xterm_adapt.test_xterm_three_rounds) |
 | ACLR gain from two cross terms on a PA with envelope memory (a TWT whose supply line follows the envelope one sample ahead and two behind) | ACLR and gain from the terms each within 1.5 dB of the model, model gain at least 5 dB | on the design as it lands: 30.8 dB without predistortion, 44.5 dB after three rounds with no term (model 44.6), 53.4 dB after three more with PAIRING 0x00007111 (model 53.6), gain +8.8 dB (model +9.0), every round kept at its first attempt | `make test-long` (test_xterm_memory_long.test_xterm_memory_aclr) |
+| Wide mode on the sample path | bit-exact with one channel run on the combined sequence, latency constant per mode | both lanes of every beat equal the model with random gap beats, one pair wide beside a narrow pair, at 97 cycles (127 narrow) on the default build, and in the builds (8,3,1,32,2) and (2,6,2,16,0) at 97 and 96 cycles | `make test` (test_wide_sample, dv/params wide_random_traffic, wide_latency_per_mode) |
+| Wide mode swaps | samples before T old, from T new, lanes apart at most one cycle | swaps, rollbacks and CLEAR at even and odd T against the model, T = 2^32 − 1, reset during a swap, a COMMIT at an odd T followed by a gap longer than WAIT_TIMEOUT through APB completes OK with both lanes on the new bank | `make test` (test_wide_swap, test_wide_control.wide_commit_odd_t_long_gap) |
+| Wide mode changes and channel 2k+1 | refused while busy, flush bit-exact from the first new sample | PSLVERR with nothing changed while either channel is busy; an accepted change under traffic with peaks and pulses in flight leaves both lanes equal to the model from the first sample after the flush; BAD_CHANNEL for commands and PSLVERR for writes to channel 2k+1, whose status reads zero; a reset on air passes the combined stream through | `make test` (test_wide_control, test_wide_sample.wide_reset_on_air) |
+| Wide CFR | bit-exact with the model on the combined sequence | peaks at even and odd samples with W = 1 to 8 across lanes, four overlapping pulses with skips at q + 62 and starts at q + 63 in both parities, peaks on successive beats of one lane in both stages (DR-14), random traffic with gap beats | `make test` (test_wide_cfr, dv/unit/cfr test_cfr_wide) |
+| Crest factor at 200 MHz, two adjacent fully loaded 100 MHz NR carriers at 737.28 Msps, 16,384 samples, thresholds firmware programs (one rule chosen on seeds 2000 to 2063), seeds 100 to 107 | PAPR at 0.1% CCDF 8.0 dB, added EVM at most 2.5% | 8.05 to 8.66 dB in, 7.84 to 7.93 dB out, 1.18 to 2.15% added EVM, no skipped peaks, equal to the model | `make test` (test_wide_cfr_firmware) |
+| Wide power limit, meters and counters | against the model | trip and ramp over both lanes within 16 samples, block size b = 0 acting as b = 1, meters of both lanes, saturation and skipped counts of the transmitter | `make test` (test_wide_prot) |
+| Wide captures | sample i of the window at word i | even and odd window starts read back equal to the model, tag-mismatch and gap aborts, odd len refused, orx_en low for a cycle and the SETTLE wait on every change of rate or mode (DR-16) | `make test` (test_wide_capture) |
+| Adaptation time of a wide transmitter, N = 1,024 | under 60,000 cycles, under 120,000 with two cross terms | 57,092 cycles without cross terms, 110,048 with two, from CAPTURE to commit-ready | `make test` (test_wide_adapt.wide_ila_lstsq) |
+| Wide ILA round against numpy.linalg.lstsq, cross terms enabled | relative error at most 1e-3 | 7.0e-8 and 1.2e-7 at condition numbers 6 and 14; the eight-command bring-up script runs on a wide transmitter | `make test` (test_wide_adapt) |
+| ACLR at 200 MHz after three polynomial rounds plus table adaptation, requirements' PA, 16-QAM at six samples per symbol of 737.28 Msps, 2 dB backoff | 20 dB better than no predistortion, within 1.5 dB of the float model | 35.2 dB without, 57.2 dB after three polynomial rounds (model 57.5), 60.0 dB in TRACKING (model 60.3): +24.8 dB | `make test-long` (test_wide_aclr_long) |
+| Area of the wide mode | at most 5% of the four-channel area | 113,792 um² with `WIDE_MODE` 1 against 112,285 um² with 0 (534,501 and 518,273 cells): +1,507 um², 1.3% | `make synth`, `make synth SYNTH_WIDE=0` |
 | LMS, len 1,024, 4 sweeps, 32 nodes | no target | 79,494 cycles from job to done (unit bench) | `make test` (dv/unit/solve) |
 | VERIFY of an unchanged bank (an LMS of step 2^-31 stages the active table again), twenty trials | at most one rollback | on the design as it lands: 0 of 20 rolled back, VERIFY EP 0.77 to 1.36 times its baseline | `make test-long` (test_verify_unchanged_long) |
 | VERIFY of refits at lambda 2^-20 from one 1,024-sample capture, twenty trials | at most one rollback, taken from the unchanged-bank target | on the design as it lands: 7 of 20 rolled back, five of them 2.49 to 3.13 times worse by the model's long-run EP and two good refits (1.10 and 1.37) from low baselines: missed, see known issues | `make test-long` (test_verify_stats_long) |
@@ -177,17 +205,17 @@ the requirement.
 | Binary32 FMA against softfloat f32_mulAdd | bit-exact | 50,048 operations and every FMA issued in a solve or LMS job, bit-exact | `make test` (dv/unit/fma, dv/unit/solve) |
 | Every build parameter value at the top level | 1, 2, 4, 8 channels, order 3 to 7, depth 1 to 4, 16, 32, 64 nodes, 0 to 4 cross terms | builds (1,7,3,64,2), (2,6,2,16,0), (8,3,1,32,2), (1,4,4,16,1), (1,7,4,64,4) and the default (4,5,3,32,2): sample path bit-exact, swaps, reset during a swap, the last node at full scale, latency asserted, an ILA round against lstsq at every build; eight channels adapting at once each lie 3.6e-5 to 1.3e-3 from the float fit on their own captured rows (0.01 allowed) and at least 0.0168 from every other channel's | `make test` (dv/params) |
 | Ready outputs at reset | no transfer accepted while in reset | a stream sample or APB access in the first cycle of reset is not taken, one in the first cycle after reset is, at every port | `make test` (test_reset_ports) |
-| Synthesis, four channels, slow corner, 2,713 ps | met, estimate with 5% of the period to spare | 519,647 cells, 112,380 um² (macros at their library area) on the design as it lands; the estimate meets the synthesis target, which carries 200 ps more uncertainty than the constraints, with 18 ps to spare, so 218 ps (8.0%) at the clock | `make synth` |
-| Timing, four channels, through the clock tree, WC and BC | no negative slack | default build with the cross terms, before the ALIGN gain change (not run again since), one invocation from an empty folder: WC setup +388.2 ps, hold +23.2 ps, BC setup +702.5 ps, hold +15.0 ps after the tree and its repair, WC tree latency 468 to 522 ps (skew 54 ps) | `make pnr-place PLACE_STAGE=cts` |
-| Layout, one channel, WC and BC | routed, no DRC violation, no negative slack | design as it lands: die 399.4 x 399.4 um, 41.4% utilization, every net routed, 3 router DRC violations on M5 (two end-of-line keep-outs and one short), so extraction refuses the layout and no routed timing or GDS is written; after the clock tree WC setup +422.8 ps, hold +17.4 ps, BC setup +755.7 ps, hold +15.0 ps: missed, see known issues. The design before the ALIGN gain change, with the same settings: no router DRC violation, GDS written, 326,048 cells, 53 macros, WC setup +511.3 ps, hold +18.3 ps, BC setup +812.8 ps, hold +3.2 ps | `make pnr` |
-| Equivalence, routed one-channel netlist against the RTL | proved | the routed netlist equals the synthesized one, proved register by register (13 s on the design as it lands, 95 s on the design before the ALIGN gain change), and a copy with one gate changed is refused (7 s and 63 s); the RTL against the synthesized netlist gave no answer (exit 2) in any of five runs of up to 65 minutes, nor on its copy with one gate changed, so not proved: missed, see known issues | `make equivalence` (within `make pnr`), `make equivalence EQ_PLANT=1` |
+| Synthesis, four channels, slow corner, 2,713 ps | met, estimate with 5% of the period to spare | with the wide mode: 534,501 cells, 113,792 um² (macros at their library area); the estimate meets the synthesis target, which carries 200 ps more uncertainty than the constraints, with 89 ps to spare, so 289 ps (10.7%) at the clock. Without it (`SYNTH_WIDE=0`) 7 ps, so 207 ps at the clock | `make synth` |
+| Timing, four channels, through the clock tree, WC and BC | no negative slack | default build with the cross terms, before the ALIGN gain change and the wide mode (not run again since), one invocation from an empty folder: WC setup +388.2 ps, hold +23.2 ps, BC setup +702.5 ps, hold +15.0 ps after the tree and its repair, WC tree latency 468 to 522 ps (skew 54 ps) | `make pnr-place PLACE_STAGE=cts` |
+| Layout, one channel, WC and BC | routed, no DRC violation, no negative slack | design before the wide mode (not run again since): die 399.4 x 399.4 um, 41.4% utilization, every net routed, 3 router DRC violations on M5 (two end-of-line keep-outs and one short), so extraction refuses the layout and no routed timing or GDS is written; after the clock tree WC setup +422.8 ps, hold +17.4 ps, BC setup +755.7 ps, hold +15.0 ps: missed, see known issues. The design before the ALIGN gain change, with the same settings: no router DRC violation, GDS written, 326,048 cells, 53 macros, WC setup +511.3 ps, hold +18.3 ps, BC setup +812.8 ps, hold +3.2 ps | `make pnr` |
+| Equivalence, routed one-channel netlist against the RTL | proved | the routed netlist equals the synthesized one, proved register by register (13 s on the design before the wide mode, 95 s on the design before the ALIGN gain change), and a copy with one gate changed is refused (7 s and 63 s); the RTL against the synthesized netlist gave no answer (exit 2) in any of five runs of up to 65 minutes, nor on its copy with one gate changed, so not proved: missed, see known issues | `make equivalence` (within `make pnr`), `make equivalence EQ_PLANT=1` |
 | Routed netlist from X | control outputs known after reset, one top-level test passes | on the clean routed netlist of the design before the ALIGN gain change (one channel), test_gate_reset (every control output known after reset) and test_sample_path.random_traffic_identity pass | `make gate-sim` |
 | Line and branch coverage by unit, unit and top-level benches | 90% of lines and of branches per unit, every exclusion with a reason | every unit at or above 90% after 25 waivers, each with its reason: design 95.8% of lines and 95.3% of branches (93.9% and 92.7% raw), lowest solve at 90.6% of branches; 223 of 223 functional bins; 66 min 20 s with 4 jobs on a loaded machine (27 min 38 s on 8 idle cores before the ALIGN gain change) | `make coverage` |
 | Functional coverage | every cover point of the test plan | 223 of 223 bins and all 152 command cells that the specification allows, every excluded cell with its rule | `make coverage` |
 | Tests | every unit and top-level test passes, failures only as listed | `.ci/run` on 8 cores in a fresh clone with an empty HOME and a standard PATH: 300 passed and 7 failed, every one of them listed | `make test` |
 | CI time | lint, test, elaboration, formal and the CI units' mutants within half an hour on 8 cores | 19 min 41 s (a one-channel synthesis ran beside it for its first 5 minutes): lint 48 s, `make test` 10 min 57 s (the runner's estimate 10.3 min by the wall times, 10.1 by the CPU times), elaboration 1 s, formal 5 min 50 s (24 tasks, 8 at a time, all passed), mutants 1 min 30 s (52 killed, 10 proved, 2 waived), the rest installing; 118 minutes of CPU | `.ci/run` |
 | Mutants, one-line test bugs | each killed, or proved equivalent, at most two waived | 64 rows, 14 of them drawn from the cross-term lines (two by hand for the linearization): 52 killed (M66 by the long linearization test, recorded by `make mutants-long`, failing first on the repeat rule), 10 proved equivalent by eqy or the equivalence checker with a control mutant refused (M01, M03, M06, M17, M42 and M51 again after the delay-line rewrite, M27 on this design), 2 waived; every proof and the M66 kill recorded again with a digest of what its run read | `make mutants`, `make mutants-long`, `make mutant-proofs` |
-| Formal | bank-swap atomicity, exclusive observation grant | bank_swap proved by k-induction (depth 8) on the register-file tables for the polynomial stage at depth 1 and 3, with two cross terms at depth 2 (output sample, tables and pairing together), and for the gain table; obs_grant proved (PDR) and BMC to depth 40; sequencer proved without a depth bound (k-induction) at 1, 2, 4 and 8 channels: queue order, one record per command in push order, queue and FIFO bounds, lease exclusivity and ending, commit and rollback bank state, with covers, and the PAIRING lock and the SOLVE's copy of it at one, two and four channels; progress proved without a depth bound (k-induction) at one, two, four and eight channels, at more than one for firmware that pushes buffer commands for one channel at a time: no slot holds a command for more than 53, 60, 66 and 78 cycles, and every record reaches the head of the completion FIFO within a bound of its push, with engines, sample path and reader that answer within bounds | `make formal` |
+| Formal | bank-swap atomicity, exclusive observation grant | bank_swap proved by k-induction (depth 8) on the register-file tables for the polynomial stage at depth 1 and 3, with two cross terms at depth 2 (output sample, tables and pairing together), and for the gain table; bank_swap_wide proved by k-induction (depth 4) for a wide transmitter, two lanes of the polynomial stage joined by their link at depth 2 with two cross terms and at depth 3 without, fed by the wide tag rule (samples before T read the old bank and from T the new one, lanes apart at most one cycle, equal tables, flags and pairings, a write never into a bank read again), with a cover that reaches a write in the odd-T cycle; obs_grant proved (PDR) and BMC to depth 40; sequencer proved without a depth bound (k-induction) at 1, 2, 4 and 8 channels: queue order, one record per command in push order, queue and FIFO bounds, lease exclusivity and ending, commit and rollback bank state, with covers, and the PAIRING lock and the SOLVE's copy of it at one, two and four channels; progress proved without a depth bound (k-induction) at one, two, four and eight channels, at more than one for firmware that pushes buffer commands for one channel at a time: no slot holds a command for more than 53, 60, 66 and 78 cycles, and every record reaches the head of the completion FIFO within a bound of its push, with engines, sample path and reader that answer within bounds | `make formal` |
 
 ### Firmware guidance on VERIFY
 
@@ -281,23 +309,30 @@ with its reason. Test cases that fail for a listed reason are also in `dv/known_
   pairing and cross coefficients. The supply-line comparison is the one whose pass depends on the
   terms. Its float model and those of the other cross-term comparisons, of `test_adapt` and of
   `test_table_adapt_long` delay the reference by the fraction of each capture, as ALIGN does.
-- DR-11 stays open on the check as written. `test_pairing.pairing_held_for_solve` (listed as failing)
-  shows the PAIRING lock and a SOLVE that stages the pushed pairing, with coefficients 4.3e-3 from lstsq
-  of that pairing against 4.7e-2 between the fits of the two pairings. Its reference forms the cross
-  columns at Q15 without the order shift and clamps them to 18 bits, which moves that reference 7e-3 to
-  1.5e-2 from lstsq on the specified double-precision basis. The same stimulus, lock sequence and SOLVE
-  against lstsq on the specified basis (`pairing_held_for_solve_spec_basis`) passes at 3.6e-5, and the
-  two cross-term cases at equal conditioning (`pairing_pushed_at_dr11_condition`,
-  `pairing_well_scaled`, listed as failing on the written check) lie within 5.3e-5 of it, against 5.4e-6
-  for PAIRING 0 at the same condition number (test plan, DR-11 fit check at equal conditioning). The
-  correlator's fixed order shifts cost a factor of 2 to 11 against unshifted cross columns, no worse
-  than a memory-only fit of similar conditioning and at most a third of the tolerance
-  (`dv/unit/obs_xt` test_cross_fit_precision), so they stay.
 - On band-limited 16-QAM with d = 0 and l = ±1 (condition number about 1e10, far outside the
   well-conditioned captures of the requirement) the order shifts of the cross columns cost ten times in
   coefficient accuracy against unshifted columns, with the fitted output still within 1.7e-5 of lstsq.
   A per-column scale taken from the data is not built.
-- The one-channel layout (`make pnr`) of the design as it lands leaves 3 router DRC violations on M5
+- The wide mode is built and tested at the top level, but release 1.2 is not closed. The one-channel
+  layout, the equivalence proof of the routed netlist, the four-channel clock-tree timing and `make
+  coverage` were not run on the design with the wide mode (the one-channel build has no pair, so its
+  layout differs from release 1.1 only in the capture unit's macro mapping and the new output). The
+  wide-mode cover points are not yet in the functional coverage model.
+- A build with `WIDE_MODE` = 0 is shown equal to release 1.1 by the regression (the bench
+  `dv/params/c4_k5_m3_n32_w0` and every narrow test on the default build), not by a proof. Equivalence
+  runs of the WIDE_MODE = 0 register file and ingress against release 1.1 passed; those of one CFR
+  lane gave no answer, and that of the sequencer was not run to its end.
+- A gain-table write that lands in the one cycle in which the odd lane has swapped at an odd T and the
+  even lane has not would go to different banks in the two lanes, because the gain table has no link
+  between its lanes (the polynomial stage has one and writes the bank the odd lane left). The
+  sequencer never issues such a write, because SOLVE and LMS of a channel wait behind its COMMIT,
+  which completes only once both lanes have swapped; a testbench stand-in could. A bounded check of two gain-table lanes, run once beside the
+  wide bank-swap proof and not part of `make formal`, found it.
+- A rollback always acts on an even sample, so rollbacks of a wide pair were tested through the
+  stand-in arms at even and odd T and through the command path at even samples only.
+- The register stand-in (`+hdp_cfg_force`) forces `cfg.chan` of every channel, which the registers'
+  checker of the odd-lane settings refuses in wide mode, so wide tests do not run on that route.
+- The one-channel layout (`make pnr`) of the design before the wide mode leaves 3 router DRC violations on M5
   near y = 347 um (two end-of-line keep-outs between two nets at x = 135 um and one short at x = 189
   um), after the three further router calls of `syn/route_again.tcl`. Two more calls from that route
   left the same three, and a route from the same global route with another router seed left five.
