@@ -460,13 +460,13 @@ with its reason. Test cases that fail for a listed reason are also in `dv/known_
   where the library's master puts it, it reads the list of waiters of cocotb 2.1's edge trigger, which
   is internal to cocotb. Under a cocotb without that list it wakes at every edge, with the same results
   and the earlier cost.
-- `make test` runs 98 of its top-level tests in the fast build of their bench, without the bound
+- `make test` runs most of its top-level tests in the fast build of their bench, without the bound
   checkers of `rtl/checkers/`, because the simulator takes the whole build down to a several times
   slower form for one force or one concurrent assertion. The checkers of every unit still run at the top
   level in the checked build (the stand-in tests and the short closed-loop tests of
   `dv/checked_tests.txt`), in every unit bench and in `make coverage`, but not on the long closed-loop
   tests of `make test` or on any `make test-long` run.
-- CI was measured on 8 cores only. Its CPU time (about 118 minutes in the run above, 80 of them in
-  `make test`) means a 2-core machine would take about an hour; the runner estimates 40 minutes for
-  `make test` alone on 2 cores. Most of the CPU of `make test` is now in the checked builds and the
-  unit benches.
+- CI was measured on 8 cores only. The runner estimates 25.4 minutes for `make test` alone on 2
+  cores, so with lint, formal and the mutants a 2-core machine would take about 35 minutes, past the
+  half hour that CI aims at. Most of the CPU of `make test` is in the checked builds and the unit
+  benches.
