@@ -467,6 +467,6 @@ with its reason. Test cases that fail for a listed reason are also in `dv/known_
   `dv/checked_tests.txt`), in every unit bench and in `make coverage`, but not on the long closed-loop
   tests of `make test` or on any `make test-long` run.
 - CI was measured on 8 cores only. The runner estimates 25.4 minutes for `make test` alone on 2
-  cores, so with lint, formal and the mutants a 2-core machine would take about 35 minutes, past the
+  cores, so with lint, formal and the mutants a 2-core machine would take about 40 minutes, past the
   half hour that CI aims at. Most of the CPU of `make test` is in the checked builds and the unit
   benches.
