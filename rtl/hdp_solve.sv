@@ -623,6 +623,17 @@ module hdp_solve
     for (int term = 0; term < CROSS_TERMS_MAX; term++) term_enabled[term] = conv_pairing[term].enable;
   end
 
+  // A cross conversion skips its polynomial steps when the pairing of the coefficients it converts
+  // enables no term of the build: the active copy's in the replica load, the job's in the others.
+  logic conv_no_terms;
+
+  always_comb begin
+    conv_no_terms = 1'b1;
+    for (int term = 0; term < CROSS_TERMS_MAX; term++) begin
+      if (term < int'(CROSS_TERMS) && term_enabled[term]) conv_no_terms = 1'b0;
+    end
+  end
+
   hdp_solve_table #(
       .CROSS_TERMS(CROSS_TERMS)
   ) u_table (
@@ -672,7 +683,7 @@ module hdp_solve
       .flag_rose(flag_rose),
       .run_verify(run_verify),
       .run_mode(run_mode),
-      .run_no_terms(coefs_dec == COEF_INDEX_W'(NUM_COEFS - 1)),
+      .run_no_terms(conv_no_terms),
       .loop_i(loop_i),
       .loop_j(loop_j),
       .loop_k(loop_k),

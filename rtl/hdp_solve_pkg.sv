@@ -111,7 +111,7 @@ package hdp_solve_pkg;
     BR_ROSE       = 3'd2,
     BR_NOT_VERIFY = 3'd3,
     BR_ILA        = 3'd4,
-    BR_NO_TERMS   = 3'd5  // the job enables no cross term
+    BR_NO_TERMS   = 3'd5  // the converted coefficients enable no cross term
   } branch_e;
 
 

@@ -101,8 +101,8 @@ optional modifiers:
   range compare sets the singular flag when either part of ``a`` is not below ``b`` in magnitude.
 
 Other instructions set or step the column counter ``j``, branch on a flag, the job mode,
-``job.verify`` or a job that enables no cross term, run correlation passes, run the LMS update loop, load the active coefficients, write
-tables, store the coefficients and finish the job. LOAD, TABLE and STORE carry a flag that makes them
+``job.verify`` or a conversion whose pairing enables no cross term of the build, run correlation
+passes, run the LMS update loop, load the active coefficients, write tables, store the coefficients and finish the job. LOAD, TABLE and STORE carry a flag that makes them
 work on the gain-table copy and stage, node by node. The three finishing kinds give OK, SINGULAR and
 ROLLED_BACK.
 
@@ -228,8 +228,9 @@ In a build with cross terms the conversion continues with the cross tables. The 
 term are moved to powers of r with the same matrix, the sum over k starting at order 2, and Horner
 gives ``X_j(r_j) = sum_k c(j, k) q_k(r_j)`` at the 64 nodes of every term j of the build. The
 tables are written in the order of j, with ``tbl_wr.cross_term`` set and the term on ``tap``. The
-table of a term that the pairing leaves disabled is written as zero, and when no term is enabled
-the polynomial steps are skipped and only the zero tables are written. The cycle after the last
+table of a term that the pairing leaves disabled is written as zero, and when the conversion's
+pairing enables no term below C_x the polynomial steps are skipped and only the zero tables are
+written. The cycle after the last
 table write carries ``pairing_wr`` with the pairing, terms at or above C_x cleared, to the same bank
 or to the replica.
 
