@@ -122,13 +122,14 @@ Adaptation
 One polynomial round is CAPTURE, ALIGN, SOLVE and COMMIT, normally followed by VERIFY. The ILA fit uses
 the basis on the normalised observation y~ and the target u regenerated bit-exactly from the captured
 reference by the replica actuator. two_pass first fits the postdistorter P in the same way, loads the
-replica with P, and fits the predistorter with the basis on the aligned reference and the target
-P(x_al), following the proposed structure in "Analysis of different predistortion structures and
-efficient least-square adaptive algorithms" (section 4). The gain table adapts only after the polynomial
-stage has converged, with the polynomial stage treated as part of the PA, following "Joint Polynomial and
-Look-Up-Table Predistortion Power Amplifier Linearization" (section II-C). The LMS job sweeps the aligned
-capture on the solver's complex FMA pipeline, one sample every 19 cycles with a fixed update delay of six
-samples, and stages the whole table in the shadow bank (``units/lms.rst``).
+replica with P, and fits the predistorter with the basis on the aligned reference and the target r_al,
+the postdistorter's output on the captured reference delayed by the Farrow filter of the reference,
+following the proposed structure in "Analysis of different predistortion structures and efficient
+least-square adaptive algorithms" (section 4). The gain table adapts only after the polynomial stage has
+converged, with the polynomial stage treated as part of the PA, following "Joint Polynomial and
+Look-Up-Table Predistortion Power Amplifier Linearization" (section II-C). The LMS job sweeps the
+aligned capture on the solver's complex FMA pipeline, one sample every 19 cycles with a fixed update
+delay of six samples, and stages the whole table in the shadow bank (``units/lms.rst``).
 
 Cycle budget of one ILA round (N = 1024, K·M = 15):
 

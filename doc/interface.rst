@@ -208,7 +208,8 @@ were running or queued.
 * The command queue and the completion FIFO are empty, the capture buffer holds no valid capture and
   no lease is held.
 * The sample index of every channel is zero. Samples that were in flight leave as invalid zero samples,
-  and every channel behaves as if zero gaps had preceded the first sample after reset.
+  and every channel behaves as if zero gaps with a low TDD flag had preceded the first sample after
+  reset.
 * Every register takes its reset value from the register map.
 
 Wide mode
@@ -498,8 +499,12 @@ SOLVE ch stage=poly mode lambda
    capture is tested first exactly as VERIFY does, and a rise rolls the commit back, completes with
    ROLLED_BACK and stages nothing. Otherwise the solver fits the postdistorter (ILA) or the
    postdistorter and then the predistorter (two_pass), and completes with SINGULAR (nothing staged) or
-   OK (the result is staged in the shadow bank of the polynomial stage). The lease ends when the
-   command completes with OK, SINGULAR or ROLLED_BACK.
+   OK (the result is staged in the shadow bank of the polynomial stage). Where the equilibrated matrix
+   R' of the staged fit (``units/solver.rst``) has a condition number of at most 1e3, the staged
+   coefficients lie within 1e-3 (relative, in the 2-norm of the coefficient vector) of the
+   least-squares solution of the same correlation sums, equilibrated and regularized with the same
+   lambda. Beyond that the accuracy is that of a binary32 Cholesky and is not bounded. The lease ends
+   when the command completes with OK, SINGULAR or ROLLED_BACK.
 
 LMS ch stage=lut mu sweeps
    Allowed in POLY once converged, in TABLE and in TRACKING. In IDLE, and in POLY before convergence,
@@ -653,7 +658,9 @@ CLEAR while a COMMIT of the channel is armed  CLEAR waits in the queue behind th
 reset while a commit is armed or a tag is in  the arm and the tag are lost, both stages return to identity with
 flight                                        bank select 0
 power-limit trip during a job of the channel  the job is aborted and completes with FAULT, the lease ends once
-                                              the engines have stopped
+                                              the engines have stopped. A capture that had completed before the
+                                              trip, a VERIFY's own included, stays valid. Only a capture that
+                                              the trip aborts leaves none
 power-limit trip while a COMMIT tag is in     the swap completes and COMMIT completes with OK; the channel is
 flight                                        then in FAULT
 SOLVE while a table candidate is staged,      STATE, the staged candidate is kept
@@ -696,7 +703,9 @@ Offset   Name                Access  Reset        Description
                                                   [3:0] status, [7:4] opcode, [10:8] channel, [23:16] tag,
                                                   [31] valid. Empty FIFO reads zero
 0x020    IRQ_STATUS          W1C     0            [0] completion written, [1] queue overflow,
-                                                  [2] channel entered FAULT, [3] completion FIFO became full
+                                                  [2] channel entered FAULT, [3] completion FIFO became full,
+                                                  set in the cycle after bit 0 of the record that makes the
+                                                  count 16
 0x024    IRQ_ENABLE          RW      0            enables for IRQ_STATUS bits
 0x030    CONV_THRESHOLD      RW      0x3A800000   binary32, 2^-10
 0x034    SINGULAR_THRESHOLD  RW      0x37800000   binary32, 2^-16

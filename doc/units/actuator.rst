@@ -360,10 +360,14 @@ complete blocks (fewer after a restart). After each block, W is compared with th
 
 that is, the mean power per sample over a full window above T. With ``plim_enable`` high this trips
 the limiter six cycles after the last power of the block reached it. ``plim_trip`` then goes high and
-stays high until ``clear``. While tripped, G falls by one per cycle, so the output is zero within 16
-samples. While not tripped and below 16, G rises by one per cycle, so after a ``clear`` the gain
-ramps back to one in 16 cycles. ``clear`` also empties the window and restarts the block count. A
-trip decided in the cycle of a ``clear`` wins, and ``plim_trip`` stays high.
+stays high until ``clear``. The enable is taken in the cycle of each comparison, four cycles after the
+last power of the block, so a limiter switched on while W is above the threshold trips at its next
+comparison. While tripped, G falls by one per cycle, so the output is zero within 16 samples. While
+not tripped and below 16, G rises by one per cycle, so after a ``clear`` the gain ramps back to one
+in 16 cycles. ``clear`` also empties the window and restarts the block count. It cancels the
+comparisons still in the pipeline, those of blocks whose last power reached the limiter up to four
+cycles before the ``clear``, so only a trip decided in the cycle of the ``clear`` survives it, and
+``plim_trip`` then stays high.
 Changes to b take effect at the next block boundary and should be followed by a clear.
 
 The window is kept as a running sum, to which each block adds its own power less that of the block
@@ -384,8 +388,13 @@ Output                  Content
 ======================  =========================================================================
 
 Each meter sums the powers of 2^(p+8) consecutive cycles (p = ``meter_log2``), gaps counting zero, and
-latches ``sum >> (p+8)`` when a window ends. Windows follow each other from reset and read zero until
-the first one ends. The meters are not affected by ``clear``.
+latches ``sum >> (p+8)`` when a window ends. The power of a sample reaches the meter two cycles after
+the sample is on the ingress output (``meter_in``) or on ``tx_out`` (``meter_out``). The first window
+starts in the cycle that ends at the first clock edge that samples ``rst_n`` high, one cycle before
+``tready`` rises, and the windows follow each other from there. A window whose last power reaches the
+meter in cycle e shows its mean from cycle e + 2, so a METER_IN or METER_OUT read whose address
+phase falls in that cycle returns it. The meters read zero until the first window ends and are not
+affected by ``clear``.
 
 The saturation counter is 32 bits, stops at 2^32-1, and is zeroed by reset and by ``clear``. A sample
 counts once even when it is clipped in both stages. The clip flag of hdp_lut rides through hdp_mpoly

@@ -184,7 +184,7 @@ Bit    Set when
 0      a completion record is written into the FIFO
 1      a push is refused because the queue is full
 2      the state of any channel becomes FAULT
-3      the completion count becomes 16
+3      the completion count becomes 16, in the cycle after bit 0 of the record that makes it 16
 =====  ========================================================================================
 
 The PAIRING registers sit at 0x080 + 4c for the eight channel fields. A channel that is not built,
@@ -314,9 +314,10 @@ We made these choices and ask for them to be folded into the interface specifica
   to zero.
 * A trip seen while a command runs ends it with FAULT, also in the cycle the command would complete
   and whatever status the engine returns with its ``done``. The job's result is then dropped (no
-  capture, alignment, EP or staged candidate is recorded). Two commands are exempt. STATUS always
-  completes with OK, and a COMMIT or rollback whose tag has entered completes with its own status
-  (OK or ROLLED_BACK) once the stages have flipped.
+  capture, alignment, EP or staged candidate is recorded). A capture that had completed before the
+  trip, a VERIFY's own included, stays valid, and only a capture that the trip aborts leaves none.
+  Two commands are exempt. STATUS always completes with OK, and a COMMIT or rollback whose tag has
+  entered completes with its own status (OK or ROLLED_BACK) once the stages have flipped.
 * A CLEAR that meets a rising trip in its own cycle changes nothing, sends no ``clear`` to the sample
   path and completes with FAULT, so the trip is never released by that CLEAR. A CLEAR of a channel that
   is already in FAULT clears it as usual.

@@ -102,9 +102,9 @@ optional modifiers:
 
 Other instructions set or step the column counter ``j``, branch on a flag, the job mode,
 ``job.verify`` or a conversion whose pairing enables no cross term of the build, run correlation
-passes, run the LMS update loop, load the active coefficients, write tables, store the coefficients and finish the job. LOAD, TABLE and STORE carry a flag that makes them
-work on the gain-table copy and stage, node by node. The three finishing kinds give OK, SINGULAR and
-ROLLED_BACK.
+passes, run the LMS update loop, load the active coefficients, write tables, store the coefficients
+and finish the job. LOAD, TABLE and STORE carry a flag that makes them work on the gain-table copy
+and stage, node by node. The three finishing kinds give OK, SINGULAR and ROLLED_BACK.
 
 Working store
 -------------
@@ -184,8 +184,9 @@ the copy that the job brought from dispatch, and every pass carries it to the co
    lanes per pass give 34 passes for 15 coefficients and 75 for 23.
 4. Error power is ``sum |x - y|^2 / sum |x|^2`` by a seeded reciprocal and two Newton steps. A zero
    denominator gives EP = 0.
-5. ``d(i) = 1 / sqrt(R(i, i))`` by a seeded reciprocal square root and two Newton steps, then
-   ``R'(i, k) = d(i) d(k) R(i, k)`` and a diagonal of exactly ``1 + lambda``.
+5. ``d(i) = 1 / sqrt(R(i, i))`` by a seeded reciprocal square root and two Newton steps. The
+   equilibrated matrix R' has ``R'(i, k) = d(i) d(k) R(i, k)`` and a unit diagonal, and
+   ``R' + lambda I`` is formed with a diagonal of exactly ``1 + lambda``.
 6. Cholesky by columns, the forward solve of ``L y = D p``, the back solve of ``L^H z = y`` and
    ``a = D z``.
 7. For two_pass, the fitted coefficients are loaded into the replica and steps 3, 5 and 6 run again
@@ -212,30 +213,34 @@ SINGULAR rule
 -------------
 
 A job ends with SINGULAR, and writes neither a table nor the store, when a diagonal entry of R is
-not at least the smallest normal number (zero, negative, subnormal or NaN) or when a pivot of
-``R' + lambda I`` is below ``SINGULAR_THRESHOLD``. The threshold must be larger than lambda. An LMS
-job ends with SINGULAR when its adapted table leaves the 18-bit table range (``units/lms.rst``).
+not at least the smallest normal number (zero, negative, subnormal or NaN) or when a pivot (the
+value under the square root at a step of the Cholesky factorization) of ``R' + lambda I`` is below
+``SINGULAR_THRESHOLD``. The threshold must be larger than lambda. An LMS job ends with SINGULAR when
+its adapted table leaves the 18-bit table range (``units/lms.rst``).
 
 Conversion and float-to-fixed
 -----------------------------
 
 The coefficients are first moved to powers of r, ``c(l, m) = sum_k Q(k, l) a(k, m)``, with the
 constant basis matrix from the ROM. Horner then gives ``G_m(r_j)`` at the 64 nodes ``r_j = j / 63``
-of every tap, with 64 M independent values per step. Each real and imaginary part is multiplied by
-2^15, rounded to nearest even and saturated to 18 bits. Infinity saturates and NaN gives zero.
+of every tap, with 64 M independent values per step. Each c(l, m) is accumulated by complex FMAs
+from +0 over k in ascending order, Horner runs from c(K, m) down to c(1, m), and r_j is j / 63
+rounded to binary32. Q(k, l) and r_j are real, so every complex FMA rounds each part once. Each real
+and imaginary part of a node is multiplied by 2^15, rounded to nearest even and saturated to 18
+bits. Infinity saturates and NaN gives zero.
 
 In a build with cross terms the conversion continues with the cross tables. The coefficients of each
 term are moved to powers of r with the same matrix, the sum over k starting at order 2, and Horner
-gives ``X_j(r_j) = sum_k c(j, k) q_k(r_j)`` at the 64 nodes of every term j of the build. The
-tables are written in the order of j, with ``tbl_wr.cross_term`` set and the term on ``tap``. The
-table of a term that the pairing leaves disabled is written as zero, and when the conversion's
-pairing enables no term below C_x the polynomial steps are skipped and only the zero tables are
-written. The cycle after the last
-table write carries ``pairing_wr`` with the pairing, terms at or above C_x cleared, to the same bank
-or to the replica.
+gives ``X_j(r_j) = sum_k c(j, k) q_k(r_j)`` at the 64 nodes of every term j of the build, both in
+the order given above. The tables are written in the order of j, with ``tbl_wr.cross_term`` set and
+the term on ``tap``. The table of a term that the pairing leaves disabled is written as zero, and
+when the conversion's pairing enables no term below C_x the polynomial steps are skipped and only
+the zero tables are written. The cycle after the last table write carries ``pairing_wr`` with the
+pairing, terms at or above C_x cleared, to the same bank or to the replica.
 
 The pairing of a conversion is the job's, except for the replica load of step 2, which takes the
 pairing of the active copy together with its coefficients.
+
 Coefficient store and window
 ----------------------------
 
