@@ -1,0 +1,16 @@
+import cocotb
+
+from tb_pairing_change import pairing_change
+
+
+@cocotb.test(timeout_time=100, timeout_unit="ms")
+async def ila_after_cross_bank(dut):
+    """SOLVE ila with PAIRING 0 after a committed bank with one cross term, against lstsq of the target
+    that the bank regenerates."""
+    await pairing_change(dut, two_pass=False)
+
+
+@cocotb.test(timeout_time=100, timeout_unit="ms")
+async def two_pass_after_cross_bank(dut):
+    """The same with two_pass."""
+    await pairing_change(dut, two_pass=True)
