@@ -175,8 +175,10 @@ def convert(prog, replica):
 
 
 def convert_cross(prog, replica, tag):
-    """Cross coefficients in ROW_P, orders 2 to K of the packed enabled terms, to the node values of
-    every cross table; the tables of disabled terms are written as zero, then the pairing."""
+    """Cross coefficients in ROW_P, orders 2 to K of each term, to the node values of every cross
+    table. A fit packs the enabled terms, and the active copy after LOAD keeps every term in its own
+    columns. When the pairing of the coefficients enables no term, the branch goes straight to the
+    table writes, which write a disabled term's table as zero and then the pairing."""
     prog.branch("NO_TERMS", f"cross_tables_{tag}")
     prog.vec("cx(l,j) = sum_k Q(k,l) ax(k,j), k from 2", a=const("QCOEF"), b=km(ROW_P),
              c=ws(ROW_INV, "I"), d=ws(ROW_INV, "I"), i=("ZERO", "KM_DEC"), k=("ONE", "KO_DEC"),

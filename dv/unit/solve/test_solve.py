@@ -221,7 +221,7 @@ class Bench:
         self.pass_done_cycles = []
         self.table_writes = []
         self.cross_writes = []  # as table_writes, the tap naming the cross term
-        self.pairing_writes = []  # (replica, PAIRING word, cycle)
+        self.pairing_writes = []  # (replica, PAIRING word, cycle, channel)
         self.lut_writes = []  # (channel, node, value, cycle) of gain-table writes
         self.replica_tables = np.zeros((MEMORY_DEPTH, NODES), dtype=complex)
         self.fma_checked = 0
@@ -338,7 +338,7 @@ class Bench:
             if int(dut.tbl_pairing_wr.value):
                 assert not int(dut.tbl_valid.value), "pairing written with a table node"
                 self.pairing_writes.append((int(dut.tbl_replica.value), int(dut.tbl_pairing.value),
-                                            self.cycle))
+                                            self.cycle, int(dut.tbl_channel.value)))
             if not int(dut.tbl_valid.value):
                 continue
             data = int(dut.tbl_data.value)

@@ -10,3 +10,8 @@ os.environ["SOLVE_CROSS_TERMS"] = "4"
 sys.path.insert(0, os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", "solve"))
 
 from test_solve import ila_cross_matches_lstsq, ila_matches_lstsq  # noqa: E402,F401
+from test_solve_replica import (  # noqa: E402,F401
+    replica_load_cross_bank_for_solve_without_terms,
+    replica_load_plain_bank_for_solve_with_terms,
+    two_pass_replica_loads_without_terms,
+)
