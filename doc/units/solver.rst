@@ -333,8 +333,10 @@ The cycles outside passes hold the replica conversion, EP, equilibration, Choles
 the final conversion and the store. The budget for an ILA job at K M = 15 is 48,000 cycles (replica
 load and 34 passes 37,000, solving 8,000, conversion 3,000), and the bench holds the job to it.
 
-With no term enabled, a build with cross terms adds 280 cycles, the zero cross tables of the replica
-and of the shadow bank (128 writes each) and their pairing. With two terms, the 75 passes take 79,125
+With no term enabled in the job or in the active copy, a build with cross terms adds 280 cycles, the
+zero cross tables of the replica and of the shadow bank (128 writes each) and their pairing. After an
+active copy that enables a term, the replica load converts its cross tables, and a job with no term
+takes about 770 cycles more (47,964 in the bench). With two terms, the 75 passes take 79,125
 cycles. Of the 8,266 cycles that the work outside the passes grows by, the cross conversions of the
 replica and of the shadow bank take about 700 each and the store 8, and the rest is the larger
 equilibration, Cholesky and solves. The budget for this job is 112,000 cycles, which leaves about 8,000 for CAPTURE and
@@ -447,7 +449,10 @@ form (n from M + 2 to L - 2). The cross-term tests are these:
 * ``ila_matches_lstsq`` at this build also checks that a job with no term enabled writes every cross
   table as zero and a zero pairing, to the replica and to the shadow bank,
 * ``replica_loads_active_cross_bank`` makes the staged copy active and checks that the next SOLVE
-  loads its cross tables and pairing into the replica, while that SOLVE uses another pairing.
+  loads its cross tables and pairing into the replica, while that SOLVE uses another pairing,
+* ``test_solve_replica`` converts an active copy whose pairing differs from the SOLVE's (every term
+  against none, none against every term, and two_pass after a copy with only the last term) and
+  checks every replica table write and the pairing against the model of the conversion.
 
-``dv/unit/solve_xt_k7m4`` runs ``ila_matches_lstsq`` and ``ila_cross_matches_lstsq`` at order 7,
-depth 4 and four cross terms, where n reaches 52.
+``dv/unit/solve_xt_k7m4`` runs ``ila_matches_lstsq``, ``ila_cross_matches_lstsq`` and the three tests
+of ``test_solve_replica`` at order 7, depth 4 and four cross terms, where n reaches 52.
