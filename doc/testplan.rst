@@ -937,40 +937,51 @@ when a capture exceeds 1e3.
 Tests
 ^^^^^
 
-==================================================  ======================================================================
-Test                                                Checks
-==================================================  ======================================================================
-test_xterm_adapt: xterm_model                       the float structure recovers a record that is exactly a structure
-                                                    (1e-8), its Cholesky equals lstsq (1e-9), the disc stimulus stays
-                                                    within condition 1e3, cross tables equal their polynomials, the
-                                                    integer Horner lies within 1e-3 of the float polynomials, a q_1
-                                                    cross column is a memory column, and the PAIRING encoding and the
-                                                    SOLVE pairing checks
-test_xterm_adapt: solve_matches_lstsq               one capture of channel 0, then a SOLVE for each of: the
-                                                    linearization pairing, the lead and lag 3 at d = M−1, one term in
-                                                    the last slot alone, and with four terms every term enabled. The
-                                                    shadow copy (memory and cross coefficients) within 1e-3 relative of
-                                                    lstsq on the integer basis, cross coefficients of disabled terms
-                                                    zero, and the shadow pairing equal to the one written
-test_xterm_adapt: round_cycles                      CAPTURE to commit-ready on the loop: PAIRING 0 under 60,000 cycles,
-                                                    the linearization pairing (n = 23) under 120,000
-test_xterm_adapt: xterm_three_rounds                three kept polynomial rounds on each channel, a rolled-back round
-                                                    repeated at most twice on its own channel as firmware does: ACLR with
-                                                    cross terms at least 20 dB better than without predistortion and
-                                                    within 1.5 dB of its model, its gain over channel 3 within 1.5 dB of
-                                                    the models', and the active bank of each channel holding its own
-                                                    pairing with cross coefficients on exactly its enabled terms
-test_xterm_adapt_long: xterm_table_aclr             as xterm_three_rounds, then table rounds (mu 2^-9, 4 sweeps, COMMIT
-                                                    now) until both channels reach TRACKING, with the targets taken
-                                                    after table adaptation
-test_xterm_adapt_long: xterm_table_aclr_prefilter   the same on the PA with a filter on each side of the TWT
-test_xterm_memory_long: xterm_memory_aclr           the supply-line PA on one channel, three kept rounds in each stage
-                                                    under the same repeat rule: ACLR with the two terms within 1.5 dB of
-                                                    its model, and the gain over the same channel's figure with no term
-                                                    within 1.5 dB of the model's gain, which must be at least 5 dB. The
-                                                    active bank holds the pairing written, with cross coefficients on
-                                                    exactly its enabled terms
-==================================================  ======================================================================
+==========================================================  ======================================================================
+Test                                                        Checks
+==========================================================  ======================================================================
+test_xterm_adapt: xterm_model                               the float structure recovers a record that is exactly a structure
+                                                            (1e-8), its Cholesky equals lstsq (1e-9), the disc stimulus stays
+                                                            within condition 1e3, cross tables equal their polynomials, the
+                                                            integer Horner lies within 1e-3 of the float polynomials, a q_1
+                                                            cross column is a memory column, and the PAIRING encoding and the
+                                                            SOLVE pairing checks
+test_xterm_adapt: solve_matches_lstsq                       one capture of channel 0, then a SOLVE for each of: the
+                                                            linearization pairing, the lead and lag 3 at d = M−1, one term in
+                                                            the last slot alone, and with four terms every term enabled. The
+                                                            shadow copy (memory and cross coefficients) within 1e-3 relative of
+                                                            lstsq on the integer basis, cross coefficients of disabled terms
+                                                            zero, and the shadow pairing equal to the one written
+test_xterm_adapt: round_cycles                              CAPTURE to commit-ready on the loop: PAIRING 0 under 60,000 cycles,
+                                                            the linearization pairing (n = 23) under 120,000
+test_solve_pairing_change: ila_after_cross_bank             a bank with term 1 (d = 0, l = +1) committed and verified, then a
+                                                            capture of 256 and SOLVE ila with PAIRING 0: the staged copy within
+                                                            1e-3 of lstsq of the target that the active bank regenerates, its
+                                                            cross term included (condition number at most 1e3), no staged cross
+                                                            coefficient and a zero staged pairing; also at (1,7,4,64,4) and at
+                                                            (1,4,4,16,1) with term 0
+test_solve_pairing_change: two_pass_after_cross_bank        the same with two_pass, the second fit on x_al against the replica
+                                                            of the first
+test_solve_pairing_change: round_cycles_after_cross_bank    PAIRING 0 after a committed bank with the linearization pairing,
+                                                            whose cross tables the replica load converts: CAPTURE to
+                                                            commit-ready under 60,000 cycles
+test_xterm_adapt: xterm_three_rounds                        three kept polynomial rounds on each channel, a rolled-back round
+                                                            repeated at most twice on its own channel as firmware does: ACLR with
+                                                            cross terms at least 20 dB better than without predistortion and
+                                                            within 1.5 dB of its model, its gain over channel 3 within 1.5 dB of
+                                                            the models', and the active bank of each channel holding its own
+                                                            pairing with cross coefficients on exactly its enabled terms
+test_xterm_adapt_long: xterm_table_aclr                     as xterm_three_rounds, then table rounds (mu 2^-9, 4 sweeps, COMMIT
+                                                            now) until both channels reach TRACKING, with the targets taken
+                                                            after table adaptation
+test_xterm_adapt_long: xterm_table_aclr_prefilter           the same on the PA with a filter on each side of the TWT
+test_xterm_memory_long: xterm_memory_aclr                   the supply-line PA on one channel, three kept rounds in each stage
+                                                            under the same repeat rule: ACLR with the two terms within 1.5 dB of
+                                                            its model, and the gain over the same channel's figure with no term
+                                                            within 1.5 dB of the model's gain, which must be at least 5 dB. The
+                                                            active bank holds the pairing written, with cross coefficients on
+                                                            exactly its enabled terms
+==========================================================  ======================================================================
 
 Linearization results
 ^^^^^^^^^^^^^^^^^^^^^
