@@ -22,7 +22,7 @@ public_flat_rd -module "hdp_bank_if" -var "tag_issued"
 public_flat_rd -module "hdp_cap" -var "ref_*_q"
 public_flat_rd -module "hdp_cap_ctrl" -var "*"
 public_flat_rd -module "hdp_align" -var "*"
-public_flat_rd -module "hdp_align_stream" -var "sum_open_q"
+public_flat_rd -module "hdp_align_stream" -var "*"
 
 // CFR GENERATORS
 public_flat_rd -module "hdp_cfr_stage" -var "busy"

@@ -56,8 +56,11 @@ module hdp_align_stream_chk
   assert property (@(posedge clk) disable iff (!rst_n) pair_step == $past(rst_n && sum_step))
   else $error("pair sum stepped out of turn");
 
+  // The attempt starts LATE - 1 cycles ahead, so that reset, which disables every attempt in
+  // flight, holds the check off until $past no longer reaches a cycle before it.
   late_step_follows_pair_step :
-  assert property (@(posedge clk) disable iff (!rst_n) late_step == $past(rst_n && pair_step, LATE))
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ##(LATE - 1) (late_step == $past(rst_n && pair_step, LATE)))
   else $error("C and E stepped out of turn");
 
   // LAST SAMPLE AND RESULT
@@ -65,9 +68,8 @@ module hdp_align_stream_chk
   assert property (@(posedge clk) disable iff (!rst_n) sum_last == $past(rst_n && gain_last));
 
   late_last_follows_pair_last :
-  assert property (@(posedge clk) disable iff (!rst_n) late_last == $past(
-      rst_n && pair_last, LATE
-  ));
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ##(LATE - 1) (late_last == $past(rst_n && pair_last, LATE)));
 
   sums_valid_after_last_step :
   assert property (@(posedge clk) disable iff (!rst_n) sums_valid == $past(rst_n && late_last))
@@ -78,8 +80,8 @@ module hdp_align_stream_chk
   // hdp_align_chk) and start well clear of the samples of any earlier pass.
   passes_apart :
   assert property (@(posedge clk) disable iff (!rst_n)
-      gain_sample && !$past(gain_sample) |-> !$past(gain_sample, 2) && !$past(gain_sample, 3) &&
-      !$past(gain_sample, 4));
+      ##4 (gain_sample && !$past(gain_sample)) |->
+      !$past(gain_sample, 2) && !$past(gain_sample, 3) && !$past(gain_sample, 4));
 
   drop_matches_window :
   assert property (@(posedge clk) disable iff (!rst_n)

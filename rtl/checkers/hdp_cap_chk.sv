@@ -62,9 +62,11 @@ module hdp_cap_chk
       obs_write_odd |-> obs_tvalid && obs_tdest == buf_channel && tag_granted);
 
   // RECEIVER SWITCH
+  // The attempt starts a cycle ahead, so that reset, which disables every attempt in flight, holds
+  // the check off until the registers above no longer hold a cycle before it.
   switch_held_while_capturing :
   assert property (@(posedge clk) disable iff (!rst_n)
-      capturing && capturing_q |-> orx_sel == orx_sel_q && orx_wide == orx_wide_q);
+      ##1 capturing && capturing_q |-> orx_sel == orx_sel_q && orx_wide == orx_wide_q);
 
   switch_on_captured_channel :
   assert property (@(posedge clk) disable iff (!rst_n) capturing |-> orx_sel == buf_channel);

@@ -203,16 +203,15 @@ module hdp_corr_chk
   assert property (@(posedge clk) disable iff (!rst_n)
       lms_sample |-> ##PUSH_LATENCY pass_sample_valid);
 
+  // Each look-back starts its attempt as many cycles ahead as it reaches, so that reset, which
+  // disables every attempt in flight, holds the check off until $past no longer reaches before it.
   push_only_for_lms_sample :
-  assert property (@(posedge clk) disable iff (!rst_n) pass_sample_valid |-> $past(
-      lms_sample, PUSH_LATENCY
-  ));
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ##PUSH_LATENCY pass_sample_valid |-> $past(lms_sample, PUSH_LATENCY));
 
   push_in_stream_order :
-  assert property (@(posedge clk) disable iff (!rst_n) pass_sample_valid |->
-      {pass_sample_x_q, pass_sample_x_i} == $past(
-      stream_x, PUSH_LATENCY
-  ));
+  assert property (@(posedge clk) disable iff (!rst_n) ##PUSH_LATENCY pass_sample_valid |->
+      {pass_sample_x_q, pass_sample_x_i} == $past(stream_x, PUSH_LATENCY));
 
   push_inside_lms_pass :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -222,7 +221,7 @@ module hdp_corr_chk
   assert property (@(posedge clk) disable iff (!rst_n) last_push |=> pass_done && lms_done);
 
   lms_done_only_after_last_push :
-  assert property (@(posedge clk) disable iff (!rst_n) lms_done |-> $past(last_push));
+  assert property (@(posedge clk) disable iff (!rst_n) ##1 lms_done |-> $past(last_push));
 
   // EP WINDOW
   // The design runs its window in cycles, which is the window in samples only while a pass streams

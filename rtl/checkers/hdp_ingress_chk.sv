@@ -58,11 +58,14 @@ module hdp_ingress_chk
   assert property (@(posedge clk) disable iff (!rst_n)
       (out_side.swap_lut || out_side.swap_poly) |-> tag_issued_q);
 
+  // The attempt starts a cycle ahead, so that reset, which disables every attempt in flight, holds
+  // the check off until $past no longer reaches before it.
   tag_from_armed :
-  assert property (@(posedge clk) disable iff (!rst_n) tag_issued_q |-> $past(armed_q));
+  assert property (@(posedge clk) disable iff (!rst_n) ##1 tag_issued_q |-> $past(armed_q));
 
   one_tag_per_arm :
-  assert property (@(posedge clk) disable iff (!rst_n) tag_issued_q && !$past(arm) |-> !armed_q);
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ##1 tag_issued_q && !$past(arm) |-> !armed_q);
 
 endmodule
 

@@ -98,7 +98,7 @@ module hdp_mpoly_chk
       logic paired;
       logic split;
 
-      always_ff @(posedge clk) wide_q <= wide;
+      always_ff @(posedge clk) wide_q <= wide && rst_n;
 
       assign paired = wide && wide_q;
       assign split  = read_bank != (partner_select ^ partner_tag);

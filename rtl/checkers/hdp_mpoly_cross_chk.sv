@@ -61,7 +61,7 @@ module hdp_mpoly_cross_chk
   always_ff @(posedge clk) begin
     past_bank_q <= rd_bank;
     past_identity_q <= rd_identity;
-    past_set_identity_q <= set_identity;
+    past_set_identity_q <= set_identity && rst_n;
     past_split_q <= rd_split;
     past_read_pairing_q <= rd_bank ? pairing_1 : pairing_0;
     past_pairing_q[0] <= pairing_0;
@@ -134,7 +134,7 @@ module hdp_mpoly_cross_chk
 
     table_write_shadow :
     assert property (@(posedge clk) disable iff (!rst_n)
-        write_q && !past_split_q |-> write_bank_q != bank_q)
+        settled_q != '0 && write_q && !past_split_q |-> write_bank_q != bank_q)
     else $error("cross table write into the bank being read");
   end
 

@@ -221,7 +221,7 @@ module hdp_seq_chk
     assert property (arm[c] |-> !armed[c]);
     // a CLEAR never releases a trip that rises in its own cycle
     a_no_clear_on_trip :
-    assert property (clear[c] |-> !(plim_trip[c] && !$past(plim_trip[c])));
+    assert property (##1 clear[c] |-> !(plim_trip[c] && !$past(plim_trip[c])));
   end
 
   // COMMIT AND ROLLBACK STATE

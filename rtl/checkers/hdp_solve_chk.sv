@@ -115,11 +115,12 @@ module hdp_solve_chk
   pairing_written_once :
   assert property (@(posedge clk) disable iff (!rst_n) pairing_write |=> !pairing_write);
 
-  // A SOLVE uses the pairing it was dispatched with for the whole job.
+  // A SOLVE uses the pairing it was dispatched with for the whole job. The attempt starts a cycle
+  // ahead, so that reset, which disables every attempt in flight, holds the check off until $past
+  // no longer reaches before it.
   pass_pairing_held_in_job :
-  assert property (@(posedge clk) disable iff (!rst_n) $past(job_busy) && job_busy |-> $stable(
-      pass_pairing
-  ));
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ##1 $past(job_busy) && job_busy |-> $stable(pass_pairing));
 
   no_store_write_when_singular :
   assert property (@(posedge clk) disable iff (!rst_n) store_write |-> !flag_singular);
