@@ -614,6 +614,15 @@ test_capture: alignment_zero_capture                  a zero capture gives ALIGN
 test_capture: alignment_every_sample_left_out         EP_PEAK 0 leaves every sample out of the gain sums, so ALIGN
                                                       gives ALIGN_RANGE as the model does, SOLVE then NOT_ALIGNED, and
                                                       the same capture aligns at the reset EP_PEAK
+test_short_reset: one_cycle_reset_at_power_up         ``rst_n`` low for the first edge alone with the checkers on, then
+                                                      every register and port at its reset value, every coefficient copy
+                                                      identity and a round whose ALIGN and EP equal the model's
+test_short_reset: one_cycle_resets_in_align           resets of one cycle at nine points in the last 1,500 cycles of an
+                                                      ALIGN 8 of a 256-sample capture, in and between the gain passes,
+                                                      with the checkers on: reset state as above, samples passing
+                                                      straight through, then a CAPTURE and ALIGN with the model's lag,
+                                                      fraction and gain, and a SOLVE with the model's EP
+test_short_reset: two_cycle_resets_in_align           the same with resets of two cycles
 test_adapt: three_rounds                              three kept bring-up rounds with default registers and the model's
                                                       status after every command, a rolled-back round repeated at most
                                                       twice, CAPTURE to commit-ready under 60,000 cycles, ACLR after the

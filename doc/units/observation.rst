@@ -733,7 +733,10 @@ window, table-write and pass interfaces driven from Python. Its model (``obs_mod
 note and takes the envelope and the table interpolation from the project's reference model. Every
 stream sample and every pass result is compared bit for bit, and the pass results are also compared
 with double-precision NumPy sums of the same basis. ``dv/unit/obs_k7m4`` repeats the alignment and
-correlation tests and the EP window edges at order 7 and depth 4.
+correlation tests and the EP window edges at order 7 and depth 4. ``test_obs_reset`` resets the
+harness for one and for two cycles at every cycle of the last gain pass of an ALIGN, and for the first
+edge alone at power-up, with the checkers on. After each reset it checks the reset state of the
+alignment unit and that the next capture and ALIGN equal the model.
 
 ``dv/unit/obs_xt`` builds the harness with two cross terms and repeats the capture and alignment
 tests and ``test_gain_window_edges`` on the larger window. ``test_cross_columns`` runs R and EP lanes over cross and memory columns
