@@ -33,6 +33,7 @@ module hdp_solve_chk
     input logic                 store_write,
     input logic                 pairing_write,
     input logic                 cross_table,
+    input hdp_pairing_t         conversion_pairing,
     input hdp_pairing_t         pass_pairing
 );
 
@@ -115,6 +116,13 @@ module hdp_solve_chk
   pairing_written_once :
   assert property (@(posedge clk) disable iff (!rst_n) pairing_write |=> !pairing_write);
 
+  // The pairing write of a conversion comes three cycles after its last cross-table read, with no
+  // spare cycle before a pass can change the pairing, so the tables and the pairing must agree.
+  pairing_held_to_its_write :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ##3 pairing_write |-> conversion_pairing == $past(conversion_pairing, 1) &&
+      conversion_pairing == $past(conversion_pairing, 2) && conversion_pairing == $past(conversion_pairing, 3));
+
   // A SOLVE uses the pairing it was dispatched with for the whole job. The attempt starts a cycle
   // ahead, so that reset, which disables every attempt in flight, holds the check off until $past
   // no longer reaches before it.
@@ -186,5 +194,6 @@ bind hdp_solve hdp_solve_chk u_solve_chk (
     .store_write(store_wr_en),
     .pairing_write(u_table.pairing_wr_q),
     .cross_table(u_table.xterm),
+    .conversion_pairing(conv_pairing),
     .pass_pairing(pass.pairing)
 );
