@@ -1056,13 +1056,15 @@ xterm_table_aclr_prefilter  56.5          59.5          +3.0
 Solver and round time
 ^^^^^^^^^^^^^^^^^^^^^
 
-Measured on the simulator at the default build by ``test_xterm_adapt`` in ``make test``:
+Measured on the simulator at the default build by ``test_xterm_adapt`` and ``test_solve_pairing_change`` in ``make test``:
 
 ===================================================  ==============  ========================================
 Result                                               Target          Measured
 ===================================================  ==============  ========================================
-CAPTURE to commit-ready, PAIRING 0 (n = 15)          under 60,000    56,678 cycles (round_cycles)
-CAPTURE to commit-ready, two terms enabled (n = 23)  under 120,000   109,634 cycles (round_cycles)
+CAPTURE to commit-ready, PAIRING 0 (n = 15)          under 60,000    56,696 cycles (round_cycles)
+CAPTURE to commit-ready, two terms enabled (n = 23)  under 120,000   108,878 cycles (round_cycles)
+PAIRING 0 after a committed bank with two terms      under 60,000    58,658 cycles
+                                                                     (round_cycles_after_cross_bank)
 Solver against lstsq, three pairings                 1e-3 relative   2.2e-7, 8.3e-8 and 8.7e-8 for
                                                                      0x00007111, 0x00007535 and 0x00002300
                                                                      at condition 22, 53 and 26
@@ -2605,7 +2607,7 @@ test_wide_adapt: wide_ila_lstsq                 white disc stimulus on the combi
                                                 with two. The staged memory and cross coefficients of both SOLVEs
                                                 within 1e-3 of ``numpy.linalg.lstsq`` on the correlator's basis of
                                                 the capture read back and aligned by the model, at condition
-                                                number 1e3 or less. At seed 1 the rounds took 57,092 and 110,048
+                                                number 1e3 or less. At seed 1 the rounds took 57,092 and 109,274
                                                 cycles, and the fits lay 7.0e-8 and 1.2e-7 from lstsq at condition
                                                 numbers 6 and 14
 test_wide_adapt: wide_bring_up                  the eight commands of ``bringup_ch0_wide.txt`` on channel 0 of a

@@ -170,13 +170,13 @@ the requirement.
 | Latency, port to port | at most 128 cycles, constant | 127 cycles in every build with cross terms, the default and (1,7,4,64,4) included, and 126 at `CROSS_TERMS` = 0, for every sample, gap pattern and swap | `make test` (test_sample_path, test_sample_swap, test_cross_terms, dv/params build_latency) |
 | Cross terms on the sample path | bit-exact with the model, u(T) the first output of the new bank | every d and l (the lead included) with gaps, swaps of tables and of the pairing alone, CLEAR and reset during a swap, the boundary output of each checked, on the default build and at (1,7,4,64,4), (1,7,3,64,2) and (1,4,4,16,1) | `make test` (test_cross_terms, dv/params every_pairing_swaps) |
 | PAIRING refused while a SOLVE is pending | PSLVERR, register unchanged, other channels accepted | refused in the cycle after the push, while queued and while running, accepted again from the cycle after the record; the job carries the value at push; proved for the registers at 2 and 8 channels and for the sequencer at 1, 2 and 4 | `make test` (dv/unit/control test_control_pairing, test_pairing), `make formal` (seq, regs2, regs8) |
-| Solver with cross terms against numpy.linalg.lstsq | relative error at most 1e-3 | 8.3e-8 to 2.2e-7 at n = 19 and 23 at the top level against lstsq on the correlator's own basis; in the unit bench 1.96e-7 at n = 23 and 2.31e-6 at n = 52 (K = 7, M = 4, four terms) | `make test` (test_xterm_adapt.test_solve_matches_lstsq, dv/unit/solve, dv/unit/solve_xt_k7m4) |
+| Solver with cross terms against numpy.linalg.lstsq | relative error at most 1e-3 | 8.3e-8 to 2.2e-7 at n = 19 and 23 at the top level against lstsq on the correlator's own basis; in the unit bench 1.96e-7 at n = 23 and 2.31e-6 at n = 52 (K = 7, M = 4, four terms); a SOLVE with no term after a committed bank with one, against lstsq of the target that bank regenerates: 1.95e-7 (ILA) and 3.14e-7 (two_pass) at the default build, 2.4e-5 and 4.5e-5 at (1,7,4,64,4), 2.9e-7 and 9.2e-8 at (1,4,4,16,1), and every replica table write of such a load equal to the model of the conversion | `make test` (test_xterm_adapt.test_solve_matches_lstsq, test_solve_pairing_change, dv/params, dv/unit/solve test_solve_replica, dv/unit/solve_xt_k7m4) |
 | Crest factor, NR OFDM carriers fully loaded, 73.4 MHz, 16 seeds over the four channels | PAPR at 0.1% CCDF 8.0 dB, added EVM at most 2.5% | 7.91 to 8.60 dB in, 7.63 to 7.74 dB out, 1.01 to 2.53% EVM, out-of-band power added -52.0 to -59.7 dBc: missed on one seed (2.53%), see known issues | `make test` (test_sample_cfr.cfr_papr_nr_full_load) |
 | Crest factor with the thresholds firmware programs for 8.0 dB (one rule, chosen on seeds 1000 to 1063), seeds 16 to 31 over the four channels | as above | 7.78 to 7.93 dB out, 1.11 to 2.45% EVM, -52.7 to -58.9 dBc, equal to the model, on the design before the cross terms | `make test` (test_sample_cfr_firmware) |
 | Crest factor, NR OFDM from the start of a slot, a stress case beyond the requirement | as above | 10.10 to 10.51 dB in, 7.86 to 7.92 dB out, 6.5 to 8.1% EVM, see known issues | `make test` (test_sample_cfr.cfr_papr_target) |
 | Crest factor, 16 carriers of 16-QAM | as above | 8.63 dB in, 7.73 dB out, 2.09% EVM | `make test` (test_sample_cfr.cfr_papr_qam_carriers) |
 | Adaptation time, one ILA round, N = 1,024, K·M = 15 | under 60,000 cycles | 56,692 cycles from CAPTURE to commit-ready on the default build with no cross term enabled (polled every 32 cycles), on the design as it lands | `make test` (test_adapt.test_three_rounds) |
-| Adaptation time with two cross terms enabled (n = 23) | under 120,000 cycles | 109,634 cycles from CAPTURE to commit-ready with two terms enabled, and 56,678 with none on the same build (polled every 32 cycles) | `make test` (test_xterm_adapt.test_round_cycles) |
+| Adaptation time with two cross terms enabled (n = 23) | under 120,000 cycles | 108,878 cycles from CAPTURE to commit-ready with two terms enabled, and 56,696 with none on the same build; with none after a committed bank with two, whose cross tables the replica load converts, 58,658 against the 60,000 of a round without cross terms (polled every 16 cycles) | `make test` (test_xterm_adapt.test_round_cycles, test_solve_pairing_change.round_cycles_after_cross_bank) |
 | ACLR after three polynomial rounds plus table adaptation, TWT plus three-tap memory PA, 16-QAM, 2 dB backoff | 20 dB better than no predistortion, within 1.5 dB of the NumPy model | on the design as it lands: 35.2 dB without, 60.5 dB after three kept polynomial rounds (round 3 rolled back once and repeated, as the specification has firmware do), 58.3 dB after two table rounds and TRACKING (+23.1 dB), model 58.4 dB (0.1 dB), and 0.10 dB below to 0.03 dB above the model over 64 window starts | `make test-long` (test_table_adapt_long.test_table_aclr) |
 | ACLR after three polynomial rounds | as above, polynomial part | on the design as it lands: 35.6 dB without, 59.4 dB after the third kept round (+23.8 dB), model 59.2 dB; round 2 rolled back once and was repeated, as the specification has firmware do | `make test` (test_adapt.test_three_rounds) |
 | ACLR with two cross terms, the requirements' PA and one with a three-tap filter on each side of the TWT | within 1.5 dB of the model, gain over the design's own figure without cross terms within 1.5 dB of the model's | on the design as it lands, requirements' PA after two table rounds and TRACKING: 60.5 dB with the terms (model 60.7), 59.6 dB without (model 59.5), gain +0.9 dB (model +1.2); filter on each side: 60.4 dB (model 60.4), 59.1 dB without (model 58.9), +1.3 dB (model +1.5); after three polynomial rounds on the requirements' PA: 60.5 dB (model 60.6), +1.0 dB (model +1.3); each channel repeats a rolled-back round at most twice, and every round was kept at its first attempt | `make test-long` (test_xterm_adapt_long, test_xterm_adapt.test_xterm_three_rounds) |
@@ -188,7 +188,7 @@ the requirement.
 | Crest factor at 200 MHz, two adjacent fully loaded 100 MHz NR carriers at 737.28 Msps, 16,384 samples, thresholds firmware programs (one rule chosen on seeds 2000 to 2063), seeds 100 to 107 | PAPR at 0.1% CCDF 8.0 dB, added EVM at most 2.5% | 8.05 to 8.66 dB in, 7.84 to 7.93 dB out, 1.18 to 2.15% added EVM, no skipped peaks, equal to the model | `make test` (test_wide_cfr_firmware) |
 | Wide power limit, meters and counters | against the model | trip and ramp over both lanes within 16 samples, block size b = 0 acting as b = 1, meters of both lanes, saturation and skipped counts of the transmitter | `make test` (test_wide_prot) |
 | Wide captures | sample i of the window at word i | even and odd window starts read back equal to the model, tag-mismatch and gap aborts, odd len refused, orx_en low for a cycle and the SETTLE wait on every change of rate or mode (DR-16) | `make test` (test_wide_capture) |
-| Adaptation time of a wide transmitter, N = 1,024 | under 60,000 cycles, under 120,000 with two cross terms | 57,092 cycles without cross terms, 110,048 with two, from CAPTURE to commit-ready | `make test` (test_wide_adapt.wide_ila_lstsq) |
+| Adaptation time of a wide transmitter, N = 1,024 | under 60,000 cycles, under 120,000 with two cross terms | 57,092 cycles without cross terms, 109,274 with two, from CAPTURE to commit-ready | `make test` (test_wide_adapt.wide_ila_lstsq) |
 | Wide ILA round against numpy.linalg.lstsq, cross terms enabled | relative error at most 1e-3 | 7.0e-8 and 1.2e-7 at condition numbers 6 and 14; the eight-command bring-up script runs on a wide transmitter | `make test` (test_wide_adapt) |
 | ACLR at 200 MHz after three polynomial rounds plus table adaptation, requirements' PA, 16-QAM at six samples per symbol of 737.28 Msps, 2 dB backoff | 20 dB better than no predistortion, within 1.5 dB of the float model | 35.2 dB without, 57.2 dB after three polynomial rounds (model 57.5), 60.0 dB in TRACKING (model 60.3): +24.8 dB | `make test-long` (test_wide_aclr_long) |
 | Area of the wide mode | at most 5% of the four-channel area | 113,792 um² with `WIDE_MODE` 1 against 112,285 um² with 0 (534,501 and 518,273 cells): +1,507 um², 1.3% | `make synth`, `make synth SYNTH_WIDE=0` |
@@ -204,6 +204,7 @@ the requirement.
 | Solver against numpy.linalg.lstsq, well-conditioned captures | relative error at most 1e-3 | 1.4e-7 at K·M = 15, 6.8e-7 at K·M = 28, 2.1e-7 to 3.8e-7 on the other builds | `make test` (dv/unit/solve, dv/unit/solve_km28, dv/params) |
 | Binary32 FMA against softfloat f32_mulAdd | bit-exact | 50,048 operations and every FMA issued in a solve or LMS job, bit-exact | `make test` (dv/unit/fma, dv/unit/solve) |
 | Every build parameter value at the top level | 1, 2, 4, 8 channels, order 3 to 7, depth 1 to 4, 16, 32, 64 nodes, 0 to 4 cross terms | builds (1,7,3,64,2), (2,6,2,16,0), (8,3,1,32,2), (1,4,4,16,1), (1,7,4,64,4) and the default (4,5,3,32,2): sample path bit-exact, swaps, reset during a swap, the last node at full scale, latency asserted, an ILA round against lstsq at every build; eight channels adapting at once each lie 3.6e-5 to 1.3e-3 from the float fit on their own captured rows (0.01 allowed) and at least 0.0168 from every other channel's | `make test` (dv/params) |
+| Resets of one and two cycles, assertions on | every check holds, the block returns to its reset state | one- and two-cycle resets at every cycle of an ALIGN's last gain pass (unit bench) and at nine points of an ALIGN's last 1,500 cycles (top level), and a reset of the first edge alone: no assertion fires, every register at reset, the next capture and ALIGN equal the model | `make test` (test_short_reset, dv/unit/obs test_obs_reset) |
 | Ready outputs at reset | no transfer accepted while in reset | a stream sample or APB access in the first cycle of reset is not taken, one in the first cycle after reset is, at every port | `make test` (test_reset_ports) |
 | Synthesis, four channels, slow corner, 2,713 ps | met, estimate with 5% of the period to spare | with the wide mode: 534,501 cells, 113,792 um² (macros at their library area); the estimate meets the synthesis target, which carries 200 ps more uncertainty than the constraints, with 89 ps to spare, so 289 ps (10.7%) at the clock. Without it (`SYNTH_WIDE=0`) 7 ps, so 207 ps at the clock | `make synth` |
 | Timing, four channels, through the clock tree, WC and BC | no negative slack | default build with the cross terms, before the ALIGN gain change and the wide mode (not run again since), one invocation from an empty folder: WC setup +388.2 ps, hold +23.2 ps, BC setup +702.5 ps, hold +15.0 ps after the tree and its repair, WC tree latency 468 to 522 ps (skew 54 ps) | `make pnr-place PLACE_STAGE=cts` |
