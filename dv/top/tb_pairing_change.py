@@ -3,6 +3,7 @@ import sys
 
 sys.path.insert(0, os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", "params"))
 
+import cocotb  # noqa: E402
 import numpy as np  # noqa: E402
 
 from model import align, control, gmp, lsq  # noqa: E402
@@ -235,3 +236,20 @@ async def pairing_change(dut, two_pass):
         errors.append(f"staged pairing {pairing:#010x}")
     loop.stop()
     assert not errors, "; ".join(errors)
+
+
+# TESTS
+# Each bench imports these into a test module of its own name.
+
+
+@cocotb.test(timeout_time=100, timeout_unit="ms")
+async def ila_after_cross_bank(dut):
+    """SOLVE ila with PAIRING 0 after a committed bank with one cross term, against lstsq of the target
+    that the bank regenerates."""
+    await pairing_change(dut, two_pass=False)
+
+
+@cocotb.test(timeout_time=100, timeout_unit="ms")
+async def two_pass_after_cross_bank(dut):
+    """The same with two_pass."""
+    await pairing_change(dut, two_pass=True)

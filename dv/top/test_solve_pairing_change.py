@@ -6,22 +6,9 @@ from model.control import ControlModel
 from model.gmp import Structure
 from tb_control import Bench
 from tb_loop import AdaptingChannel, configure_channels, wait_loop
-from tb_pairing_change import pairing_change
+from tb_pairing_change import ila_after_cross_bank, two_pass_after_cross_bank  # noqa: F401
 from test_xterm_adapt import (COEF_PAIRING_ACTIVE, LINEARIZATION_TERMS, ROUND_BUDGET, cross_terms, padded,
                               qam_pair_loop, round_cycles, staged_coefs)
-
-
-@cocotb.test(timeout_time=100, timeout_unit="ms")
-async def ila_after_cross_bank(dut):
-    """SOLVE ila with PAIRING 0 after a committed bank with one cross term, against lstsq of the target
-    that the bank regenerates."""
-    await pairing_change(dut, two_pass=False)
-
-
-@cocotb.test(timeout_time=100, timeout_unit="ms")
-async def two_pass_after_cross_bank(dut):
-    """The same with two_pass."""
-    await pairing_change(dut, two_pass=True)
 
 
 @cocotb.test(timeout_time=600, timeout_unit="ms")
