@@ -185,16 +185,33 @@ of a reset, the cycle that ends at the first edge that samples ``rst_n`` low. A 
 in that cycle is not transferred. An APB transfer whose access phase falls in reset waits, and the block
 takes it as a new transfer once reset has ended, so a write held across a reset lands after it.
 
-The gating makes a combinational path from ``rst_n`` to the three ready outputs. We constrain it as
-follows, and the integrator must meet the same budgets:
+The gating makes a combinational path from ``rst_n`` to the three ready outputs. We sign off every
+port with the budgets below, and the integrator must meet them. Each budget counts from the clock edge
+as it arrives at the block's own registers, at each corner, because the SoC flops at the ports sit on
+the same clock tree. Every input must change within its window. Every output changes within its
+window, so the SoC logic that samples it has 40% of the period up to the setup of its flop, and that
+flop may need up to 40 ps of hold. ``rst_n`` must come straight from the last flop of a reset
+synchronizer placed beside the block, with no logic between, which keeps it within its window.
 
-* ``rst_n`` arrives at most 20% of the clock period (543 ps) after the clock edge at the block's
-  registers, as it does from a reset synchronizer placed beside the block.
-* Every output, the ready outputs included, is valid 40% of the period before the next edge, which
-  leaves that share to the SoC logic that samples it. Every other input arrives within 40% of the
-  period.
-* Every port is timed against the clock as it arrives at the block's own registers, at each corner,
-  because the SoC registers at the ports sit on the same clock tree.
+.. list-table::
+   :header-rows: 1
+
+   * - Ports
+     - Earliest change after the edge
+     - Latest change after the edge
+     - Drive or load
+   * - ``rst_n``
+     - 30 ps
+     - 20% of the period (543 ps)
+     - driven by ``DFFHQNx1_ASAP7_75t_R`` (``CLK`` to ``QN``)
+   * - Every other input
+     - 30 ps
+     - 40% of the period (1,085 ps)
+     - driven by ``DFFHQNx1_ASAP7_75t_R`` (``CLK`` to ``QN``)
+   * - Every output, the ready outputs included
+     - 40 ps
+     - 60% of the period (1,628 ps)
+     - 5.03 fF, the flop's ``D`` pin (0.63 fF) and 25 um of wire (4.4 fF)
 
 A reset in the middle of any operation (a swap in flight, a capture, an alignment, a solve, an armed
 commit) returns the block to the state below. No completion record is written for the commands that

@@ -10,6 +10,9 @@ export VERILOG_TOP_PARAMS = NUM_CHANNELS $(NUM_CHANNELS)
 export SDC_FILE = $(HDP_ROOT)/syn/hdp_top.sdc
 
 # CORNERS
+# WC stays first. The flow writes every driving cell of the constraints with the library of the first
+# corner, and a cell of that library is mapped to the other corner, but a BC cell would be timed with
+# its fast figures at WC as well.
 export CORNER = WC
 export CORNERS = WC BC
 export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)

@@ -5,10 +5,21 @@ set clock_period 2713
 # rst_n comes from the SoC's reset synchronizer and gets 20%, because it also passes straight
 # through to the ready outputs.
 set input_max [expr {0.4 * $clock_period}]
-set input_min 50
 set output_max [expr {0.4 * $clock_period}]
-set output_min 0
 set reset_max [expr {0.2 * $clock_period}]
+
+# PORT MODEL
+# Every input, rst_n included, comes straight from an SoC flop on our clock tree. DFFHQNx1 turns
+# its output 32.2 ps after the clock at the smallest slew and load in the FF library, and the
+# driving cell adds only what the port's load costs on top of that. Every output goes to the D pin
+# of such a flop (0.62 fF in the FF library, the larger of the two) through 25 um of wire at the
+# platform's 0.173 fF/um. That flop needs its data held for up to 37.6 ps (SS library, data and
+# clock slews up to 80 ps), which is the minimum output delay.
+set source_cell DFFHQNx1_ASAP7_75t_R
+set input_min 30
+set output_min -40
+set sink_pin_load 0.63
+set sink_wire_load 4.4
 
 # CLOCKS
 create_clock -name clk -period $clock_period [get_ports clk]
@@ -42,6 +53,11 @@ set_input_delay -max $reset_max {*}$port_clock [get_ports rst_n]
 set_input_delay -min $input_min {*}$port_clock [get_ports rst_n]
 set_output_delay -max $output_max {*}$port_clock [all_outputs]
 set_output_delay -min $output_min {*}$port_clock [all_outputs]
+
+# DRIVE AND LOAD
+set_driving_cell -lib_cell $source_cell -from_pin CLK -pin QN [concat $inputs [get_ports rst_n]]
+set_load -pin_load $sink_pin_load [all_outputs]
+set_load -wire_load $sink_wire_load [all_outputs]
 
 # RESET
 # rst_n reaches every control register and has no buffer tree until placement, so it is left
