@@ -28,14 +28,14 @@ the basis and the solver (`CROSS_TERMS`, default 2). On a PA whose envelope memo
 cross terms gain 8.8 dB of ACLR, as the float model of the same structure predicts (9.0 dB). The
 VERSION register (0x008) reads 0x00010001, as `HDP_VERSION_VALUE` in `sw/hdp_regs.h` does. Every
 feature below is built and tested at the top level. What the block misses is listed under known
-issues, each with its best figure; the one-channel layout of the design as it lands leaves 3 router
-DRC violations, and the equivalence of the routed netlist to the RTL is proved only from the
-synthesized netlist on.
+issues, each with its best figure. The one-channel layout of the design as it lands routes with no
+DRC violation and meets setup and hold at both corners, but the equivalence of the routed netlist to
+the RTL is proved only from the synthesized netlist on.
 
 This tree also builds the second later feature, the 200 MHz mode at two samples per clock
-(`WIDE_MODE`, default 1), in full and tested at the top level. It is not yet release 1.2: the layout,
-the equivalence proof and the coverage run of the design with it are still to be done (known issues),
-so VERSION still reads 1.1. A build with `WIDE_MODE` = 0 is release 1.1 at its ports.
+(`WIDE_MODE`, default 1), in full and tested at the top level, and laid out with the rest. It is not
+yet release 1.2: the equivalence proof of the RTL against the synthesized netlist and the coverage run
+of the design with it are still to be done (known issues), so VERSION still reads 1.1. A build with `WIDE_MODE` = 0 is release 1.1 at its ports.
 
 ### Features
 
@@ -191,7 +191,7 @@ the requirement.
 | Adaptation time of a wide transmitter, N = 1,024 | under 60,000 cycles, under 120,000 with two cross terms | 57,092 cycles without cross terms, 109,274 with two, from CAPTURE to commit-ready | `make test` (test_wide_adapt.wide_ila_lstsq) |
 | Wide ILA round against numpy.linalg.lstsq, cross terms enabled | relative error at most 1e-3 | 7.0e-8 and 1.2e-7 at condition numbers 6 and 14; the eight-command bring-up script runs on a wide transmitter | `make test` (test_wide_adapt) |
 | ACLR at 200 MHz after three polynomial rounds plus table adaptation, requirements' PA, 16-QAM at six samples per symbol of 737.28 Msps, 2 dB backoff | 20 dB better than no predistortion, within 1.5 dB of the float model | 35.2 dB without, 57.2 dB after three polynomial rounds (model 57.5), 60.0 dB in TRACKING (model 60.3): +24.8 dB | `make test-long` (test_wide_aclr_long) |
-| Area of the wide mode | at most 5% of the four-channel area | 113,792 um² with `WIDE_MODE` 1 against 112,285 um² with 0 (534,501 and 518,273 cells): +1,507 um², 1.3% | `make synth`, `make synth SYNTH_WIDE=0` |
+| Area of the wide mode | at most 5% of the four-channel area | 113,760 um² with `WIDE_MODE` 1 against 112,228 um² with 0 (533,686 and 517,533 cells): +1,532 um², 1.4% | `make synth`, `make synth SYNTH_WIDE=0` |
 | LMS, len 1,024, 4 sweeps, 32 nodes | no target | 79,494 cycles from job to done (unit bench) | `make test` (dv/unit/solve) |
 | VERIFY of an unchanged bank (an LMS of step 2^-31 stages the active table again), twenty trials | at most one rollback | on the design as it lands: 0 of 20 rolled back, VERIFY EP 0.77 to 1.36 times its baseline | `make test-long` (test_verify_unchanged_long) |
 | VERIFY of refits at lambda 2^-20 from one 1,024-sample capture, twenty trials | at most one rollback, taken from the unchanged-bank target | on the design as it lands: 7 of 20 rolled back, five of them 2.49 to 3.13 times worse by the model's long-run EP and two good refits (1.10 and 1.37) from low baselines: missed, see known issues | `make test-long` (test_verify_stats_long) |
@@ -206,11 +206,11 @@ the requirement.
 | Every build parameter value at the top level | 1, 2, 4, 8 channels, order 3 to 7, depth 1 to 4, 16, 32, 64 nodes, 0 to 4 cross terms | builds (1,7,3,64,2), (2,6,2,16,0), (8,3,1,32,2), (1,4,4,16,1), (1,7,4,64,4) and the default (4,5,3,32,2): sample path bit-exact, swaps, reset during a swap, the last node at full scale, latency asserted, an ILA round against lstsq at every build; eight channels adapting at once each lie 3.6e-5 to 1.3e-3 from the float fit on their own captured rows (0.01 allowed) and at least 0.0168 from every other channel's | `make test` (dv/params) |
 | Resets of one and two cycles, assertions on | every check holds, the block returns to its reset state | one- and two-cycle resets at every cycle of an ALIGN's last gain pass (unit bench) and at nine points of an ALIGN's last 1,500 cycles (top level), and a reset of the first edge alone: no assertion fires, every register at reset, the next capture and ALIGN equal the model | `make test` (test_short_reset, dv/unit/obs test_obs_reset) |
 | Ready outputs at reset | no transfer accepted while in reset | a stream sample or APB access in the first cycle of reset is not taken, one in the first cycle after reset is, at every port | `make test` (test_reset_ports) |
-| Synthesis, four channels, slow corner, 2,713 ps | met, estimate with 5% of the period to spare | with the wide mode: 534,501 cells, 113,792 um² (macros at their library area); the estimate meets the synthesis target, which carries 200 ps more uncertainty than the constraints, with 89 ps to spare, so 289 ps (10.7%) at the clock. Without it (`SYNTH_WIDE=0`) 7 ps, so 207 ps at the clock | `make synth` |
-| Timing, four channels, through the clock tree, WC and BC | no negative slack | default build with the cross terms, before the ALIGN gain change and the wide mode (not run again since), one invocation from an empty folder: WC setup +388.2 ps, hold +23.2 ps, BC setup +702.5 ps, hold +15.0 ps after the tree and its repair, WC tree latency 468 to 522 ps (skew 54 ps) | `make pnr-place PLACE_STAGE=cts` |
-| Layout, one channel, WC and BC | routed, no DRC violation, no negative slack | design before the wide mode (not run again since): die 399.4 x 399.4 um, 41.4% utilization, every net routed, 3 router DRC violations on M5 (two end-of-line keep-outs and one short), so extraction refuses the layout and no routed timing or GDS is written; after the clock tree WC setup +422.8 ps, hold +17.4 ps, BC setup +755.7 ps, hold +15.0 ps: missed, see known issues. The design before the ALIGN gain change, with the same settings: no router DRC violation, GDS written, 326,048 cells, 53 macros, WC setup +511.3 ps, hold +18.3 ps, BC setup +812.8 ps, hold +3.2 ps | `make pnr` |
-| Equivalence, routed one-channel netlist against the RTL | proved | the routed netlist equals the synthesized one, proved register by register (13 s on the design before the wide mode, 95 s on the design before the ALIGN gain change), and a copy with one gate changed is refused (7 s and 63 s); the RTL against the synthesized netlist gave no answer (exit 2) in any of five runs of up to 65 minutes, nor on its copy with one gate changed, so not proved: missed, see known issues | `make equivalence` (within `make pnr`), `make equivalence EQ_PLANT=1` |
-| Routed netlist from X | control outputs known after reset, one top-level test passes | on the clean routed netlist of the design before the ALIGN gain change (one channel), test_gate_reset (every control output known after reset) and test_sample_path.random_traffic_identity pass | `make gate-sim` |
+| Synthesis, four channels, slow corner, 2,713 ps | met, estimate with 5% of the period to spare | with the wide mode and the port model (driving cell and loads): 533,686 cells, 113,760 um² (macros at their library area); the estimate meets the synthesis target, which carries 200 ps more uncertainty than the constraints, with 69 ps to spare, so 269 ps (9.9%) at the clock. Without it (`SYNTH_WIDE=0`) 6 ps, so 206 ps at the clock | `make synth` |
+| Timing, four channels, through the clock tree, WC and BC | no negative slack | default build as it lands, one invocation from an empty folder: WC setup +351.9 ps, hold +16.4 ps, BC setup +661.9 ps, hold +15.0 ps after the tree and its repair, WC tree latency 480.7 to 539.9 ps (skew 59.2 ps). Before the tree, with an ideal clock, WC setup was -170.7 ps after repair and -128.0 ps after detailed placement on an alignment path (`u_align.weight_q` into the Farrow products), which the repair after the tree closed | `make pnr-place PLACE_STAGE=cts` |
+| Layout, one channel, WC and BC | routed, no DRC violation, no negative slack | design as it lands, with the port model: die 399.2 x 399.2 um, 42.0% utilization, 328,003 cells, 53 macros, no router DRC violation after one router call, GDS and routed netlist written; after the tree WC setup +311.1 ps, hold +23.4 ps, BC setup +686.3 ps, hold +15.0 ps; routed WC setup +370.5 ps, hold +32.0 ps, BC setup +785.7 ps, hold +8.6 ps | `make pnr` (run as `pnr-synth`, `pnr-stage PNR_TARGET=finish`, `layout-check`) |
+| Equivalence, routed one-channel netlist against the RTL | proved | the routed netlist equals the synthesized one, proved register by register in 21 s, and a copy with one gate changed is refused in 15 s; the RTL against the synthesized netlist gave no answer (exit 2) at its budget of 60 minutes on two threads, nor on its copy with one gate changed, so not proved: missed, see known issues | `make equivalence` (within `make pnr`), `make equivalence EQ_PLANT=1` |
+| Routed netlist from X | control outputs known after reset, one top-level test passes | on the routed one-channel netlist of the design as it lands, test_gate_reset (every control output known after reset) and test_sample_path.random_traffic_identity pass | `make gate-sim` |
 | Line and branch coverage by unit, unit and top-level benches | 90% of lines and of branches per unit, every exclusion with a reason | every unit at or above 90% after 25 waivers, each with its reason: design 95.8% of lines and 95.3% of branches (93.9% and 92.7% raw), lowest solve at 90.6% of branches; 223 of 223 functional bins; 66 min 20 s with 4 jobs on a loaded machine (27 min 38 s on 8 idle cores before the ALIGN gain change) | `make coverage` |
 | Functional coverage | every cover point of the test plan | 223 of 223 bins and all 152 command cells that the specification allows, every excluded cell with its rule | `make coverage` |
 | Tests | every unit and top-level test passes, failures only as listed | `.ci/run` on 8 cores in a fresh clone with an empty HOME and a standard PATH: 382 passed and 4 failed, every one of them listed | `make test` |
@@ -299,7 +299,7 @@ with its reason. Test cases that fail for a listed reason are also in `dv/known_
 `make test` reports them without failing, and mutant rows that are neither killed nor proved are in
 `dv/mutants_open.txt`.
 
-- The cross terms are in release 1.1 with the layout sign-off and the RTL equivalence below still missed. Their linearization is measured: on a PA whose supply line
+- The cross terms are in release 1.1 with the RTL equivalence below still missed. Their linearization is measured: on a PA whose supply line
   gives it envelope memory around each sample (test plan, cross terms in adaptation) the block gains
   +8.8 dB of ACLR from two cross terms against the float model's +9.0 dB
   (`test_xterm_memory_long.test_xterm_memory_aclr`), and a copy whose cross products never reach the
@@ -314,11 +314,12 @@ with its reason. Test cases that fail for a listed reason are also in `dv/known_
   well-conditioned captures of the requirement) the order shifts of the cross columns cost ten times in
   coefficient accuracy against unshifted columns, with the fitted output still within 1.7e-5 of lstsq.
   A per-column scale taken from the data is not built.
-- The wide mode is built and tested at the top level, but release 1.2 is not closed. The one-channel
-  layout, the equivalence proof of the routed netlist, the four-channel clock-tree timing and `make
-  coverage` were not run on the design with the wide mode (the one-channel build has no pair, so its
-  layout differs from release 1.1 only in the capture unit's macro mapping and the new output). The
-  wide-mode cover points are not yet in the functional coverage model.
+- The wide mode is built, tested at the top level and laid out (the one-channel layout and the
+  four-channel clock tree of the design as it lands), but release 1.2 is not closed. The RTL step of
+  the equivalence proof gives no answer, and `make coverage` was not run on the design with the wide
+  mode, whose cover points are not yet in the functional coverage model. The one-channel build has no
+  pair, so its layout differs from release 1.1 only in the capture unit's macro mapping and the new
+  output.
 - A build with `WIDE_MODE` = 0 is shown equal to release 1.1 by the regression (the bench
   `dv/params/c4_k5_m3_n32_w0` and every narrow test on the default build), not by a proof. Equivalence
   runs of the WIDE_MODE = 0 register file and ingress against release 1.1 passed; those of one CFR
@@ -333,32 +334,29 @@ with its reason. Test cases that fail for a listed reason are also in `dv/known_
   stand-in arms at even and odd T and through the command path at even samples only.
 - The register stand-in (`+hdp_cfg_force`) forces `cfg.chan` of every channel, which the registers'
   checker of the odd-lane settings refuses in wide mode, so wide tests do not run on that route.
-- The one-channel layout (`make pnr`) of the design before the wide mode leaves 3 router DRC violations on M5
-  near y = 347 um (two end-of-line keep-outs between two nets at x = 135 um and one short at x = 189
-  um), after the three further router calls of `syn/route_again.tcl`. Two more calls from that route
-  left the same three, and a route from the same global route with another router seed left five.
-  Because of the short, extraction refuses the layout, so the final report, the routed timing and the
-  GDS are missing; after the clock tree the slack is +422.8 ps (setup) and +17.4 ps (hold) at WC and
-  +755.7 ps and +15.0 ps at BC. The port pins are kept off the die edge beside the macros
-  (`syn/port_pins.tcl`), which took the design before the ALIGN gain change from 54 violations to a
-  clean route in two runs of `make pnr`, with a GDS and setup and hold met at both corners (BC hold
-  by only 3.2 ps, on the write data of an observation RAM). The ALIGN gain change adds about 200
-  flip-flops to the alignment, and the clean route did not carry over to the changed netlist; where
-  the difference arises in placement was not traced. The shipped netlist was not routed without the
-  pin script, and the gate-level tests ran on the clean netlist only.
+- The routed one-channel layout meets hold at BC by 8.6 ps, on the write data of the solver's working
+  store (`u_solve.ws_write_data[5]` into `u_solve.u_ws_b`), less than the 15 ps that repair keeps on
+  the estimate before routing. The cause of the loss was not traced. The clean route keeps the port
+  pins off the die edge beside the macros (`syn/port_pins.tcl`), and this netlist was not routed
+  without that script.
+- The port model takes the smallest clock-to-output of the source flop at the fast corner and its
+  largest hold time at the slow corner with slews up to 80 ps. The one-channel tree reaches 117 ps of
+  clock slew at a register at WC, where that flop would need about 50 ps of hold against the 40 ps of
+  the output budget.
 - Equivalence of the routed netlist to the RTL is proved only from the synthesized netlist on.
   `make equivalence-layout` proves the routed one-channel netlist equal to the synthesized one,
-  register by register, in 13 s on the design as it lands and 95 s on the one before, and refuses a copy of the routed netlist with one gate
-  changed (`EQ_PLANT=1`). The other step, the RTL against the synthesized netlist
+  register by register, in 21 s on the design as it lands, and refuses a copy of the routed netlist
+  with one gate changed (`EQ_PLANT=1`). The other step, the RTL against the synthesized netlist
   (`make equivalence-rtl`), gave no answer: the equivalence checker reached the end of its budget
-  without finding the relation between the registers of the two, in 45 minutes on two threads
-  without the reset named, and in 60 and 65 minutes on one thread with it (the last with 64 minutes
-  of CPU), on a machine loaded 8 to 30 deep on 8 cores. The checker had asked for the reset to be
-  named. Its control run, the same job on a copy of the synthesized netlist with one gate changed,
-  gave no answer either, so this step has not yet been seen to refuse a difference. Proving the units one by one would
-  need a synthesis that keeps them apart, which by the synthesis estimate leaves 96 ps of margin at
-  the real clock against 249 ps for the flat netlist (`make synth-units SYNTH_CHANNELS=1`), so it was
-  not laid out.
+  without finding the relation between the registers of the two. On the design as it lands it ended
+  with exit 2 at 60 minutes on two threads with 5,852 registers left without a partner, and a run with
+  another treatment of the registers that reset leaves free ended the same way in 25 minutes. Earlier
+  designs gave no answer in 45 minutes without the reset named, and in 60 and 65 minutes with it. The
+  control run, the same job on a copy of the synthesized netlist with one gate changed, gave no answer
+  either, so this step has not yet been seen to refuse a difference. Proving the units one by one
+  would need a synthesis that keeps them apart, which by the synthesis estimate of an earlier design
+  left 96 ps of margin at the real clock against 249 ps for the flat netlist (`make synth-units
+  SYNTH_CHANNELS=1`), so it was not laid out.
 - The crest-factor requirement, on fully loaded NR carriers with thresholds set from each input's rms
   (`cfr_papr_nr_full_load`, listed as failing), is met on 15 of 16 seeds: seed 14 on channel 2 gives
   7.74 dB at 2.53% added EVM, equal to the model. With the thresholds firmware would program for 8.0 dB
