@@ -81,7 +81,7 @@ DR-13  the cross-term structure was attributed to the      medium    the specifi
        the predistorter fits its inverse and so puts the             requirements' PA, on one with a filter
        filter ahead of the nonlinearity                              on each side of the TWT and on one whose
                                                                      supply line gives it envelope memory
-DR-14  wide pair, W = 1, samples 0.9, 0.5, 0.8, 0.3,     high      in wide mode the pair's two excess paths    see below
+DR-14  wide pair, W = 1, samples 0.9, 0.5, 0.8, 0.3,       high      in wide mode the pair's two excess paths    see below
        0.7, 0.2: peaks at 0, 2 and 4 all ask the even                are assigned by stage (lane 2k to stage 1,
        lane's shared excess path on successive beats,                lane 2k+1 to stage 2), each serving one
        so a peak loses its excess                                    request per beat from either lane
@@ -89,14 +89,14 @@ DR-15  wide pair, COMMIT at=sample:1001 then a gap         high      the tag goe
        longer than WAIT_TIMEOUT: the COMMIT hangs, or                for odd T the even lane swaps in the next
        times out with the odd lane already swapped                   cycle, valid or gap, and the timeout stops
                                                                      at the tagged beat
-DR-16  CAPTURE of a wide pair then of a narrow channel:   medium    new output orx_wide; a change of orx_sel,   see below
+DR-16  CAPTURE of a wide pair then of a narrow channel:    medium    new output orx_wide; a change of orx_sel,   see below
        nothing tells the receiver to change rate, and                of orx_wide or a mode change of the
        after a mode change the same orx_sel skips the                selected pair is a switch with orx_en low
        settling                                                      for a cycle, then the settling time
-DR-17  a mode change keeps CFR detector and generator     medium    an accepted change returns both lanes'      see below
+DR-17  a mode change keeps CFR detector and generator      medium    an accepted change returns both lanes'      see below
        state, so the first wide samples are compared                 sample path to the state reset leaves; the
        with the old lane's history                                   combined sequence starts from zero history
-DR-18  a reset of a wide pair on air with lane 2k+1's     low       the interface requires lane 2k+1's tvalid   see below
+DR-18  a reset of a wide pair on air with lane 2k+1's      low       the interface requires lane 2k+1's tvalid   see below
        tvalid tied low zeroes every odd output until                 and tdd_tx_on to equal lane 2k's while a
        firmware rewrites WIDE_MODE                                   wide carrier runs, so a reset pair passes
                                                                      the combined stream through
