@@ -1,6 +1,6 @@
 #!/usr/bin/env python3
 """Reads the reports of a finished layout, or of one after its clock tree, and fails on a missing
-report, DRC or negative slack."""
+report, DRC, an unrouted net, a port without both delays or negative slack."""
 
 import json
 import re
@@ -63,6 +63,117 @@ def read_corners(path):
     if absent:
         raise Missing(f"{path.name}: no slack for {', '.join(absent)}")
     return slacks
+
+
+def read_routing(path):
+    if not path.is_file():
+        raise Missing(f"no routing report {path}")
+    figures = {}
+    unrouted = []
+    for line in path.read_text().splitlines():
+        match = re.fullmatch(r"(design routed|nets to route|unrouted nets) (\d+)", line.strip())
+        if match:
+            figures[match.group(1)] = int(match.group(2))
+        elif line.startswith("unrouted net "):
+            unrouted.append(line.split(maxsplit=2)[2])
+        elif line.strip():
+            raise Missing(f"{path.name}: line not understood: {line.strip()}")
+    absent = [name for name in ("design routed", "nets to route", "unrouted nets") if name not in figures]
+    if absent:
+        raise Missing(f"{path.name}: no {', '.join(absent)}")
+    figures["names"] = unrouted
+    return figures
+
+
+def sdc_ports(command, line):
+    # The objects come last in every command that write_sdc gives.
+    match = re.search(r"\[get_ports\s+(\{[^{}]*\}|[^\s\[\]{}]+)\]\s*$", line)
+    if not match:
+        raise Missing(f"SDC {command} not understood: {line}")
+    names = match.group(1).strip("{}").split()
+    return [re.sub(r"\\(.)", r"\1", name) for name in names], line[:match.start()]
+
+
+def sdc_flags(head):
+    while True:
+        bare = re.sub(r"\{[^{}]*\}|\[[^\[\]]*\]", " ", head)
+        if bare == head:
+            return head.split()
+        head = bare
+
+
+def read_netlist_ports(path, top):
+    if not path.is_file():
+        raise Missing(f"no routed netlist {path}")
+    ports = {}
+    inside = False
+    with path.open() as text:
+        for line in text:
+            if not inside:
+                inside = re.match(rf"\s*module\s+{re.escape(top)}\b", line) is not None
+                continue
+            if re.match(r"\s*endmodule\b", line):
+                break
+            match = re.match(r"\s*(input|output|inout)\s+(?:\[(\d+):(\d+)\]\s*)?(.+?);", line)
+            if not match:
+                continue
+            direction, msb, lsb, names = match.groups()
+            for name in names.split(","):
+                name = name.strip().lstrip("\\")
+                if msb is None:
+                    ports[name] = direction
+                else:
+                    for bit in range(min(int(msb), int(lsb)), max(int(msb), int(lsb)) + 1):
+                        ports[f"{name}[{bit}]"] = direction
+    if not ports:
+        raise Missing(f"{path.name}: no ports of module {top}")
+    return ports
+
+
+def read_port_delays(sdc, netlist):
+    # Every input but a clock source needs a min and a max input delay, every output a min and a
+    # max output delay, each for both edges. A delay without -min and -max sets both.
+    if not sdc.is_file():
+        raise Missing(f"no final constraints {sdc}")
+    lines = sdc.read_text().replace("\\\n", " ").splitlines()
+    top = next((line.split()[1] for line in lines if re.match(r"current_design\s+\S", line)), None)
+    if top is None:
+        raise Missing(f"{sdc.name}: no current_design")
+    ports = read_netlist_ports(netlist, top)
+    delays = {}
+    clocks = set()
+    for line in lines:
+        words = line.split()
+        if not words or words[0] not in ("set_input_delay", "set_output_delay", "create_clock"):
+            continue
+        if words[0] == "create_clock":
+            if "get_ports" in line:
+                clocks.update(sdc_ports(words[0], line)[0])
+            continue
+        names, head = sdc_ports(words[0], line)
+        flags = sdc_flags(head)
+        if len(flags) < 2 or not re.fullmatch(NUMBER, flags[1]):
+            raise Missing(f"{sdc.name}: line not understood: {line}")
+        kind = "input" if words[0] == "set_input_delay" else "output"
+        limits = [limit for limit in ("min", "max") if f"-{limit}" in flags] or ["min", "max"]
+        edges = [edge for edge in ("rise", "fall") if f"-{edge}" in flags] or ["rise", "fall"]
+        for name in names:
+            if name not in ports:
+                raise Missing(f"{sdc.name}: {kind} delay on {name}, which the netlist does not have")
+            delays.setdefault((name, kind), set()).update((limit, edge) for limit in limits for edge in edges)
+    missing = []
+    counts = {"input": 0, "output": 0}
+    for name, direction in sorted(ports.items()):
+        kinds = {"input": ["input"], "output": ["output"], "inout": ["input", "output"]}[direction]
+        if direction == "input" and name in clocks:
+            continue
+        for kind in kinds:
+            counts[kind] += 1
+            have = delays.get((name, kind), set())
+            for limit in ("min", "max"):
+                if not {(limit, "rise"), (limit, "fall")} <= have:
+                    missing.append(f"no {limit} {kind} delay on {name}")
+    return {"counts": counts, "clocks": sorted(clocks), "missing": missing}
 
 
 def read_die(path):
@@ -134,7 +245,9 @@ def main():
             "finish__design__instance__count__stdcell",
             "finish__design__instance__count__macros",
         ])),
+        ("routing", lambda: read_routing(reports / "6_routing.rpt")),
         ("corners", lambda: read_corners(reports / "6_corners.rpt")),
+        ("ports", lambda: read_port_delays(results / "6_final.sdc", results / "6_final.v")),
         ("die", lambda: read_die(results / "6_final.def")),
     ]
     for name, read in checks:
@@ -167,6 +280,21 @@ def main():
         for kind, count in sorted(figures["drc"].items()):
             print(f"  {kind}: {count}")
             failures.append(f"{count} {kind} in 5_route_drc.rpt")
+    if "routing" in figures:
+        routing = figures["routing"]
+        print(f"nets to route: {routing['nets to route']}, unrouted: {routing['unrouted nets']}")
+        if routing["unrouted nets"] != 0:
+            shown = ", ".join(routing["names"])
+            failures.append(f"{routing['unrouted nets']} unrouted nets" + (f" ({shown})" if shown else ""))
+        if routing["design routed"] != 1:
+            failures.append("design_is_routed finds a net not routed or left open")
+    if "ports" in figures:
+        ports = figures["ports"]
+        print(f"port delays checked: {ports['counts']['input']} inputs, "
+              f"{ports['counts']['output']} outputs, clock {', '.join(ports['clocks']) or 'none'} left out")
+        failures.extend(ports["missing"][:10])
+        if len(ports["missing"]) > 10:
+            failures.append(f"{len(ports['missing']) - 10} more port delays missing")
     if "corners" in figures:
         for (corner, check), slack in sorted(figures["corners"].items()):
             print(f"{corner} {check} worst slack: {slack:.1f} ps")

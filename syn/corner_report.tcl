@@ -23,3 +23,31 @@ foreach corner $::env(CORNERS) {
   report_clock_latency -clock clk -scenes $corner >> $clock_report
   report_clock_skew -clock clk -scenes $corner >> $clock_report
 }
+
+# ROUTING
+# Nets of fewer than two pins need no wire. design_is_routed also finds a net whose wires leave a
+# pin open, which a count of bare nets misses.
+if {$stage == 6} {
+  set routable_nets 0
+  set unrouted_nets [list]
+  foreach net [[ord::get_db_block] getNets] {
+    if {[$net isSpecial] || [$net getSigType] in {POWER GROUND}} {
+      continue
+    }
+    if {[$net getITermCount] + [$net getBTermCount] < 2} {
+      continue
+    }
+    incr routable_nets
+    if {[$net getWire] eq "NULL"} {
+      lappend unrouted_nets [$net getName]
+    }
+  }
+  set channel [open $::env(REPORTS_DIR)/6_routing.rpt w]
+  puts $channel "design routed [design_is_routed]"
+  puts $channel "nets to route $routable_nets"
+  puts $channel "unrouted nets [llength $unrouted_nets]"
+  foreach name [lrange $unrouted_nets 0 19] {
+    puts $channel "unrouted net $name"
+  }
+  close $channel
+}
