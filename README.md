@@ -28,14 +28,15 @@ the basis and the solver (`CROSS_TERMS`, default 2). On a PA whose envelope memo
 cross terms gain 8.8 dB of ACLR, as the float model of the same structure predicts (9.0 dB). The
 VERSION register (0x008) reads 0x00010001, as `HDP_VERSION_VALUE` in `sw/hdp_regs.h` does. Every
 feature below is built and tested at the top level. What the block misses is listed under known
-issues, each with its best figure. The one-channel layout of the design as it lands routes with no
-DRC violation and meets setup and hold at both corners, but the equivalence of the routed netlist to
-the RTL is proved only from the synthesized netlist on.
+issues, each with its best figure. The one-channel layout of the design as it lands routes every net
+with no DRC violation and meets setup and hold at both corners, but the equivalence of the routed
+netlist to the RTL is proved only from the synthesized netlist on, so `make pnr` fails at its last
+step.
 
 This tree also builds the second later feature, the 200 MHz mode at two samples per clock
-(`WIDE_MODE`, default 1), in full and tested at the top level, and laid out with the rest. It is not
-yet release 1.2: the equivalence proof of the RTL against the synthesized netlist and the coverage run
-of the design with it are still to be done (known issues), so VERSION still reads 1.1. A build with `WIDE_MODE` = 0 is release 1.1 at its ports.
+(`WIDE_MODE`, default 1), in full and tested at the top level. It is not yet release 1.2: the wide
+logic has not been routed, and the equivalence proof of the RTL against the synthesized netlist and
+the coverage run of the design with it are still to be done (known issues), so VERSION still reads 1.1. A build with `WIDE_MODE` = 0 is release 1.1 at its ports.
 
 ### Features
 
@@ -208,8 +209,8 @@ the requirement.
 | Ready outputs at reset | no transfer accepted while in reset | a stream sample or APB access in the first cycle of reset is not taken, one in the first cycle after reset is, at every port | `make test` (test_reset_ports) |
 | Synthesis, four channels, slow corner, 2,713 ps | met, estimate with 5% of the period to spare | with the wide mode and the port model (driving cell and loads): 533,686 cells, 113,760 um² (macros at their library area); the estimate meets the synthesis target, which carries 200 ps more uncertainty than the constraints, with 69 ps to spare, so 269 ps (9.9%) at the clock. Without it (`SYNTH_WIDE=0`) 6 ps, so 206 ps at the clock | `make synth` |
 | Timing, four channels, through the clock tree, WC and BC | no negative slack | default build as it lands, one invocation from an empty folder: WC setup +351.9 ps, hold +16.4 ps, BC setup +661.9 ps, hold +15.0 ps after the tree and its repair, WC tree latency 480.7 to 539.9 ps (skew 59.2 ps). Before the tree, with an ideal clock, WC setup was -170.7 ps after repair and -128.0 ps after detailed placement on an alignment path (`u_align.weight_q` into the Farrow products), which the repair after the tree closed | `make pnr-place PLACE_STAGE=cts` |
-| Layout, one channel, WC and BC | routed, no DRC violation, no negative slack | design as it lands, with the port model: die 399.2 x 399.2 um, 42.0% utilization, 328,003 cells, 53 macros, no router DRC violation after one router call, GDS and routed netlist written; after the tree WC setup +311.1 ps, hold +23.4 ps, BC setup +686.3 ps, hold +15.0 ps; routed WC setup +370.5 ps, hold +32.0 ps, BC setup +785.7 ps, hold +8.6 ps | `make pnr` (run as `pnr-synth`, `pnr-stage PNR_TARGET=finish`, `layout-check`) |
-| Equivalence, routed one-channel netlist against the RTL | proved | the routed netlist equals the synthesized one, proved register by register in 21 s, and a copy with one gate changed is refused in 15 s; the RTL against the synthesized netlist gave no answer (exit 2) at its budget of 60 minutes on two threads, nor on its copy with one gate changed, so not proved: missed, see known issues | `make equivalence` (within `make pnr`), `make equivalence EQ_PLANT=1` |
+| Layout, one channel, WC and BC | every net routed, no DRC violation, no negative slack, minimum and maximum delays on all ports | design as it lands, with the port model: die 399.2 x 399.2 um, 42.0% utilization, 328,003 cells, 53 macros, no router DRC violation after one router call, every one of 356,738 signal nets routed, a minimum and a maximum delay on each of 126 inputs (clk left out) and 75 outputs, GDS and routed netlist written; after the tree WC setup +311.1 ps, hold +23.4 ps, BC setup +686.3 ps, hold +15.0 ps; routed WC setup +370.5 ps, hold +32.0 ps, BC setup +785.7 ps, hold +8.6 ps | `make pnr` (run as `pnr-synth`, `pnr-stage PNR_TARGET=finish`, `layout-check`) |
+| Equivalence, routed one-channel netlist against the RTL | proved | the routed netlist equals the synthesized one, proved register by register in 7 s, and a copy with one gate changed is refused in 6 s; the RTL against the synthesized netlist gave no answer (exit 2) at its budget of 60 minutes on two threads, nor on its copy with one gate changed, nor with the synthesis that keeps every read register (55 minutes on four threads), so not proved: missed, see known issues | `make equivalence` (within `make pnr`), `make equivalence EQ_PLANT=1` |
 | Routed netlist from X | control outputs known after reset, one top-level test passes | on the routed one-channel netlist of the design as it lands, test_gate_reset (every control output known after reset) and test_sample_path.random_traffic_identity pass | `make gate-sim` |
 | Line and branch coverage by unit, unit and top-level benches | 90% of lines and of branches per unit, every exclusion with a reason | every unit at or above 90% after 25 waivers, each with its reason: design 95.8% of lines and 95.3% of branches (93.9% and 92.7% raw), lowest solve at 90.6% of branches; 223 of 223 functional bins; 66 min 20 s with 4 jobs on a loaded machine (27 min 38 s on 8 idle cores before the ALIGN gain change) | `make coverage` |
 | Functional coverage | every cover point of the test plan | 223 of 223 bins and all 152 command cells that the specification allows, every excluded cell with its rule | `make coverage` |
@@ -314,12 +315,15 @@ with its reason. Test cases that fail for a listed reason are also in `dv/known_
   well-conditioned captures of the requirement) the order shifts of the cross columns cost ten times in
   coefficient accuracy against unshifted columns, with the fitted output still within 1.7e-5 of lstsq.
   A per-column scale taken from the data is not built.
-- The wide mode is built, tested at the top level and laid out (the one-channel layout and the
-  four-channel clock tree of the design as it lands), but release 1.2 is not closed. The RTL step of
-  the equivalence proof gives no answer, and `make coverage` was not run on the design with the wide
-  mode, whose cover points are not yet in the functional coverage model. The one-channel build has no
-  pair, so its layout differs from release 1.1 only in the capture unit's macro mapping and the new
-  output.
+- The wide mode is built and tested at the top level, but release 1.2 is not closed. A pair needs two
+  channels, so the one-channel build of `make pnr` holds none of the wide-mode logic, and its layout
+  differs from release 1.1 only in the capture unit's macro mapping and the new output. The wide logic
+  has been through placement and the clock tree in the four-channel run (`make pnr-place
+  PLACE_STAGE=cts`), not routed. One route of the two-channel build (`make pnr-synth`, `pnr-stage`
+  and `layout-check` with `PNR_CHANNELS=2`: 370,115 cells after synthesis, die 462.0 um) ended with 43 router DRC
+  violations near the bottom edge and the macros, and was not tried again. The RTL step of the
+  equivalence proof gives no answer, and `make coverage` was not run on the design with the wide
+  mode, whose cover points are not yet in the functional coverage model.
 - A build with `WIDE_MODE` = 0 is shown equal to release 1.1 by the regression (the bench
   `dv/params/c4_k5_m3_n32_w0` and every narrow test on the default build), not by a proof. Equivalence
   runs of the WIDE_MODE = 0 register file and ingress against release 1.1 passed; those of one CFR
@@ -343,20 +347,33 @@ with its reason. Test cases that fail for a listed reason are also in `dv/known_
   largest hold time at the slow corner with slews up to 80 ps. The one-channel tree reaches 117 ps of
   clock slew at a register at WC, where that flop would need about 50 ps of hold against the 40 ps of
   the output budget.
-- Equivalence of the routed netlist to the RTL is proved only from the synthesized netlist on.
+- Equivalence of the routed netlist to the RTL is proved only from the synthesized netlist on, so
+  `make pnr` fails at its last step (`make equivalence-rtl`) and release 1.2 is not closed.
   `make equivalence-layout` proves the routed one-channel netlist equal to the synthesized one,
-  register by register, in 21 s on the design as it lands, and refuses a copy of the routed netlist
-  with one gate changed (`EQ_PLANT=1`). The other step, the RTL against the synthesized netlist
-  (`make equivalence-rtl`), gave no answer: the equivalence checker reached the end of its budget
-  without finding the relation between the registers of the two. On the design as it lands it ended
-  with exit 2 at 60 minutes on two threads with 5,852 registers left without a partner, and a run with
-  another treatment of the registers that reset leaves free ended the same way in 25 minutes. Earlier
-  designs gave no answer in 45 minutes without the reset named, and in 60 and 65 minutes with it. The
-  control run, the same job on a copy of the synthesized netlist with one gate changed, gave no answer
-  either, so this step has not yet been seen to refuse a difference. Proving the units one by one
-  would need a synthesis that keeps them apart, which by the synthesis estimate of an earlier design
-  left 96 ps of margin at the real clock against 249 ps for the flat netlist (`make synth-units
-  SYNTH_CHANNELS=1`), so it was not laid out.
+  register by register, and refuses a copy of the routed netlist with one gate changed
+  (`EQ_PLANT=1`). The RTL against the synthesized netlist gives no answer: on the design as it lands
+  the equivalence checker ended with exit 2 at its 60-minute budget, with 5,852 registers of the
+  reference left without a partner and no relation between the registers found. Its control run, on a
+  copy with one gate changed, gave no answer either, so this step has not yet been seen to refuse a
+  difference. Two further treatments of the one-channel netlist were tried and not landed, because
+  neither decided:
+  - Synthesis that keeps every register under its source name (constant and equal ones too, only
+    unread ones dropped), with the synthesis hints for the checker, left 1,963 registers without a
+    partner. The job with free registers gave no answer at 55 minutes on four threads, nor with
+    `unset_registers: chosen_after_reset` at 45 minutes on six threads, and the job
+    that pairs registers one to one stopped because a read register of the reference has no partner.
+    That netlist is 6% larger. At the shipped 40% core utilization its route left 12 router DRC
+    violations at the macros' pin columns (die 411.5 um). At 37% it routed clean (die 427.8 um,
+    WC setup +350.6 ps and hold +34.6 ps, BC setup +747.9 ps and hold +2.2 ps).
+  - The same synthesis with the registers that merely keep their names (equal and constant ones
+    merged) left 34,707 compare points undecided at 25 minutes on two threads.
+
+  Most of the 1,963 are register bits on which, by the proof of synthesis, no output depends: the low bits of the basis
+  products (`u_corr.u_basis.product_q`, the cross and psi products), the sums of the CFR pulse
+  generators' complex products, and `u_solve.u_lms.age`. Registering only the bits that are used
+  would let more registers pair by name; that RTL change was not made.
+
+  A proof unit by unit, with the units kept apart in synthesis and laid out so, was not tried.
 - The crest-factor requirement, on fully loaded NR carriers with thresholds set from each input's rms
   (`cfr_papr_nr_full_load`, listed as failing), is met on 15 of 16 seeds: seed 14 on channel 2 gives
   7.74 dB at 2.53% added EVM, equal to the model. With the thresholds firmware would program for 8.0 dB
