@@ -215,7 +215,7 @@ the requirement.
 | Line and branch coverage by unit, unit and top-level benches | 90% of lines and of branches per unit, every exclusion with a reason | every unit at or above 90% after 25 waivers, each with its reason: design 95.8% of lines and 95.3% of branches (93.9% and 92.7% raw), lowest solve at 90.6% of branches; 223 of 223 functional bins; 66 min 20 s with 4 jobs on a loaded machine (27 min 38 s on 8 idle cores before the ALIGN gain change) | `make coverage` |
 | Functional coverage | every cover point of the test plan | 223 of 223 bins and all 152 command cells that the specification allows, every excluded cell with its rule | `make coverage` |
 | Tests | every unit and top-level test passes, failures only as listed | `.ci/run` on 8 cores in a fresh clone with an empty HOME: 400 passed and 4 failed, every one of them listed | `make test` |
-| CI time | lint, test, elaboration, formal and the CI units' mutants within half an hour on 8 cores | 16 min 52 s on 8 cores in a fresh clone with an empty HOME: lint 49 s, `make test` 10 min 49 s (the runner's estimate 8.3 min on 8 idle cores and 33.2 min on 2), elaboration 1 s, formal 2 min 47 s (27 tasks, 8 at a time, all passed), mutants 1 min 18 s (57 killed, 12 proved, 2 waived), the rest installing; 66 minutes of CPU in the tests | `.ci/run` |
+| CI time | lint, test, elaboration, formal and the CI units' mutants within half an hour on 8 cores | missed on the last run: 30 min 34 s on 8 cores in a fresh clone with an empty HOME, rc 0: lint 1 min 11 s, `make test` 21 min 49 s (400 passed, the 4 listed failures), elaboration 1 s, formal 5 min 5 s (27 tasks, all passed), mutants 1 min 56 s (57 killed, 12 proved, 2 waived), the rest installing; the run before on the same tests took 16 min 52 s (`make test` 10 min 49 s), and the cause of the slower run was not traced | `.ci/run` |
 | Mutants, one-line test bugs | each killed, or proved equivalent, at most two waived | 71 rows, 8 of them drawn from the wide-mode lines and 14 from the cross-term lines: 57 killed (M66 by the long linearization test, recorded by `make mutants-long`), 12 proved equivalent by eqy or the equivalence checker with a control mutant refused (every proof run again on the design with the wide mode, M71 and M72 new), 2 waived; every proof and the M66 kill recorded with a digest of what its run read | `make mutants`, `make mutants-long`, `make mutant-proofs` |
 | Formal | bank-swap atomicity, exclusive observation grant | bank_swap proved by k-induction (depth 8) on the register-file tables for the polynomial stage at depth 1 and 3, with two cross terms at depth 2 (output sample, tables and pairing together), and for the gain table; bank_swap_wide proved by k-induction (depth 4) for a wide transmitter, two lanes of the polynomial stage joined by their link at depth 2 with two cross terms and at depth 3 without, fed by the wide tag rule (samples before T read the old bank and from T the new one, lanes apart at most one cycle, equal tables, flags and pairings, a write never into a bank read again), with a cover that reaches a write in the odd-T cycle; obs_grant proved (PDR) and BMC to depth 40; sequencer proved without a depth bound (k-induction) at 1, 2, 4 and 8 channels: queue order, one record per command in push order, queue and FIFO bounds, lease exclusivity and ending, commit and rollback bank state, with covers, and the PAIRING lock and the SOLVE's copy of it at one, two and four channels; progress proved without a depth bound (k-induction) at one, two, four and eight channels, at more than one for firmware that pushes buffer commands for one channel at a time: no slot holds a command for more than 53, 60, 66 and 78 cycles, and every record reaches the head of the completion FIFO within a bound of its push, with engines, sample path and reader that answer within bounds | `make formal` |
 
